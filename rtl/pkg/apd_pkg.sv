@@ -1,0 +1,273 @@
+// =============================================================================
+// apd_pkg.sv : Apus-DSP shared types, widths and number formats
+// =============================================================================
+
+package apd_pkg;
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  localparam int NUM_PAIRS      = 4;
+  localparam int LANES          = 2;
+  localparam int FRAME_SYMBOLS  = 16;
+  localparam int FRAME_CYCLES   = 8;
+  localparam int PHASE_W        = 3;
+  localparam int BLOCK_TAPS     = 16;
+  localparam int NEXT_PATHS     = NUM_PAIRS * (NUM_PAIRS - 1);
+  localparam int OTHER_PAIRS    = NUM_PAIRS - 1;
+
+  // full-size tap counts; the top level takes the canceller counts as parameters
+  localparam int ECHO_TAPS_FULL = 192;
+  localparam int NEXT_TAPS_FULL = 96;
+  localparam int ECHO_BLOCKS_FULL = ECHO_TAPS_FULL / BLOCK_TAPS;
+  localparam int NEXT_BLOCKS_FULL = NEXT_TAPS_FULL / BLOCK_TAPS;
+  localparam int FFE_TAPS       = 24;
+  localparam int FFE_PRE        = 4;
+  localparam int FFE_BLOCKS     = 2;
+  localparam int DFE_TAPS       = 16;
+
+  // ===========================================================================
+  // Port words
+  // ===========================================================================
+  localparam int ADC_W          = 10;
+  localparam int DAC_W          = 10;
+  localparam int SOFT_W         = 8;
+  localparam int HARD_W         = 4;
+  localparam int PI_W           = 7;
+  localparam int APB_ADDR_W     = 12;
+  localparam int APB_DATA_W     = 32;
+
+  localparam logic signed [ADC_W-1:0] ADC_MIN = -(2 ** (ADC_W - 1));
+  localparam logic signed [ADC_W-1:0] ADC_MAX = 2 ** (ADC_W - 1) - 1;
+
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef logic signed [DAC_W-1:0] dac_t;
+  typedef logic signed [SOFT_W-1:0] soft_t;
+  typedef logic [HARD_W-1:0] hard_t;
+
+  // ===========================================================================
+  // Receive-path number formats
+  // ===========================================================================
+  // residual and replica: ADC codes with RES_FRAC fraction bits
+  localparam int RES_W          = 18;
+  localparam int RES_FRAC       = 6;
+  // offset estimate: same LSB as the residual
+  localparam int OFFSET_W       = 16;
+  // digital gain: unsigned, LSB 2^-14 level unit per ADC code
+  localparam int GAIN_W         = 14;
+  localparam int GAIN_SHIFT     = 12;
+  // equalized signal: level units with EQ_FRAC fraction bits (PAM16 levels are odd integers)
+  localparam int EQ_W           = 16;
+  localparam int EQ_FRAC        = 8;
+  localparam int PAM2_LEVEL     = 8;
+  localparam int FOLD_W         = 13;
+
+  typedef logic signed [RES_W-1:0] res_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic [GAIN_W-1:0] gain_t;
+  typedef logic signed [EQ_W-1:0] eq_t;
+
+  // ===========================================================================
+  // Canceller arithmetic
+  // ===========================================================================
+  // filter coefficients: LSB 2^-16 ADC code per DAC code
+  localparam int CANC_COEF_FRAC = 16;
+  // partial-product truncation column (product LSB 2^-16 -> 2^-6 ADC code);
+  // each Booth row is rounded half up at this column
+  localparam int CANC_TRUNC     = 10;
+  // fast-FIR output: exact sum, saturated only at the replica sum
+  localparam int FFIR_OUT_W     = 22;
+
+  // ===========================================================================
+  // Adaptive coefficient storage
+  // ===========================================================================
+  // every adaptive coefficient is stored with COEF_XFRAC bits below the LSB the
+  // filter multiplies with; the filter uses the stored value shifted right (floor)
+  localparam int COEF_XFRAC     = 4;
+  localparam int LMS_COEF_W     = 20;
+  typedef logic signed [LMS_COEF_W-1:0] lms_coef_t;
+
+  localparam int FFE_COEF_W     = 16;
+  localparam int FFE_COEF_FRAC  = 14;
+  localparam int FFE_PROD_DROP  = 10;
+  localparam int FFE_OUT_DROP   = 4;
+  localparam int DFE_COEF_W     = 14;
+  localparam int DFE_COEF_FRAC  = 11;
+
+  // ===========================================================================
+  // LMS engine
+  // ===========================================================================
+  localparam int ERRQ_W         = 8;
+  localparam int REGQ_W         = 4;
+  localparam int DITHER_W       = 8;
+  localparam int SHIFT_W        = 5;
+  localparam int LFSR_W         = 32;
+  localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
+  localparam logic [LFSR_W-1:0] LFSR_SEED [NUM_PAIRS] = '{
+      32'h0000_ACE1, 32'h1234_5678, 32'h9E37_79B9, 32'h7F4A_7C15};
+  localparam int LFSR_LANE_STEP = 7;
+
+  // lane numbering inside one pair, fixed at the full-size positions
+  localparam int LANE_BASE_ECHO = 0;
+  localparam int LANE_BASE_NEXT = 2 * ECHO_BLOCKS_FULL;
+  localparam int LANE_BASE_FFE  = LANE_BASE_NEXT + 2 * OTHER_PAIRS * NEXT_BLOCKS_FULL;
+  localparam int LANE_BASE_DFE  = LANE_BASE_FFE + 2 * FFE_BLOCKS;
+  localparam int LANES_PER_PAIR = LANE_BASE_DFE + 2;
+
+  // read to write-back delay of a lane: read in cycle E, written at the end of E+2
+  localparam int LMS_WR_LAT     = 2;
+
+  typedef logic signed [ERRQ_W-1:0] errq_t;
+  typedef logic signed [REGQ_W-1:0] regq_t;
+
+  typedef enum logic [2:0] {
+    CLASS_ECHO   = 3'd0,
+    CLASS_NEXT   = 3'd1,
+    CLASS_FFE    = 3'd2,
+    CLASS_DFE    = 3'd3,
+    CLASS_WINDOW = 3'd4,
+    CLASS_FEXT   = 3'd5
+  } coef_class_e;
+  localparam int NUM_CLASSES    = 6;
+
+  // ===========================================================================
+  // Timing of the receive pipeline, in enabled cycles
+  // ===========================================================================
+  localparam int L_AFE_SYMBOLS  = 24;
+  localparam int L_AFE_CYCLES   = L_AFE_SYMBOLS / LANES;
+  localparam int DESKEW_MAX     = 8;
+  localparam int DESKEW_W       = 5;
+  localparam int RX_LATENCY     = 12;
+  localparam int ALIGN_ERR_LAT  = 12;
+  localparam int CANC_ERR_LAT   = ALIGN_ERR_LAT + DESKEW_MAX;
+  localparam int FLUSH_CYCLES   = 128;
+
+  // ===========================================================================
+  // Modes and training states
+  // ===========================================================================
+  typedef enum logic [1:0] {
+    MODE_10G  = 2'd0,
+    MODE_5G   = 2'd1,
+    MODE_2G5  = 2'd2
+  } mode_e;
+
+  typedef enum logic [2:0] {
+    ST_SILENT     = 3'd0,
+    ST_ECHO       = 3'd1,
+    ST_XTALK      = 3'd2,
+    ST_EQUALIZER  = 3'd3,
+    ST_DFE_EXPORT = 3'd4,
+    ST_DATA       = 3'd5,
+    ST_RETRAIN    = 3'd6
+  } train_state_e;
+
+  // per-class step sizes and leakage, as written in the registers
+  typedef struct packed {
+    logic [SHIFT_W-1:0] mu_train;
+    logic [SHIFT_W-1:0] mu_track;
+    logic [SHIFT_W-1:0] leak;
+  } step_cfg_t;
+
+  // adaptation enables decoded from the training state
+  typedef struct packed {
+    logic echo;
+    logic next;
+    logic ffe;
+    logic dfe;
+    logic track;
+    logic canc_slicer_err;
+  } adapt_en_t;
+
+  // ===========================================================================
+  // Coefficient access channel
+  // ===========================================================================
+  localparam int COEF_TAP_W     = 10;
+  typedef struct packed {
+    logic [2:0]            cls;
+    logic [1:0]            pair;
+    logic [1:0]            path;
+    logic [COEF_TAP_W-1:0] tap;
+  } coef_addr_t;
+
+  // ===========================================================================
+  // Graded canceller coefficient widths, per 16-tap block
+  // ===========================================================================
+  function automatic int echo_coef_w(input int block);
+    case (block)
+      0:       return 16;
+      1:       return 14;
+      2, 3:    return 13;
+      4, 5:    return 12;
+      6, 7:    return 11;
+      default: return 10;
+    endcase
+  endfunction
+
+  function automatic int next_coef_w(input int block);
+    case (block)
+      0:       return 13;
+      1:       return 12;
+      2:       return 11;
+      default: return 10;
+    endcase
+  endfunction
+
+  // is_next selects the NEXT grading, otherwise the dense echo grading
+  function automatic int canc_coef_w(input bit is_next, input int tap);
+    return is_next ? next_coef_w(tap / BLOCK_TAPS) : echo_coef_w(tap / BLOCK_TAPS);
+  endfunction
+
+  function automatic int clog2_int(input longint value);
+    int bits;
+    bits = 0;
+    while ((64'sd1 <<< bits) < value) bits++;
+    return bits;
+  endfunction
+
+  // bound of one truncated tap product in units of 2^CANC_TRUNC
+  //   sub 0 and 1: coefficient width w, 10-bit input
+  //   sub 2: coefficient width w + 1, 11-bit input (H0+H1 times X0+X1)
+  function automatic longint canc_prod_bound(input int coef_w, input int sub);
+    longint mag;
+    if (sub == 2) mag = (64'sd1 <<< coef_w) * (64'sd1 <<< DAC_W);
+    else          mag = (64'sd1 <<< (coef_w - 1)) * (64'sd1 <<< (DAC_W - 1));
+    return (mag >>> CANC_TRUNC) + 64'sd8;
+  endfunction
+
+  // width of the transposed partial sum leaving sub-filter tap index idx
+  // (idx counts sub-filter taps, 0 at the head; polyphase tap 2*idx+sub)
+  function automatic int canc_psum_w(input bit is_next, input int num_taps, input int sub,
+                                     input int idx);
+    longint total;
+    int     coef_w;
+    total = 0;
+    for (int k = idx; k < num_taps / 2; k++) begin
+      if (sub == 2) coef_w = canc_coef_w(is_next, 2 * k);
+      else          coef_w = canc_coef_w(is_next, 2 * k + sub);
+      total += canc_prod_bound(coef_w, sub);
+    end
+    return clog2_int(total + 1) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Shared arithmetic helpers
+  // ===========================================================================
+  // odd-level 4-bit regressor code: 2*floor(v / 2^shift) + 1, clamped to +-7
+  function automatic regq_t regq_code(input logic signed [31:0] value, input int shift);
+    logic signed [31:0] level;
+    level = 2 * (value >>> shift) + 1;
+    if (level > 7) return 4'sd7;
+    if (level < -7) return -4'sd7;
+    return level[REGQ_W-1:0];
+  endfunction
+
+  // error quantizer: round half up at bit shift, saturate to ERRQ_W bits
+  function automatic errq_t errq_code(input logic signed [31:0] value, input int shift);
+    logic signed [31:0] rounded;
+    rounded = (value + (32'sd1 <<< (shift - 1))) >>> shift;
+    if (rounded > 127) return 8'sd127;
+    if (rounded < -128) return -8'sd128;
+    return rounded[ERRQ_W-1:0];
+  endfunction
+
+endpackage
