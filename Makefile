@@ -6,7 +6,8 @@ SHELL        := /bin/bash
 BUILD        ?= build
 JOBS         ?= $(shell nproc)
 SEED         ?= 1
-export TMPDIR ?= /tmp
+export TMPDIR := /tmp
+export TERM   ?= xterm
 
 VERILATOR    ?= verilator
 VFLAGS       := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
@@ -14,11 +15,31 @@ VFLAGS       := --binary --timing --assert -j $(JOBS) --x-assign unique --x-init
                 --output-split 20000 -O1 -CFLAGS "-O1"
 RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# reduced size for the shared top-level build, full size for the targets
+SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units clean $(addprefix unit_,$(UNITS))
+.PHONY: all lint elab test units tb tb_full test_top targets synth clean \
+        $(addprefix unit_,$(UNITS))
 
 all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the synthesis and simulation builds
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv
+	$(VERILATOR) --lint-only -Wall --top-module apd_top -f rtl/apd_sim.f $(SMALL_TAPS)
+	slang --top apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv -q
+	slang --top apd_top -f rtl/apd_sim.f -q
+
+# -----------------------------------------------------------------------------
+# Elaboration check in Yosys
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<unit>/files.f lists RTL and testbench, top module is tb
@@ -31,6 +52,36 @@ unit_%:
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
 
 units: $(addprefix unit_,$(UNITS))
+
+# -----------------------------------------------------------------------------
+# Top-level tests: one reduced-size build, one full-size build for targets
+# -----------------------------------------------------------------------------
+$(BUILD)/tb/Vtb: $(shell cat rtl/apd.f 2>/dev/null) $(wildcard dv/tb/* dv/env/* dv/model/*)
+	@mkdir -p $(BUILD)/tb
+	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/tb -f dv/tb/tb.f $(SMALL_TAPS) \
+	  -o Vtb > $(BUILD)/tb/build.log 2>&1 || (tail -40 $(BUILD)/tb/build.log; exit 1)
+
+$(BUILD)/tb_full/Vtb: $(shell cat rtl/apd.f 2>/dev/null) $(wildcard dv/tb/* dv/env/* dv/model/*)
+	@mkdir -p $(BUILD)/tb_full
+	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/tb_full -f dv/tb/tb.f \
+	  -o Vtb > $(BUILD)/tb_full/build.log 2>&1 || (tail -40 $(BUILD)/tb_full/build.log; exit 1)
+
+tb: $(BUILD)/tb/Vtb
+tb_full: $(BUILD)/tb_full/Vtb
+
+test_top: $(BUILD)/tb/Vtb
+	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/tests.txt $(BUILD)/tb
+
+targets: $(BUILD)/tb_full/Vtb
+	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full
+
+test: units test_top targets
+
+# -----------------------------------------------------------------------------
+# Synthesis on ASAP7 (outside CI)
+# -----------------------------------------------------------------------------
+synth:
+	scripts/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+-f rtl/apd.f
+rtl/mem/fakeram7_64x256.sv

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draw mutant lines across the RTL units
+# =============================================================================
+"""Draws one-line RTL faults and appends them to dv/mutants/mutants.tsv.
+
+Lines are drawn with shuf from a fixed random source, half from control
+logic and half from datapath logic, and each line's fault is the first
+operator of the fixed list below that applies to it. Rows already in the
+table are kept, so a later draw only adds rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+
+# unit of each RTL folder and the test that must catch its mutants
+UNIT_TEST = {
+    "canc": "unit_ffir unit_canc",
+    "hist": "unit_hist",
+    "rx": "unit_rx",
+    "slicer": "unit_slicer",
+    "lms": "unit_lms",
+    "regs": "unit_regs",
+    "common": "unit_hist",
+}
+
+# fixed operator list: (pattern, replacement), first match wins
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">>>", ">>"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!])<=(?=\s*[^=])", "<"),
+    (r"(?<![<>])>(?![>=])", ">="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!\s*(?=[a-z(])", ""),
+    (r"~(?=[a-z(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|_en\b|en_|valid|phase|phi|done|req|ready|flush|run|"
+    r"count|counter|freeze|clip|window|sel|select|armed|go|taken|rst)", re.I)
+SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|\$|import|module|endmodule|parameter|localparam|input|output)")
+
+
+def candidates():
+    rows = []
+    for folder in sorted(UNIT_TEST):
+        for path in sorted(pathlib.Path("rtl", folder).glob("*.sv")):
+            in_assert = False
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                stripped = text.strip()
+                if stripped.startswith("// Assertions") or "Assertions" in stripped and "=" * 5 in text:
+                    in_assert = True
+                if in_assert or not stripped or SKIP.match(text):
+                    continue
+                if "assert property" in text or "$fatal" in text:
+                    continue
+                for pattern, replacement in OPERATORS:
+                    if re.search(pattern, text):
+                        mutated = re.sub(pattern, replacement, text, count=1)
+                        if mutated != text:
+                            kind = "control" if CONTROL_WORDS.search(text) else "data"
+                            rows.append((folder, str(path), number, text, mutated, kind))
+                        break
+    return rows
+
+
+def shuf(lines, count, seed_file):
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={seed_file}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed-file", default="dv/mutants/random_source.txt")
+    args = parser.parse_args()
+
+    table = pathlib.Path(args.table)
+    existing = table.read_text().splitlines() if table.exists() else []
+    taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+
+    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    keys = [f"{index}" for index in range(len(pool))]
+    control = [key for key in keys if pool[int(key)][5] == "control"]
+    data = [key for key in keys if pool[int(key)][5] == "data"]
+    half = args.count // 2
+    chosen = shuf(control, half, args.seed_file) + shuf(data, args.count - half, args.seed_file)
+
+    lines = existing or ["id\tfile\tline\tkind\ttest\told\tnew"]
+    next_id = len(lines)
+    for key in chosen:
+        folder, path, number, old, new, kind = pool[int(key)]
+        lines.append("\t".join([f"M{next_id:02d}", path, str(number), kind, UNIT_TEST[folder],
+                                old.strip(), new.strip()]))
+        next_id += 1
+    table.write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its test
+# =============================================================================
+"""Runs the rows of dv/mutants/mutants.tsv whose unit tests pass unmutated.
+
+Each mutant is applied to a copy of the tree under build/mutants/<id>/ and
+its test is run there. A mutant is killed only when its test builds and then
+fails. A build error, a missing line or a wall-clock time-out is reported as
+such and never counts as a kill. Survivors fail the run unless listed in
+dv/mutants/waivers.txt with a reason.
+"""
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+WORK = ROOT / "build" / "mutants"
+TIMEOUT = 600
+
+
+def load_rows():
+    lines = (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in ("rtl", "dv", "syn", "scripts", "Makefile"):
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, target / name)
+        else:
+            shutil.copy(source, target / name)
+
+
+def apply(row, target):
+    path = target / row["file"]
+    lines = path.read_text().splitlines()
+    wanted = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda candidate: abs(candidate - wanted))
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines) + "\n")
+    return True
+
+
+def run_test(directory, test):
+    try:
+        result = subprocess.run(["make", "-s", test, "JOBS=2"], cwd=directory, capture_output=True,
+                                text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    binary = directory / "build" / test / "Vtb"
+    if not binary.exists():
+        return "build-error"
+    return "pass" if result.returncode == 0 else "fail"
+
+
+def run_row(row):
+    target = WORK / row["id"]
+    copy_tree(target)
+    if not apply(row, target):
+        return row["id"], "line-gone"
+    verdicts = [run_test(target, test) for test in row["test"].split()]
+    if "build-error" in verdicts:
+        return row["id"], "build-error"
+    if "fail" in verdicts:
+        return row["id"], "killed"
+    if "timeout" in verdicts:
+        return row["id"], "timeout"
+    return row["id"], "survived"
+
+
+def main():
+    rows = load_rows()
+    waivers = {}
+    waiver_file = ROOT / "dv/mutants/waivers.txt"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                waivers[key] = reason
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for identifier, verdict in pool.map(run_row, rows):
+            results[identifier] = verdict
+    bad = 0
+    for row in rows:
+        verdict = results[row["id"]]
+        note = ""
+        if verdict in ("survived", "timeout") and row["id"] in waivers:
+            note = " (waived: " + waivers[row["id"]] + ")"
+        elif verdict != "killed":
+            bad += 1
+        print(f"{row['id']}  {verdict:12s} {row['file']}:{row['line']}  {row['test']}{note}")
+    killed = sum(1 for verdict in results.values() if verdict == "killed")
+    print(f"{killed} passed, {bad} failed")
+    sys.exit(1 if bad else 0)
+
+
+if __name__ == "__main__":
+    main()

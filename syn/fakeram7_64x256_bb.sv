@@ -1,0 +1,14 @@
+// =============================================================================
+// fakeram7_64x256_bb.sv : black box of the history SRAM macro
+// =============================================================================
+
+(* blackbox *)
+module fakeram7_64x256 (
+    input  logic         clk,
+    output logic [255:0] rd_out,
+    input  logic [5:0]   addr_in,
+    input  logic [255:0] wd_in,
+    input  logic         we_in,
+    input  logic         ce_in
+);
+endmodule
