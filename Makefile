@@ -19,8 +19,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets synth clean \
-        $(addprefix unit_,$(UNITS))
+.PHONY: all lint elab test units tb tb_full test_top targets synth clean
 
 all: lint elab test
 

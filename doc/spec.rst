@@ -447,7 +447,8 @@ Digital Gain and AGC
 
 z = sat16((s * G + 2^11) >>> 12). G is loaded from GAIN_INIT at reset and
 flush. During the first AGC_DWELL frames of the equalizer state, in each
-enabled cycle with phi = 0, G <- clamp(G - ((|z0| - 2048) >>> AGC_SHIFT), 0,
+enabled cycle with phi = 0 in which neither FREEZE nor the pair's clip window
+stops it, G <- clamp(G - ((|z0| - 2048) >>> AGC_SHIFT), 0,
 16383), where z0 is lane 0 of the gained-sample register in that cycle. G is
 held otherwise.
 

@@ -2,6 +2,8 @@
 // apd_pkg.sv : Apus-DSP shared types, widths and number formats
 // =============================================================================
 
+// Some constants are read only by the models and the documents.
+/* verilator lint_off UNUSEDPARAM */
 package apd_pkg;
 
   // ===========================================================================
@@ -271,3 +273,4 @@ package apd_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -41,7 +41,10 @@ module apd_top
   logic                                     soft_rst;
   logic                                     freeze;
   logic          [                     1:0] mode_req;
+  // The master bit has no consumer until the timing unit is built.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                     master;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     cmd_go;
   logic          [                     2:0] cmd_target;
   logic                                     sched_armed;
@@ -263,7 +266,9 @@ module apd_top
   // ===========================================================================
   // The window and placer streams are served but have no consumer yet.
   regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] hist_regr;
+  /* verilator lint_off UNUSEDSIGNAL */
   dac_t  [NUM_PAIRS-1:0][STREAMS-1:0][LANES-1:0] hist_stream;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_hist
     apd_hist_store #(

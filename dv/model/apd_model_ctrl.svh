@@ -1,0 +1,429 @@
+// =============================================================================
+// apd_model_ctrl.svh : register file and training sequencer of the models
+// =============================================================================
+
+class apd_model_ctrl;
+
+  // ===========================================================================
+  // Configuration registers
+  // ===========================================================================
+  bit              soft_reset_bit;
+  bit              freeze;
+  int              mode_select;
+  bit              master;
+  int              cmd_target;
+  bit              cmd_go;
+  int              sched_target;
+  bit              sched_armed;
+  int unsigned     sched_symbol;
+  int              dwell_frames [NUM_STATES];
+  int              mu_train     [NUM_CLASSES];
+  int              mu_track     [NUM_CLASSES];
+  int              leak_shift   [NUM_CLASSES];
+  int              gain_init;
+  int              agc_shift;
+  int              agc_dwell;
+  int              offset_shift;
+  int              clip_window;
+  int              soft_scale;
+  int              pi_code;
+  int unsigned     deskew_word;
+  int unsigned     lane_map_word;
+  int unsigned     coef_addr;
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  bit [NUM_PAIRS-1:0]   clip_sticky;
+  bit [NUM_CLASSES-1:0] sat_sticky;
+  bit                   cmd_err;
+  int                   clip_count [NUM_PAIRS];
+
+  // ===========================================================================
+  // Sequencer and cycle state
+  // ===========================================================================
+  bit              in_reset;
+  int              flush_left;
+  int              cycle;
+  int unsigned     symbol_count;
+  int              train_state;
+  int              frames_in_state;
+  int              mode_active;
+  int              deskew_active [NUM_PAIRS];
+  int              deskew_prev   [NUM_PAIRS];
+  int              clip_timer    [NUM_PAIRS];
+
+  function new();
+    reset_registers();
+  endfunction
+
+  // ===========================================================================
+  // Hard reset of the register file
+  // ===========================================================================
+  function void reset_registers();
+    soft_reset_bit = 0;
+    freeze         = 0;
+    mode_select    = 0;
+    master         = 0;
+    cmd_target     = 0;
+    cmd_go         = 0;
+    sched_target   = 0;
+    sched_armed    = 0;
+    sched_symbol   = 0;
+    for (int s = 0; s < NUM_STATES; s++) dwell_frames[s] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mu_train[c]   = 8;
+      mu_track[c]   = 12;
+      leak_shift[c] = 0;
+    end
+    gain_init     = 'h0800;
+    agc_shift     = 8;
+    agc_dwell     = 256;
+    offset_shift  = 10;
+    clip_window   = 64;
+    soft_scale    = 64;
+    pi_code       = 0;
+    deskew_word   = 0;
+    lane_map_word = 'hE4;
+    coef_addr     = 0;
+    mode_active   = 0;
+    clear_control();
+  endfunction
+
+  // ===========================================================================
+  // Control state cleared by either reset
+  // ===========================================================================
+  function void clear_control();
+    clip_sticky     = '0;
+    sat_sticky      = '0;
+    cmd_err         = 0;
+    cycle           = 0;
+    symbol_count    = 0;
+    train_state     = SILENT_STATE;
+    frames_in_state = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      clip_count[p]    = 0;
+      clip_timer[p]    = 0;
+      deskew_active[p] = deskew_of(p);
+      deskew_prev[p]   = deskew_active[p];
+    end
+  endfunction
+
+  function int deskew_of(input int pair);
+    int value;
+    value = int'((deskew_word >> (8 * pair)) & 'h1F);
+    return (value > DESKEW_LIMIT) ? DESKEW_LIMIT : value;
+  endfunction
+
+  function int lane_map_of(input int lane_out);
+    return int'((lane_map_word >> (2 * lane_out)) & 3);
+  endfunction
+
+  function bit flushing();
+    return flush_left > 0;
+  endfunction
+
+  // the datapath is live: out of reset and past the flush
+  function bit running();
+    return !in_reset && flush_left == 0;
+  endfunction
+
+  function int frame_phase();
+    return cycle & (FRAME_CYCLES - 1);
+  endfunction
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+  // hooks for the datapath models
+  virtual function void on_soft_reset_set();
+  endfunction
+
+  virtual function void on_reset_release();
+  endfunction
+
+  function bit reg_writable(input int unsigned addr);
+    if (addr == REG_ADDR_CTRL || addr == REG_ADDR_CMD || addr == REG_ADDR_SCHED_CTRL ||
+        addr == REG_ADDR_SCHED_SYMBOL || addr == REG_ADDR_STATUS || addr == REG_ADDR_COEF_ADDR ||
+        addr == REG_ADDR_COEF_DATA)
+      return 1;
+    if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES && addr % 4 == 0)
+      return 1;
+    if (addr >= REG_ADDR_STEP && addr < REG_ADDR_STEP + 4 * NUM_CLASSES && addr % 4 == 0)
+      return 1;
+    if (addr >= REG_ADDR_GAIN_INIT && addr <= REG_ADDR_LANE_MAP && addr % 4 == 0) return 1;
+    return 0;
+  endfunction
+
+  function bit reg_readable(input int unsigned addr);
+    if (addr % 4 != 0) return 0;
+    if (reg_writable(addr)) return 1;
+    if (addr == REG_ADDR_ID || addr == REG_ADDR_STATE || addr == REG_ADDR_SYMBOL_COUNT) return 1;
+    if (addr >= REG_ADDR_CLIP_COUNT && addr < REG_ADDR_CLIP_COUNT + 4 * NUM_PAIRS) return 1;
+    if (addr >= REG_ADDR_GAIN && addr < REG_ADDR_GAIN + 4 * NUM_PAIRS) return 1;
+    if (addr >= REG_ADDR_OFFSET && addr < REG_ADDR_OFFSET + 4 * NUM_PAIRS) return 1;
+    if (addr >= REG_ADDR_DFE_TAP && addr < REG_ADDR_DFE_TAP + 4 * NUM_PAIRS * DFE_TAPS) return 1;
+    return 0;
+  endfunction
+
+  // PSLVERR outcome of a plain register access (COEF_DATA has its own rule)
+  function bit reg_access_error(input int unsigned addr, input bit write);
+    if (addr % 4 != 0) return 1;
+    return write ? !reg_writable(addr) : !reg_readable(addr);
+  endfunction
+
+  static function int unsigned merge(input int unsigned old_value, input int unsigned data,
+                                     input bit [3:0] strb, input int unsigned field_mask);
+    int unsigned byte_mask;
+    byte_mask = 0;
+    for (int b = 0; b < 4; b++) if (strb[b]) byte_mask |= 32'hFF << (8 * b);
+    return ((old_value & ~byte_mask) | (data & byte_mask)) & field_mask;
+  endfunction
+
+  function int unsigned ctrl_word();
+    return {27'd0, master, mode_select[1:0], freeze, soft_reset_bit};
+  endfunction
+
+  function int unsigned step_word(input int cls);
+    return {11'd0, leak_shift[cls][4:0], 3'd0, mu_track[cls][4:0], 3'd0, mu_train[cls][4:0]};
+  endfunction
+
+  function void write_reg(input int unsigned addr, input int unsigned data,
+                          input bit [3:0] strb = 4'hF);
+    int unsigned value;
+    int          index;
+    bit          was_reset;
+    if (reg_access_error(addr, 1)) return;
+    case (addr)
+      REG_ADDR_CTRL: begin
+        value          = merge(ctrl_word(), data, strb, 'h1F);
+        was_reset      = soft_reset_bit;
+        soft_reset_bit = value[0];
+        freeze         = value[1];
+        mode_select    = int'(value[3:2]);
+        master         = value[4];
+        if (soft_reset_bit && !was_reset) enter_soft_reset();
+        if (!soft_reset_bit && was_reset) datapath_reset();
+      end
+      REG_ADDR_CMD: begin
+        value      = merge({cmd_go, 28'd0, cmd_target[2:0]}, data, strb, 'h8000_0007);
+        cmd_target = int'(value[2:0]);
+        cmd_go     = value[31];
+      end
+      REG_ADDR_SCHED_CTRL: begin
+        value        = merge({sched_armed, 28'd0, sched_target[2:0]}, data, strb, 'h8000_0007);
+        sched_target = int'(value[2:0]);
+        sched_armed  = value[31];
+      end
+      REG_ADDR_SCHED_SYMBOL: sched_symbol = merge(sched_symbol, data, strb, 'hFFFF_FFFF);
+      REG_ADDR_GAIN_INIT:    gain_init    = int'(merge(gain_init, data, strb, 'h3FFF));
+      REG_ADDR_AGC_CTRL: begin
+        value     = merge({agc_dwell[15:0], 11'd0, agc_shift[4:0]}, data, strb, 'hFFFF_001F);
+        agc_shift = int'(value[4:0]);
+        agc_dwell = int'(value[31:16]);
+      end
+      REG_ADDR_OFFSET_CTRL:  offset_shift  = int'(merge(offset_shift, data, strb, 'hF));
+      REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
+      REG_ADDR_SOFT_SCALE:   soft_scale    = int'(merge(soft_scale, data, strb, 'hFF));
+      REG_ADDR_PI_CODE:      pi_code       = int'(merge(pi_code, data, strb, 'h7F));
+      REG_ADDR_DESKEW:       deskew_word   = merge(deskew_word, data, strb, 'h1F1F_1F1F);
+      REG_ADDR_LANE_MAP:     lane_map_word = merge(lane_map_word, data, strb, 'hFF);
+      REG_ADDR_STATUS: begin
+        value       = merge(0, data, strb, 'h0001_3F0F);
+        clip_sticky &= ~value[3:0];
+        sat_sticky  &= ~value[13:8];
+        if (value[16]) cmd_err = 0;
+      end
+      REG_ADDR_COEF_ADDR:    coef_addr = merge(coef_addr, data, strb, 'h0007_3FFF);
+      REG_ADDR_COEF_DATA:    ;
+      default: begin
+        if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES) begin
+          index               = int'(addr - REG_ADDR_DWELL) / 4;
+          dwell_frames[index] = int'(merge(dwell_frames[index], data, strb, 'hFFFF));
+        end else if (addr >= REG_ADDR_STEP && addr < REG_ADDR_STEP + 4 * NUM_CLASSES) begin
+          index             = int'(addr - REG_ADDR_STEP) / 4;
+          value             = merge(step_word(index), data, strb, 'h001F_1F1F);
+          mu_train[index]   = int'(value[4:0]);
+          mu_track[index]   = int'(value[12:8]);
+          leak_shift[index] = int'(value[20:16]);
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Register reads of the control part
+  // ===========================================================================
+  virtual function int unsigned read_datapath_reg(input int unsigned addr);
+    return 0;
+  endfunction
+
+  function int unsigned read_reg(input int unsigned addr);
+    int index;
+    if (reg_access_error(addr, 0)) return 0;
+    case (addr)
+      REG_ADDR_ID:           return REG_ID_VALUE;
+      REG_ADDR_CTRL:         return ctrl_word();
+      REG_ADDR_STATE:
+        return {23'd0, flushing(), 2'd0, mode_active[1:0], 1'b0, train_state[2:0]};
+      REG_ADDR_CMD:          return {cmd_go, 28'd0, cmd_target[2:0]};
+      REG_ADDR_SCHED_CTRL:   return {sched_armed, 28'd0, sched_target[2:0]};
+      REG_ADDR_SCHED_SYMBOL: return sched_symbol;
+      REG_ADDR_SYMBOL_COUNT: return symbol_count;
+      REG_ADDR_GAIN_INIT:    return gain_init;
+      REG_ADDR_AGC_CTRL:     return {agc_dwell[15:0], 11'd0, agc_shift[4:0]};
+      REG_ADDR_OFFSET_CTRL:  return offset_shift;
+      REG_ADDR_CLIP_WINDOW:  return clip_window;
+      REG_ADDR_SOFT_SCALE:   return soft_scale;
+      REG_ADDR_PI_CODE:      return pi_code;
+      REG_ADDR_DESKEW:       return deskew_word;
+      REG_ADDR_LANE_MAP:     return lane_map_word;
+      REG_ADDR_STATUS:       return {15'd0, cmd_err, 2'd0, sat_sticky, 4'd0, clip_sticky};
+      REG_ADDR_COEF_ADDR:    return coef_addr;
+      default: begin
+        if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES)
+          return dwell_frames[(addr - REG_ADDR_DWELL) / 4];
+        if (addr >= REG_ADDR_STEP && addr < REG_ADDR_STEP + 4 * NUM_CLASSES)
+          return step_word((addr - REG_ADDR_STEP) / 4);
+        if (addr >= REG_ADDR_CLIP_COUNT && addr < REG_ADDR_CLIP_COUNT + 4 * NUM_PAIRS) begin
+          index = int'(addr - REG_ADDR_CLIP_COUNT) / 4;
+          return clip_count[index];
+        end
+        return read_datapath_reg(addr);
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+  function void enter_soft_reset();
+    in_reset   = 1;
+    flush_left = 0;
+    clear_control();
+    on_soft_reset_set();
+  endfunction
+
+  // a reset ends: the next step is the first flush cycle
+  function void datapath_reset();
+    in_reset   = 0;
+    flush_left = FLUSH_CYCLES;
+    clear_control();
+    on_reset_release();
+  endfunction
+
+  // register file back to its reset values, then the release of the hard reset
+  function void hard_reset();
+    reset_registers();
+    datapath_reset();
+  endfunction
+
+  // ===========================================================================
+  // Clip detection on the ADC input register
+  // ===========================================================================
+  function bit clip_open(input int pair);
+    return clip_timer[pair] != 0;
+  endfunction
+
+  function void clip_update(input int pair, input int adc_lane0, input int adc_lane1);
+    bit rail;
+    rail = (adc_lane0 == int'(ADC_MIN) || adc_lane0 == int'(ADC_MAX) ||
+            adc_lane1 == int'(ADC_MIN) || adc_lane1 == int'(ADC_MAX));
+    if (rail) begin
+      if (clip_count[pair] < CLIP_COUNT_MAX) clip_count[pair]++;
+      clip_sticky[pair] = 1;
+      clip_timer[pair]  = clip_window;
+    end else if (clip_timer[pair] != 0) begin
+      clip_timer[pair]--;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Adaptation enables and step shifts of the state held in this cycle
+  // ===========================================================================
+  function bit class_enabled(input int cls);
+    case (cls)
+      ECHO_CLASS: return train_state >= ECHO_STATE && train_state <= DATA_STATE;
+      NEXT_CLASS: return train_state >= XTALK_STATE && train_state <= DATA_STATE;
+      FFE_CLASS:  return train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+      DFE_CLASS:  return train_state == EQUALIZER_STATE;
+      default:    return 0;
+    endcase
+  endfunction
+
+  function int mu_shift(input int cls);
+    bit train;
+    case (cls)
+      ECHO_CLASS: train = train_state == ECHO_STATE || train_state == XTALK_STATE;
+      NEXT_CLASS: train = train_state == XTALK_STATE;
+      FFE_CLASS:  train = train_state == EQUALIZER_STATE || train_state == EXPORT_STATE;
+      default:    train = 1;
+    endcase
+    return train ? mu_train[cls] : mu_track[cls];
+  endfunction
+
+  function bit slicer_on();
+    return train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+  endfunction
+
+  function bit canc_uses_final();
+    return train_state >= EQUALIZER_STATE;
+  endfunction
+
+  function bit agc_active();
+    return train_state == EQUALIZER_STATE && frame_phase() == 0 && frames_in_state < agc_dwell;
+  endfunction
+
+  // ===========================================================================
+  // End of an enabled cycle: counters and the frame boundary
+  // ===========================================================================
+  function void end_of_cycle();
+    bit taken;
+    int target;
+    for (int p = 0; p < NUM_PAIRS; p++) deskew_prev[p] = deskew_active[p];
+
+    // flush: configuration sampled every cycle, sequencer held
+    if (flushing()) begin
+      flush_left--;
+      for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
+      mode_active = mode_select;
+      return;
+    end
+
+    if (frame_phase() == FRAME_CYCLES - 1) begin
+      if (train_state == SILENT_STATE) mode_active = mode_select;
+      for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
+      if (frames_in_state < 32'h7FFF_FFFF) frames_in_state++;
+
+      // command, then schedule, then dwell expiry
+      taken  = 0;
+      target = train_state;
+      if (cmd_go) begin
+        cmd_go = 0;
+        taken  = 1;
+        target = cmd_target;
+      end else if (sched_armed && symbol_count >= sched_symbol) begin
+        sched_armed = 0;
+        taken       = 1;
+        target      = sched_target;
+      end else if (dwell_frames[train_state] != 0 &&
+                   frames_in_state >= dwell_frames[train_state] &&
+                   train_state < DATA_STATE) begin
+        taken  = 1;
+        target = train_state + 1;
+      end
+      if (taken) begin
+        if (target > DATA_STATE) begin
+          cmd_err = 1;
+        end else begin
+          train_state     = target;
+          frames_in_state = 0;
+        end
+      end
+    end
+
+    cycle++;
+    symbol_count += LANES;
+  endfunction
+
+endclass

@@ -1,0 +1,742 @@
+// =============================================================================
+// apd_model_fixed.svh : bit-exact transaction-level model of the block
+// =============================================================================
+
+class apd_model extends apd_model_ctrl;
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  localparam int CANC_PATHS = 1 + OTHER_PAIRS;
+
+  int num_echo_taps;
+  int num_next_taps;
+  int path_taps   [CANC_PATHS];
+  int path_source [NUM_PAIRS][CANC_PATHS];
+
+  // ===========================================================================
+  // Coefficients, stored values
+  // ===========================================================================
+  // canceller path 0 is the dense echo, path 1 + j the j-th NEXT disturber
+  int canc_coef  [NUM_PAIRS][CANC_PATHS][ECHO_TAPS_FULL];
+  int canc_sum   [NUM_PAIRS][CANC_PATHS][ECHO_TAPS_FULL / 2];
+  int ffe_coef   [NUM_PAIRS][FFE_TAPS];
+  int dfe_coef   [NUM_PAIRS][DFE_TAPS + 1];
+  int dfe_held   [NUM_PAIRS][DFE_TAPS + 1];
+
+  // ===========================================================================
+  // Receive-path histories, indexed by symbol or by output position
+  // ===========================================================================
+  int          adc_hist     [NUM_PAIRS][SYM_RING];
+  int          dac_hist     [NUM_PAIRS][SYM_RING];
+  int          dac_code     [NUM_PAIRS][FRAME_RING];
+  int          residual     [NUM_PAIRS][SYM_RING];
+  int          gained       [NUM_PAIRS][SYM_RING];
+  int          gained_code  [NUM_PAIRS][FRAME_RING];
+  int          ffe_acc      [NUM_PAIRS][SYM_RING];
+  int          ffe_out      [NUM_PAIRS][SYM_RING];
+  int          tent_u       [NUM_PAIRS][SYM_RING];
+  int          tent_d       [NUM_PAIRS][SYM_RING];
+  int          tent_err     [NUM_PAIRS][SYM_RING];
+  bit          tent_data    [NUM_PAIRS][SYM_RING];
+  bit          tent_valid   [NUM_PAIRS][SYM_RING];
+  int          desk_u       [NUM_PAIRS][SYM_RING];
+  int          desk_d       [NUM_PAIRS][SYM_RING];
+  bit          desk_data    [NUM_PAIRS][SYM_RING];
+  bit          desk_valid   [NUM_PAIRS][SYM_RING];
+  int          final_err    [NUM_PAIRS][SYM_RING];
+  bit          final_valid  [NUM_PAIRS][SYM_RING];
+  int          replica_acc  [NUM_PAIRS][LANES][CYC_RING];
+  int          replica      [NUM_PAIRS][LANES][CYC_RING];
+  int          offset       [NUM_PAIRS];
+  int          gain         [NUM_PAIRS];
+  logic [31:0] lfsr         [NUM_PAIRS];
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+  int pair_soft [NUM_PAIRS][LANES];
+  int pair_hard [NUM_PAIRS][LANES];
+  int pair_err  [NUM_PAIRS][LANES];
+  int lane_soft [NUM_PAIRS][LANES];
+  int lane_hard [NUM_PAIRS][LANES];
+  bit valid_out;
+
+  // ===========================================================================
+  // Coefficient writes in flight, one list per read cycle modulo 4
+  // ===========================================================================
+  int write_count [4];
+  int write_class [4][MAX_LMS_WRITES];
+  int write_pair  [4][MAX_LMS_WRITES];
+  int write_path  [4][MAX_LMS_WRITES];
+  int write_tap   [4][MAX_LMS_WRITES];
+  int write_value [4][MAX_LMS_WRITES];
+
+  // ===========================================================================
+  // Coefficient access channel
+  // ===========================================================================
+  bit access_busy;
+  bit access_done;
+  bit access_error;
+  bit access_write;
+  int access_class;
+  int access_pair;
+  int access_path;
+  int access_tap;
+  int access_wdata;
+  int access_rdata;
+  int access_first;
+  int access_finish;
+  bit access_serving;
+
+  function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
+    super.new();
+    booth_table_init();
+    num_echo_taps  = echo_taps;
+    num_next_taps  = next_taps;
+    path_taps[0]   = echo_taps;
+    for (int j = 0; j < OTHER_PAIRS; j++) path_taps[1 + j] = next_taps;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      path_source[p][0] = p;
+      for (int j = 0; j < OTHER_PAIRS; j++) path_source[p][1 + j] = other_pair(p, j);
+    end
+    access_busy = 0;
+    access_done = 0;
+    hard_reset();
+  endfunction
+
+  static function int other_pair(input int victim, input int index);
+    return (index < victim) ? index : index + 1;
+  endfunction
+
+  // ===========================================================================
+  // Datapath clear at reset and flush
+  // ===========================================================================
+  function void clear_pair(input int p);
+    for (int path = 0; path < CANC_PATHS; path++) begin
+      foreach (canc_coef[p][path][t]) canc_coef[p][path][t] = 0;
+      foreach (canc_sum[p][path][i]) canc_sum[p][path][i] = 0;
+    end
+    foreach (ffe_coef[p][k]) ffe_coef[p][k] = (k == FFE_MAIN_TAP) ? FFE_MAIN_STORED : 0;
+    foreach (dfe_coef[p][k]) begin
+      dfe_coef[p][k] = 0;
+      dfe_held[p][k] = 0;
+    end
+    for (int n = 0; n < SYM_RING; n++) begin
+      adc_hist[p][n]    = 0;
+      dac_hist[p][n]    = 0;
+      residual[p][n]    = 0;
+      gained[p][n]      = 0;
+      ffe_acc[p][n]     = 0;
+      ffe_out[p][n]     = 0;
+      tent_u[p][n]      = 0;
+      tent_d[p][n]      = 1;
+      tent_err[p][n]    = -PAM2_TARGET;
+      tent_data[p][n]   = 0;
+      tent_valid[p][n]  = 0;
+      desk_u[p][n]      = 0;
+      desk_d[p][n]      = 1;
+      desk_data[p][n]   = 0;
+      desk_valid[p][n]  = 0;
+      final_err[p][n]   = -PAM2_TARGET;
+      final_valid[p][n] = 0;
+    end
+    for (int f = 0; f < FRAME_RING; f++) begin
+      dac_code[p][f]    = regq(0, CANC_REG_SHIFT);
+      gained_code[p][f] = regq(0, FFE_REG_SHIFT);
+    end
+    for (int l = 0; l < LANES; l++)
+      for (int t = 0; t < CYC_RING; t++) begin
+        replica_acc[p][l][t] = 0;
+        replica[p][l][t]     = 0;
+      end
+    offset[p] = 0;
+    gain[p]   = gain_init;
+    lfsr[p]   = LFSR_SEED[p];
+    for (int l = 0; l < LANES; l++) begin
+      pair_soft[p][l] = 0;
+      pair_hard[p][l] = 1;
+      pair_err[p][l]  = -PAM2_TARGET;
+      lane_soft[p][l] = 0;
+      lane_hard[p][l] = 1;
+    end
+  endfunction
+
+  function void clear_datapath();
+    for (int p = 0; p < NUM_PAIRS; p++) clear_pair(p);
+    valid_out = 0;
+    for (int s = 0; s < 4; s++) write_count[s] = 0;
+    if (access_busy) finish_access(1);
+  endfunction
+
+  virtual function void on_soft_reset_set();
+    clear_datapath();
+  endfunction
+
+  virtual function void on_reset_release();
+    clear_datapath();
+  endfunction
+
+  // ===========================================================================
+  // Coefficient addressing
+  // ===========================================================================
+  function int stored_width(input int cls, input int tap);
+    case (cls)
+      ECHO_CLASS: return echo_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
+      NEXT_CLASS: return next_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
+      FFE_CLASS:  return FFE_COEF_W + COEF_XFRAC;
+      default:    return DFE_COEF_W + COEF_XFRAC;
+    endcase
+  endfunction
+
+  function bit coef_exists(input int cls, input int pair, input int path, input int tap);
+    if (pair < 0 || pair >= NUM_PAIRS) return 0;
+    case (cls)
+      ECHO_CLASS: return tap >= 0 && tap < num_echo_taps;
+      NEXT_CLASS: return path >= 0 && path < OTHER_PAIRS && tap >= 0 && tap < num_next_taps;
+      FFE_CLASS:  return tap >= 0 && tap < FFE_TAPS;
+      DFE_CLASS:  return tap >= 1 && tap <= DFE_TAPS;
+      default:    return 0;
+    endcase
+  endfunction
+
+  function int get_coef(int cls, int pair, int path, int tap);
+    if (!coef_exists(cls, pair, path, tap)) return 0;
+    case (cls)
+      ECHO_CLASS: return canc_coef[pair][0][tap];
+      NEXT_CLASS: return canc_coef[pair][1 + path][tap];
+      FFE_CLASS:  return ffe_coef[pair][tap];
+      default:    return dfe_coef[pair][tap];
+    endcase
+  endfunction
+
+  // poke a stored value, saturated to the stored width of the tap
+  function void set_coef(int cls, int pair, int path, int tap, int value);
+    int stored;
+    if (!coef_exists(cls, pair, path, tap)) return;
+    stored = int'(sat_signed(longint'(value), stored_width(cls, tap)));
+    case (cls)
+      ECHO_CLASS: canc_coef[pair][0][tap] = stored;
+      NEXT_CLASS: canc_coef[pair][1 + path][tap] = stored;
+      FFE_CLASS:  ffe_coef[pair][tap] = stored;
+      default:    dfe_coef[pair][tap] = stored;
+    endcase
+  endfunction
+
+  // LMS phase at which the lane of a tap reads it
+  static function int tap_phase(input int tap);
+    return (tap % BLOCK_TAPS) / LANES;
+  endfunction
+
+  function int access_phase(input int cls, input int e);
+    if (cls == ECHO_CLASS || cls == NEXT_CLASS) return (e - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    return e & (FRAME_CYCLES - 1);
+  endfunction
+
+  // ===========================================================================
+  // Coefficient access channel
+  // ===========================================================================
+  function void finish_access(input bit error);
+    access_busy    = 0;
+    access_done    = 1;
+    access_error   = error;
+    access_serving = 0;
+    if (error) access_rdata = 0;
+  endfunction
+
+  function void coef_access(bit we, int unsigned coef_addr_reg, int wdata);
+    access_busy    = 1;
+    access_done    = 0;
+    access_error   = 0;
+    access_serving = 0;
+    access_write   = we;
+    access_class   = int'((coef_addr_reg >> 16) & 7);
+    access_pair    = int'((coef_addr_reg >> 12) & 3);
+    access_path    = int'((coef_addr_reg >> 10) & 3);
+    access_tap     = int'(coef_addr_reg & 'h3FF);
+    access_wdata   = wdata;
+    access_rdata   = 0;
+    access_first   = cycle + 2;
+    access_finish  = -1;
+    if (in_reset || flushing() || soft_reset_bit ||
+        !coef_exists(access_class, access_pair, access_path, access_tap))
+      finish_access(1);
+  endfunction
+
+  function bit coef_access_done(output int rdata, output bit err);
+    rdata = access_rdata;
+    err   = access_error;
+    return access_done;
+  endfunction
+
+  // ===========================================================================
+  // Register reads of the datapath
+  // ===========================================================================
+  virtual function int unsigned read_datapath_reg(input int unsigned addr);
+    int index;
+    if (addr >= REG_ADDR_GAIN && addr < REG_ADDR_GAIN + 4 * NUM_PAIRS)
+      return gain[(addr - REG_ADDR_GAIN) / 4];
+    if (addr >= REG_ADDR_OFFSET && addr < REG_ADDR_OFFSET + 4 * NUM_PAIRS)
+      return offset[(addr - REG_ADDR_OFFSET) / 4];
+    if (addr >= REG_ADDR_DFE_TAP && addr < REG_ADDR_DFE_TAP + 4 * NUM_PAIRS * DFE_TAPS) begin
+      index = int'(addr - REG_ADDR_DFE_TAP) / 4;
+      return dfe_coef[index / DFE_TAPS][index % DFE_TAPS + 1] >>> COEF_XFRAC;
+    end
+    if (addr == REG_ADDR_COEF_DATA) return access_rdata;
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Residual, gain and FFE
+  // ===========================================================================
+  function void stage_residual(input int p);
+    int n;
+    int slot;
+    slot = (cycle - L_AFE_CYCLES - 1) & CYC_MASK;
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 1) + l;
+      residual[p][n & SYM_MASK] = int'(sat_signed(
+          (longint'(adc_hist[p][n & SYM_MASK]) <<< RES_FRAC) - longint'(offset[p]) -
+              longint'(replica[p][l][slot]),
+          RES_W));
+    end
+  endfunction
+
+  function void stage_gain(input int p);
+    int n;
+    int z;
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 2) + l;
+      z = int'(sat_signed((longint'(residual[p][n & SYM_MASK]) * gain[p] +
+                           (64'sd1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT, EQ_W));
+      gained[p][n & SYM_MASK] = z;
+
+      // regressor sample z[16g + 4] of frame g
+      if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FFE_PRE)
+        gained_code[p][(n >>> 4) & FRAME_MASK] = regq(z, FFE_REG_SHIFT);
+    end
+  endfunction
+
+  function void stage_ffe(input int p);
+    int n;
+    int m;
+    int z;
+    int f;
+    // output for ADC cycle cycle - 6
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 6) + l;
+      ffe_out[p][n & SYM_MASK] = int'(sat_signed(
+          (longint'(ffe_acc[p][n & SYM_MASK]) + (1 << (FFE_OUT_DROP - 1))) >>> FFE_OUT_DROP,
+          EQ_W));
+      ffe_acc[p][n & SYM_MASK] = 0;
+    end
+
+    // products of the gained-sample register with the taps held now
+    for (int l = 0; l < LANES; l++) begin
+      m = 2 * (cycle - 3) + l;
+      z = gained[p][m & SYM_MASK];
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        f = ffe_coef[p][k] >>> COEF_XFRAC;
+        ffe_acc[p][(m - FFE_PRE + k) & SYM_MASK] += int'((longint'(f) * z) >>> FFE_PROD_DROP);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Tentative slicer, deskew and final slicer
+  // ===========================================================================
+  function void stage_tentative(input int p);
+    int n;
+    int y;
+    int u;
+    int d;
+    int level;
+    longint feedback;
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 7) + l;
+      y = ffe_out[p][n & SYM_MASK];
+      if (train_state == DATA_STATE) begin
+        u     = y;
+        d     = (u >= 0) ? 1 : -1;
+        level = 2 * (u >>> FOLD_SHIFT) + 1;
+        tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
+      end else begin
+        feedback = 0;
+        for (int k = 1; k <= DFE_TAPS; k++)
+          feedback += longint'(tent_d[p][(n - k) & SYM_MASK]) * dfe_held[p][k];
+        u = int'(sat_signed(longint'(y) - feedback, EQ_W));
+        d = (u >= 0) ? 1 : -1;
+        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * d;
+      end
+      tent_u[p][n & SYM_MASK]     = u;
+      tent_d[p][n & SYM_MASK]     = d;
+      tent_data[p][n & SYM_MASK]  = (train_state == DATA_STATE);
+      tent_valid[p][n & SYM_MASK] = slicer_on();
+    end
+  endfunction
+
+  function void stage_deskew(input int p);
+    int m;
+    int source;
+    for (int l = 0; l < LANES; l++) begin
+      m      = 2 * (cycle - 8) + l;
+      source = (m - deskew_active[p]) & SYM_MASK;
+      desk_u[p][m & SYM_MASK]     = tent_u[p][source];
+      desk_d[p][m & SYM_MASK]     = tent_d[p][source];
+      desk_data[p][m & SYM_MASK]  = tent_data[p][source];
+      desk_valid[p][m & SYM_MASK] = tent_valid[p][source];
+    end
+  endfunction
+
+  function void stage_final(input int p);
+    int m;
+    int u;
+    int v;
+    int level;
+    for (int l = 0; l < LANES; l++) begin
+      m = (2 * (cycle - 11) + l) & SYM_MASK;
+      u = desk_u[p][m];
+      if (desk_data[p][m]) begin
+        v     = sign_extend(u, FOLD_W);
+        level = 2 * (v >>> FOLD_SHIFT) + 1;
+        pair_hard[p][l] = (v >>> FOLD_SHIFT) + 8;
+        pair_err[p][l]  = v - PAM16_STEP * level;
+      end else begin
+        v = u;
+        pair_hard[p][l] = (desk_d[p][m] > 0) ? 1 : 0;
+        pair_err[p][l]  = u - PAM2_TARGET * desk_d[p][m];
+      end
+      pair_soft[p][l]   = int'(sat_signed(
+          (longint'(v) * soft_scale + (1 << (SOFT_SHIFT - 1))) >>> SOFT_SHIFT, SOFT_W));
+      final_err[p][m]   = pair_err[p][l];
+      final_valid[p][m] = desk_valid[p][m];
+      valid_out        |= desk_valid[p][m];
+    end
+  endfunction
+
+  function void stage_crossbar();
+    for (int i = 0; i < NUM_PAIRS; i++)
+      for (int l = 0; l < LANES; l++) begin
+        lane_soft[i][l] = pair_soft[lane_map_of(i)][l];
+        lane_hard[i][l] = pair_hard[lane_map_of(i)][l];
+      end
+  endfunction
+
+  // ===========================================================================
+  // Cancellers: two-parallel fast FIR with Booth-row rounding
+  // ===========================================================================
+  // The multiples of DAC cycle t are broadcast now with the taps held now, and
+  // the transposed sums are kept by output index, so index t is complete here.
+  function void stage_canceller(input int p);
+    int t;
+    int x0;
+    int x1;
+    int xs;
+    int row0;
+    int row1;
+    int rows;
+    int c0;
+    int c1;
+    int hs;
+    int pa;
+    int pb;
+    int pc;
+    int slot;
+    int source;
+    t = cycle - 3;
+    for (int path = 0; path < CANC_PATHS; path++) begin
+      source = path_source[p][path];
+      x0     = dac_hist[source][(2 * t) & SYM_MASK];
+      x1     = dac_hist[source][(2 * t + 1) & SYM_MASK];
+      xs     = x0 + x1;
+      row0   = x0 + BOOTH_X_OFFSET;
+      row1   = x1 + BOOTH_X_OFFSET;
+      rows   = xs + BOOTH_X_OFFSET;
+      for (int i = 0; i < path_taps[path] / 2; i++) begin
+        c0   = canc_coef[p][path][2 * i] >>> COEF_XFRAC;
+        c1   = canc_coef[p][path][2 * i + 1] >>> COEF_XFRAC;
+        hs   = canc_sum[p][path][i];
+        pa   = x0 * ((c0 - ((c0 <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
+               int'(booth_low_table[row0][c0 & (BOOTH_LOW_SIZE - 1)]);
+        pb   = x1 * ((c1 - ((c1 <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
+               int'(booth_low_table[row1][c1 & (BOOTH_LOW_SIZE - 1)]);
+        pc   = xs * ((hs - ((hs <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
+               int'(booth_low_table[rows][hs & (BOOTH_LOW_SIZE - 1)]);
+        slot = (t + i) & CYC_MASK;
+        replica_acc[p][0][slot]                  += pa;
+        replica_acc[p][0][(slot + 1) & CYC_MASK] += pb;
+        replica_acc[p][1][slot]                  += pc - pa - pb;
+      end
+    end
+
+    // replica sum of echo and NEXT
+    slot = t & CYC_MASK;
+    for (int l = 0; l < LANES; l++) begin
+      replica[p][l][slot]     = int'(sat_signed(longint'(replica_acc[p][l][slot]), RES_W));
+      replica_acc[p][l][slot] = 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Shared LMS engine
+  // ===========================================================================
+  function void push_write(input int cls, input int pair, input int path, input int tap,
+                           input int value);
+    int slot;
+    slot = cycle & 3;
+    write_class[slot][write_count[slot]] = cls;
+    write_pair[slot][write_count[slot]]  = pair;
+    write_path[slot][write_count[slot]]  = path;
+    write_tap[slot][write_count[slot]]   = tap;
+    write_value[slot][write_count[slot]] = value;
+    write_count[slot]++;
+  endfunction
+
+  function bit access_slot(input int cls, input int pair, input int path, input int tap);
+    return access_serving && access_write && access_class == cls && access_pair == pair &&
+           access_path == path && access_tap == tap;
+  endfunction
+
+  function void lane_update(input int cls, input int pair, input int path, input int tap,
+                            input int err_code, input int regr_code, input int lane,
+                            input bit enable);
+    int stored;
+    int updated;
+    bit saturated;
+    if (!enable || access_slot(cls, pair, path, tap)) return;
+    stored  = get_coef(cls, pair, path, tap);
+    updated = lms_step(stored, err_code, regr_code, (cls == FFE_CLASS) ? -1 : 1, mu_shift(cls),
+                       leak_shift[cls], lane_dither(lfsr[pair], lane), stored_width(cls, tap),
+                       saturated);
+    if (saturated) sat_sticky[cls] = 1;
+    push_write(cls, pair, path, tap, updated);
+  endfunction
+
+  function void stage_lms();
+    int  canc_phase;
+    int  canc_frame;
+    int  eq_phase;
+    int  eq_frame;
+    int  n;
+    int  m;
+    int  tap;
+    int  lane;
+    int  cls;
+    int  canc_code;
+    int  eq_code;
+    int  regressor;
+    bit  pair_ok;
+    bit  canc_ok;
+    bit  eq_ok;
+    canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
+    eq_phase   = cycle & (FRAME_CYCLES - 1);
+    eq_frame   = (cycle - EQ_ERR_LAT) >>> PHASE_W;
+
+    // access served in this slot
+    if (access_serving) begin
+      if (!access_write)
+        access_rdata = get_coef(access_class, access_pair, access_path, access_tap);
+      else push_write(access_class, access_pair, access_path, access_tap,
+                      int'(sat_signed(longint'(access_wdata),
+                                      stored_width(access_class, access_tap))));
+    end
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      pair_ok = !freeze && !clip_open(p);
+      for (int par = 0; par < LANES; par++) begin
+        // canceller error of the state held now
+        canc_ok   = 0;
+        canc_code = 0;
+        if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
+          n         = 2 * (cycle - CANC_ERR_LAT) + par;
+          canc_code = errq(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
+          canc_ok   = 1;
+        end else if (canc_uses_final()) begin
+          m         = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
+          m         = m & SYM_MASK;
+          canc_code = errq(final_err[p][m], SLICER_ERR_SHIFT);
+          canc_ok   = final_valid[p][m];
+        end
+        canc_ok &= pair_ok;
+
+        // dense echo and NEXT lanes
+        for (int path = 0; path < CANC_PATHS; path++) begin
+          cls = (path == 0) ? ECHO_CLASS : NEXT_CLASS;
+          for (int b = 0; b < path_taps[path] / BLOCK_TAPS; b++) begin
+            tap       = BLOCK_TAPS * b + 2 * canc_phase + par;
+            lane      = (path == 0) ? LANE_BASE_ECHO + 2 * b + par :
+                        LANE_BASE_NEXT + 2 * NEXT_BLOCKS_FULL * (path - 1) + 2 * b + par;
+            regressor = dac_code[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK];
+            lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_code, regressor, lane,
+                        canc_ok && class_enabled(cls));
+          end
+        end
+
+        // tentative error for the FFE and DFE
+        n       = 2 * (cycle - EQ_ERR_LAT) + par;
+        eq_code = errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT);
+        eq_ok   = pair_ok && tent_valid[p][n & SYM_MASK];
+
+        for (int b = 0; b < FFE_BLOCKS; b++) begin
+          tap = BLOCK_TAPS * b + 2 * eq_phase + par;
+          if (tap < FFE_TAPS)
+            lane_update(FFE_CLASS, p, 0, tap, eq_code,
+                        gained_code[p][(eq_frame - b) & FRAME_MASK], LANE_BASE_FFE + 2 * b + par,
+                        eq_ok && class_enabled(FFE_CLASS));
+        end
+
+        tap       = 2 * eq_phase + par;
+        if (tap == 0) tap = DFE_TAPS;
+        regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
+                                        tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
+        lane_update(DFE_CLASS, p, 0, tap, eq_code, regressor, LANE_BASE_DFE + par,
+                    eq_ok && class_enabled(DFE_CLASS));
+      end
+    end
+  endfunction
+
+  // writes of the read cycle two cycles back land at the end of this cycle
+  function void apply_writes();
+    int slot;
+    int pair;
+    int tap;
+    int stored;
+    slot = (cycle - LMS_WR_LAT) & 3;
+    for (int w = 0; w < write_count[slot]; w++) begin
+      pair   = write_pair[slot][w];
+      tap    = write_tap[slot][w];
+      stored = write_value[slot][w];
+      case (write_class[slot][w])
+        ECHO_CLASS: canc_coef[pair][0][tap] = stored;
+        NEXT_CLASS: canc_coef[pair][1 + write_path[slot][w]][tap] = stored;
+        FFE_CLASS:  ffe_coef[pair][tap] = stored;
+        default:    dfe_coef[pair][tap] = stored;
+      endcase
+    end
+    write_count[slot] = 0;
+  endfunction
+
+  // ===========================================================================
+  // Offset loop, AGC and clip windows
+  // ===========================================================================
+  function void stage_loops(input int p);
+    int n;
+    int sum;
+    int z0;
+    int level;
+    if (!freeze && !clip_open(p)) begin
+      n   = 2 * (cycle - 2);
+      sum = residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK];
+      if (offset_shift > 0) sum += 1 << (offset_shift - 1);
+      sum = sum >>> offset_shift;
+      offset[p] = int'(sat_signed(longint'(offset[p]) + longint'(sum), OFFSET_W));
+    end
+
+    if (agc_active() && !freeze && !clip_open(p)) begin
+      z0    = gained[p][(2 * (cycle - 3)) & SYM_MASK];
+      level = ((z0 < 0) ? -z0 : z0) - AGC_TARGET;
+      gain[p] = gain[p] - (level >>> agc_shift);
+      if (gain[p] < 0) gain[p] = 0;
+      if (gain[p] > GAIN_MAX) gain[p] = GAIN_MAX;
+    end
+
+    n = 2 * (cycle - 1);
+    clip_update(p, adc_hist[p][n & SYM_MASK], adc_hist[p][(n + 1) & SYM_MASK]);
+  endfunction
+
+  // registers loaded from the taps held now
+  function void load_tap_registers(input int p);
+    for (int path = 0; path < CANC_PATHS; path++)
+      for (int i = 0; i < path_taps[path] / 2; i++)
+        canc_sum[p][path][i] = (canc_coef[p][path][2 * i] >>> COEF_XFRAC) +
+                               (canc_coef[p][path][2 * i + 1] >>> COEF_XFRAC);
+    for (int k = 1; k <= DFE_TAPS; k++) dfe_held[p][k] = dfe_coef[p][k] >>> COEF_XFRAC;
+  endfunction
+
+  // ===========================================================================
+  // One enabled cycle
+  // ===========================================================================
+  function void step(input int adc[4][2], input int dac[4][2]);
+    int n;
+    if (in_reset) begin
+      valid_out = 0;
+      return;
+    end
+
+    // flush: histories already hold the response to zero input
+    if (flushing()) begin
+      for (int p = 0; p < NUM_PAIRS; p++) gain[p] = gain_init;
+      valid_out = 0;
+      end_of_cycle();
+      return;
+    end
+
+    access_serving = access_busy && access_finish < 0 && cycle >= access_first &&
+                     access_phase(access_class, cycle) == tap_phase(access_tap);
+    if (access_serving) access_finish = cycle + LMS_WR_LAT;
+
+    // receive path, downstream readers see the registers held now
+    valid_out = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      stage_residual(p);
+      stage_gain(p);
+      stage_ffe(p);
+      stage_tentative(p);
+      stage_deskew(p);
+      stage_final(p);
+      stage_canceller(p);
+    end
+    stage_crossbar();
+    stage_lms();
+    access_serving = 0;
+
+    // port words of this cycle
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int l = 0; l < LANES; l++) begin
+        n = 2 * cycle + l;
+        adc_hist[p][n & SYM_MASK] = sign_extend(adc[p][l], ADC_W);
+        dac_hist[p][n & SYM_MASK] = sign_extend(dac[p][l], DAC_W);
+        if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
+          dac_code[p][(n >>> 4) & FRAME_MASK] = regq(dac_hist[p][n & SYM_MASK], CANC_REG_SHIFT);
+      end
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      stage_loops(p);
+      load_tap_registers(p);
+    end
+    apply_writes();
+    if (access_busy && access_finish == cycle) finish_access(0);
+
+    for (int p = 0; p < NUM_PAIRS; p++) lfsr[p] = lfsr_next(lfsr[p]);
+    end_of_cycle();
+  endfunction
+
+  // ===========================================================================
+  // Output ports and probes
+  // ===========================================================================
+  function bit out_valid();
+    return valid_out;
+  endfunction
+
+  function int out_soft(int lane_out, int l);
+    return lane_soft[lane_out][l];
+  endfunction
+
+  function int out_hard(int lane_out, int l);
+    return lane_hard[lane_out][l];
+  endfunction
+
+  function int slicer_error(int pair, int l);
+    return pair_err[pair][l];
+  endfunction
+
+  function int state();
+    return train_state;
+  endfunction
+
+  function int phi();
+    return frame_phase();
+  endfunction
+
+endclass

@@ -1,0 +1,14 @@
+// =============================================================================
+// apd_model_pkg.sv : reference models of the Apus-DSP receive block
+// =============================================================================
+
+package apd_model_pkg;
+
+  import apd_pkg::*;
+
+  `include "apd_model_util.svh"
+  `include "apd_model_ctrl.svh"
+  `include "apd_model_fixed.svh"
+  `include "apd_model_real.svh"
+
+endpackage

@@ -1,0 +1,481 @@
+// =============================================================================
+// apd_model_real.svh : double-precision model of the same architecture
+// =============================================================================
+
+class apd_real_model extends apd_model_ctrl;
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  localparam int CANC_PATHS = 1 + OTHER_PAIRS;
+
+  int num_echo_taps;
+  int num_next_taps;
+  int path_taps   [CANC_PATHS];
+  int path_source [NUM_PAIRS][CANC_PATHS];
+
+  // ===========================================================================
+  // Coefficients in stored units, no quantization
+  // ===========================================================================
+  real canc_coef [NUM_PAIRS][CANC_PATHS][ECHO_TAPS_FULL];
+  real canc_sum  [NUM_PAIRS][CANC_PATHS][ECHO_TAPS_FULL / 2];
+  real ffe_coef  [NUM_PAIRS][FFE_TAPS];
+  real dfe_coef  [NUM_PAIRS][DFE_TAPS + 1];
+  real dfe_held  [NUM_PAIRS][DFE_TAPS + 1];
+
+  // ===========================================================================
+  // Histories in the fixed-point model's units
+  // ===========================================================================
+  int  adc_hist    [NUM_PAIRS][SYM_RING];
+  int  dac_hist    [NUM_PAIRS][SYM_RING];
+  real dac_regr    [NUM_PAIRS][FRAME_RING];
+  real residual    [NUM_PAIRS][SYM_RING];
+  real gained      [NUM_PAIRS][SYM_RING];
+  real gained_regr [NUM_PAIRS][FRAME_RING];
+  real ffe_acc     [NUM_PAIRS][SYM_RING];
+  real ffe_out     [NUM_PAIRS][SYM_RING];
+  real tent_u      [NUM_PAIRS][SYM_RING];
+  int  tent_d      [NUM_PAIRS][SYM_RING];
+  real tent_err    [NUM_PAIRS][SYM_RING];
+  bit  tent_data   [NUM_PAIRS][SYM_RING];
+  bit  tent_valid  [NUM_PAIRS][SYM_RING];
+  real desk_u      [NUM_PAIRS][SYM_RING];
+  int  desk_d      [NUM_PAIRS][SYM_RING];
+  bit  desk_data   [NUM_PAIRS][SYM_RING];
+  bit  desk_valid  [NUM_PAIRS][SYM_RING];
+  real final_err   [NUM_PAIRS][SYM_RING];
+  bit  final_valid [NUM_PAIRS][SYM_RING];
+  real replica_acc [NUM_PAIRS][LANES][CYC_RING];
+  real replica     [NUM_PAIRS][LANES][CYC_RING];
+  real offset      [NUM_PAIRS];
+  real gain        [NUM_PAIRS];
+
+  real          pair_err [NUM_PAIRS][LANES];
+  bit           valid_out;
+  apd_err_meter meter    [NUM_PAIRS];
+
+  // ===========================================================================
+  // Coefficient writes in flight, one list per read cycle modulo 4
+  // ===========================================================================
+  int  write_count [4];
+  int  write_class [4][MAX_LMS_WRITES];
+  int  write_pair  [4][MAX_LMS_WRITES];
+  int  write_path  [4][MAX_LMS_WRITES];
+  int  write_tap   [4][MAX_LMS_WRITES];
+  real write_value [4][MAX_LMS_WRITES];
+
+  function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
+    super.new();
+    num_echo_taps  = echo_taps;
+    num_next_taps  = next_taps;
+    path_taps[0]   = echo_taps;
+    for (int j = 0; j < OTHER_PAIRS; j++) path_taps[1 + j] = next_taps;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      path_source[p][0] = p;
+      for (int j = 0; j < OTHER_PAIRS; j++)
+        path_source[p][1 + j] = (j < p) ? j : j + 1;
+      meter[p] = new();
+    end
+    hard_reset();
+  endfunction
+
+  // ===========================================================================
+  // Datapath clear at reset and flush
+  // ===========================================================================
+  function void clear_datapath();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int path = 0; path < CANC_PATHS; path++) begin
+        foreach (canc_coef[p][path][t]) canc_coef[p][path][t] = 0.0;
+        foreach (canc_sum[p][path][i]) canc_sum[p][path][i] = 0.0;
+      end
+      foreach (ffe_coef[p][k]) ffe_coef[p][k] = (k == FFE_MAIN_TAP) ? real'(FFE_MAIN_STORED) : 0.0;
+      foreach (dfe_coef[p][k]) begin
+        dfe_coef[p][k] = 0.0;
+        dfe_held[p][k] = 0.0;
+      end
+      for (int n = 0; n < SYM_RING; n++) begin
+        adc_hist[p][n]    = 0;
+        dac_hist[p][n]    = 0;
+        residual[p][n]    = 0.0;
+        gained[p][n]      = 0.0;
+        ffe_acc[p][n]     = 0.0;
+        ffe_out[p][n]     = 0.0;
+        tent_u[p][n]      = 0.0;
+        tent_d[p][n]      = 1;
+        tent_err[p][n]    = -PAM2_TARGET;
+        tent_data[p][n]   = 0;
+        tent_valid[p][n]  = 0;
+        desk_u[p][n]      = 0.0;
+        desk_d[p][n]      = 1;
+        desk_data[p][n]   = 0;
+        desk_valid[p][n]  = 0;
+        final_err[p][n]   = -PAM2_TARGET;
+        final_valid[p][n] = 0;
+      end
+      for (int f = 0; f < FRAME_RING; f++) begin
+        dac_regr[p][f]    = 0.0;
+        gained_regr[p][f] = 0.0;
+      end
+      for (int l = 0; l < LANES; l++)
+        for (int t = 0; t < CYC_RING; t++) begin
+          replica_acc[p][l][t] = 0.0;
+          replica[p][l][t]     = 0.0;
+        end
+      offset[p] = 0.0;
+      gain[p]   = gain_init;
+      for (int l = 0; l < LANES; l++) pair_err[p][l] = -PAM2_TARGET / real'(PAM16_STEP);
+      meter[p].clear();
+    end
+    valid_out = 0;
+    for (int s = 0; s < 4; s++) write_count[s] = 0;
+  endfunction
+
+  virtual function void on_soft_reset_set();
+    clear_datapath();
+  endfunction
+
+  virtual function void on_reset_release();
+    clear_datapath();
+  endfunction
+
+  // ===========================================================================
+  // Coefficient peek and poke, stored units
+  // ===========================================================================
+  function real get_coef(int cls, int pair, int path, int tap);
+    case (cls)
+      ECHO_CLASS: return canc_coef[pair][0][tap];
+      NEXT_CLASS: return canc_coef[pair][1 + path][tap];
+      FFE_CLASS:  return ffe_coef[pair][tap];
+      default:    return dfe_coef[pair][tap];
+    endcase
+  endfunction
+
+  function void set_coef(int cls, int pair, int path, int tap, real value);
+    case (cls)
+      ECHO_CLASS: canc_coef[pair][0][tap] = value;
+      NEXT_CLASS: canc_coef[pair][1 + path][tap] = value;
+      FFE_CLASS:  ffe_coef[pair][tap] = value;
+      default:    dfe_coef[pair][tap] = value;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Receive path
+  // ===========================================================================
+  function void stage_front(input int p);
+    int  n;
+    int  m;
+    int  slot;
+    real z;
+    slot = (cycle - L_AFE_CYCLES - 1) & CYC_MASK;
+    // residual and gain
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 1) + l;
+      residual[p][n & SYM_MASK] = real'(adc_hist[p][n & SYM_MASK]) * (1 << RES_FRAC) -
+                                  offset[p] - replica[p][l][slot];
+      n = 2 * (cycle - 2) + l;
+      z = residual[p][n & SYM_MASK] * gain[p] / real'(1 << GAIN_SHIFT);
+      gained[p][n & SYM_MASK] = z;
+      if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FFE_PRE)
+        gained_regr[p][(n >>> 4) & FRAME_MASK] = z / real'(1 << (FFE_REG_SHIFT - 1));
+    end
+
+    // FFE output for ADC cycle cycle - 6
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 6) + l;
+      ffe_out[p][n & SYM_MASK] = ffe_acc[p][n & SYM_MASK] / real'(1 << FFE_OUT_DROP);
+      ffe_acc[p][n & SYM_MASK] = 0.0;
+    end
+
+    // FFE products with the taps held now
+    for (int l = 0; l < LANES; l++) begin
+      m = 2 * (cycle - 3) + l;
+      z = gained[p][m & SYM_MASK];
+      for (int k = 0; k < FFE_TAPS; k++)
+        ffe_acc[p][(m - FFE_PRE + k) & SYM_MASK] +=
+            ffe_coef[p][k] * z / real'(1 << (FFE_PROD_DROP + COEF_XFRAC));
+    end
+  endfunction
+
+  function void stage_slicers(input int p);
+    int  n;
+    int  m;
+    int  source;
+    real y;
+    real u;
+    real v;
+    real feedback;
+    int  d;
+    real level;
+    // tentative slicer and DFE
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (cycle - 7) + l;
+      y = ffe_out[p][n & SYM_MASK];
+      if (train_state == DATA_STATE) begin
+        u     = y;
+        d     = (u >= 0.0) ? 1 : -1;
+        level = 2.0 * $floor(u / (1 << FOLD_SHIFT)) + 1.0;
+        tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
+      end else begin
+        feedback = 0.0;
+        for (int k = 1; k <= DFE_TAPS; k++)
+          feedback += tent_d[p][(n - k) & SYM_MASK] * dfe_held[p][k];
+        u = y - feedback;
+        d = (u >= 0.0) ? 1 : -1;
+        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * d;
+      end
+      tent_u[p][n & SYM_MASK]     = u;
+      tent_d[p][n & SYM_MASK]     = d;
+      tent_data[p][n & SYM_MASK]  = (train_state == DATA_STATE);
+      tent_valid[p][n & SYM_MASK] = slicer_on();
+    end
+
+    // deskew
+    for (int l = 0; l < LANES; l++) begin
+      m      = 2 * (cycle - 8) + l;
+      source = (m - deskew_active[p]) & SYM_MASK;
+      desk_u[p][m & SYM_MASK]     = tent_u[p][source];
+      desk_d[p][m & SYM_MASK]     = tent_d[p][source];
+      desk_data[p][m & SYM_MASK]  = tent_data[p][source];
+      desk_valid[p][m & SYM_MASK] = tent_valid[p][source];
+    end
+
+    // final slicer after the FEXT delay
+    for (int l = 0; l < LANES; l++) begin
+      m = (2 * (cycle - 11) + l) & SYM_MASK;
+      u = desk_u[p][m];
+      if (desk_data[p][m]) begin
+        v = u - 8192.0 * $floor((u + 4096.0) / 8192.0);
+        level = 2.0 * $floor(v / (1 << FOLD_SHIFT)) + 1.0;
+        final_err[p][m] = v - PAM16_STEP * level;
+      end else begin
+        final_err[p][m] = u - PAM2_TARGET * desk_d[p][m];
+      end
+      final_valid[p][m] = desk_valid[p][m];
+      pair_err[p][l]    = final_err[p][m] / real'(PAM16_STEP);
+      if (desk_valid[p][m]) meter[p].add(pair_err[p][l], desk_data[p][m]);
+      valid_out |= desk_valid[p][m];
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cancellers, same transposed structure in real arithmetic
+  // ===========================================================================
+  function void stage_canceller(input int p);
+    int  t;
+    int  slot;
+    int  source;
+    real x0;
+    real x1;
+    real pa;
+    real pb;
+    real pc;
+    real scale;
+    scale = 1.0 / real'(1 << (CANC_TRUNC + COEF_XFRAC));
+    t     = cycle - 3;
+    for (int path = 0; path < CANC_PATHS; path++) begin
+      source = path_source[p][path];
+      x0     = dac_hist[source][(2 * t) & SYM_MASK] * scale;
+      x1     = dac_hist[source][(2 * t + 1) & SYM_MASK] * scale;
+      for (int i = 0; i < path_taps[path] / 2; i++) begin
+        pa   = canc_coef[p][path][2 * i] * x0;
+        pb   = canc_coef[p][path][2 * i + 1] * x1;
+        pc   = canc_sum[p][path][i] * (x0 + x1);
+        slot = (t + i) & CYC_MASK;
+        replica_acc[p][0][slot]                  += pa;
+        replica_acc[p][0][(slot + 1) & CYC_MASK] += pb;
+        replica_acc[p][1][slot]                  += pc - pa - pb;
+      end
+    end
+    slot = t & CYC_MASK;
+    for (int l = 0; l < LANES; l++) begin
+      replica[p][l][slot]     = replica_acc[p][l][slot];
+      replica_acc[p][l][slot] = 0.0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // LMS engine, real step equal to the fixed-point step
+  // ===========================================================================
+  function void lane_update(input int cls, input int pair, input int path, input int tap,
+                            input real err, input real regr, input bit enable);
+    real stored;
+    real updated;
+    int  slot;
+    if (!enable) return;
+    stored  = get_coef(cls, pair, path, tap);
+    updated = stored + ((cls == FFE_CLASS) ? -1.0 : 1.0) * err * regr / (2.0 ** mu_shift(cls));
+    if (leak_shift[cls] != 0) updated -= stored / (2.0 ** leak_shift[cls]);
+    slot = cycle & 3;
+    write_class[slot][write_count[slot]] = cls;
+    write_pair[slot][write_count[slot]]  = pair;
+    write_path[slot][write_count[slot]]  = path;
+    write_tap[slot][write_count[slot]]   = tap;
+    write_value[slot][write_count[slot]] = updated;
+    write_count[slot]++;
+  endfunction
+
+  function void stage_lms();
+    int  canc_phase;
+    int  canc_frame;
+    int  eq_phase;
+    int  eq_frame;
+    int  n;
+    int  m;
+    int  tap;
+    int  cls;
+    real canc_err;
+    real eq_err;
+    real regressor;
+    bit  pair_ok;
+    bit  canc_ok;
+    bit  eq_ok;
+    canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
+    eq_phase   = cycle & (FRAME_CYCLES - 1);
+    eq_frame   = (cycle - EQ_ERR_LAT) >>> PHASE_W;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      pair_ok = !freeze && !clip_open(p);
+      for (int par = 0; par < LANES; par++) begin
+        canc_ok  = 0;
+        canc_err = 0.0;
+        if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
+          n        = 2 * (cycle - CANC_ERR_LAT) + par;
+          canc_err = residual[p][n & SYM_MASK] / real'(1 << ECHO_ERR_SHIFT);
+          canc_ok  = 1;
+        end else if (canc_uses_final()) begin
+          m        = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
+          m        = m & SYM_MASK;
+          canc_err = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
+          canc_ok  = final_valid[p][m];
+        end
+        canc_ok &= pair_ok;
+
+        for (int path = 0; path < CANC_PATHS; path++) begin
+          cls = (path == 0) ? ECHO_CLASS : NEXT_CLASS;
+          if (canc_ok && class_enabled(cls))
+            for (int b = 0; b < path_taps[path] / BLOCK_TAPS; b++) begin
+              tap = BLOCK_TAPS * b + 2 * canc_phase + par;
+              lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_err,
+                          dac_regr[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK], 1);
+            end
+        end
+
+        n      = 2 * (cycle - EQ_ERR_LAT) + par;
+        eq_err = tent_err[p][n & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT);
+        eq_ok  = pair_ok && tent_valid[p][n & SYM_MASK];
+        for (int b = 0; b < FFE_BLOCKS; b++) begin
+          tap = BLOCK_TAPS * b + 2 * eq_phase + par;
+          if (tap < FFE_TAPS)
+            lane_update(FFE_CLASS, p, 0, tap, eq_err, gained_regr[p][(eq_frame - b) & FRAME_MASK],
+                        eq_ok && class_enabled(FFE_CLASS));
+        end
+
+        tap       = 2 * eq_phase + par;
+        if (tap == 0) tap = DFE_TAPS;
+        regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
+                                        tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
+        lane_update(DFE_CLASS, p, 0, tap, eq_err, regressor, eq_ok && class_enabled(DFE_CLASS));
+      end
+    end
+  endfunction
+
+  function void apply_writes();
+    int slot;
+    slot = (cycle - LMS_WR_LAT) & 3;
+    for (int w = 0; w < write_count[slot]; w++)
+      set_coef(write_class[slot][w], write_pair[slot][w], write_path[slot][w], write_tap[slot][w],
+               write_value[slot][w]);
+    write_count[slot] = 0;
+  endfunction
+
+  // ===========================================================================
+  // One enabled cycle
+  // ===========================================================================
+  function void step(input int adc[4][2], input int dac[4][2]);
+    int  n;
+    real z0;
+    if (in_reset) begin
+      valid_out = 0;
+      return;
+    end
+    if (flushing()) begin
+      for (int p = 0; p < NUM_PAIRS; p++) gain[p] = gain_init;
+      valid_out = 0;
+      end_of_cycle();
+      return;
+    end
+
+    valid_out = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      stage_front(p);
+      stage_slicers(p);
+      stage_canceller(p);
+    end
+    stage_lms();
+
+    // port words of this cycle
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int l = 0; l < LANES; l++) begin
+        n = 2 * cycle + l;
+        adc_hist[p][n & SYM_MASK] = sign_extend(adc[p][l], ADC_W);
+        dac_hist[p][n & SYM_MASK] = sign_extend(dac[p][l], DAC_W);
+        if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
+          dac_regr[p][(n >>> 4) & FRAME_MASK] =
+              dac_hist[p][n & SYM_MASK] / real'(1 << (CANC_REG_SHIFT - 1));
+      end
+
+    // offset loop, AGC and clip windows
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!freeze && !clip_open(p)) begin
+        n = 2 * (cycle - 2);
+        offset[p] += (residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK]) /
+                     (2.0 ** offset_shift);
+      end
+      if (agc_active() && !freeze && !clip_open(p)) begin
+        z0       = gained[p][(2 * (cycle - 3)) & SYM_MASK];
+        gain[p] -= (((z0 < 0.0) ? -z0 : z0) - AGC_TARGET) / (2.0 ** agc_shift);
+      end
+      n = 2 * (cycle - 1);
+      clip_update(p, adc_hist[p][n & SYM_MASK], adc_hist[p][(n + 1) & SYM_MASK]);
+    end
+
+    // registers loaded from the taps held now, then the write-back
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int path = 0; path < CANC_PATHS; path++)
+        for (int i = 0; i < path_taps[path] / 2; i++)
+          canc_sum[p][path][i] = canc_coef[p][path][2 * i] + canc_coef[p][path][2 * i + 1];
+      for (int k = 1; k <= DFE_TAPS; k++) dfe_held[p][k] = dfe_coef[p][k] / real'(1 << COEF_XFRAC);
+    end
+    apply_writes();
+    end_of_cycle();
+  endfunction
+
+  // ===========================================================================
+  // Outputs and measurements
+  // ===========================================================================
+  function bit out_valid();
+    return valid_out;
+  endfunction
+
+  function real slicer_error(int pair, int l);
+    return pair_err[pair][l];
+  endfunction
+
+  function real mse(int pair);
+    return meter[pair].mse();
+  endfunction
+
+  function real snr_db(int pair);
+    return meter[pair].snr_db();
+  endfunction
+
+  function int state();
+    return train_state;
+  endfunction
+
+  function int phi();
+    return frame_phase();
+  endfunction
+
+endclass
