@@ -1,0 +1,6 @@
+rtl/pkg/apd_pkg.sv
+rtl/regs/apd_cadence.sv
+rtl/regs/apd_sequencer.sv
+rtl/regs/apd_regfile.sv
+dv/unit/regs/apd_regs_model.sv
+dv/unit/regs/tb.sv

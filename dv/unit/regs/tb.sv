@@ -1,0 +1,1255 @@
+// =============================================================================
+// tb.sv : control units testbench with register and sequencer model
+// =============================================================================
+
+// the checks compare zero-extended values on purpose
+/* verilator lint_off WIDTHEXPAND */
+module tb;
+  import apd_pkg::*;
+  import apd_regs_model_pkg::*;
+
+  localparam int HALF_PERIOD = 5;
+  localparam int STAND_TAPS = 200;
+  localparam int SOAK_OPS = 12000;
+  localparam int MAX_REPORTS = 20;
+
+  // register offsets
+  localparam bit [11:0] A_ID = 12'h000;
+  localparam bit [11:0] A_CTRL = 12'h004;
+  localparam bit [11:0] A_STATE = 12'h008;
+  localparam bit [11:0] A_CMD = 12'h00C;
+  localparam bit [11:0] A_SCHED_CTRL = 12'h010;
+  localparam bit [11:0] A_SCHED_SYMBOL = 12'h014;
+  localparam bit [11:0] A_SYMBOL_COUNT = 12'h018;
+  localparam bit [11:0] A_DWELL = 12'h020;
+  localparam bit [11:0] A_STEP = 12'h040;
+  localparam bit [11:0] A_GAIN_INIT = 12'h060;
+  localparam bit [11:0] A_AGC_CTRL = 12'h064;
+  localparam bit [11:0] A_STATUS = 12'h080;
+  localparam bit [11:0] A_CLIP_COUNT = 12'h084;
+  localparam bit [11:0] A_GAIN = 12'h0A0;
+  localparam bit [11:0] A_OFFSET = 12'h0B0;
+  localparam bit [11:0] A_COEF_ADDR = 12'h0C0;
+  localparam bit [11:0] A_COEF_DATA = 12'h0C4;
+  localparam bit [11:0] A_DFE_TAP = 12'h100;
+
+  localparam bit [31:0] GO = 32'h8000_0000;
+
+  // ===========================================================================
+  // Clock, reset and stimulus signals
+  // ===========================================================================
+  logic clk = 1'b0;
+  always #HALF_PERIOD clk = ~clk;
+
+  logic                                               rst_n;
+  logic                                               psel;
+  logic                                               penable;
+  logic                                               pwrite;
+  logic         [           11:0]                     paddr;
+  logic         [           31:0]                     pwdata;
+  logic         [            3:0]                     pstrb;
+  logic         [            2:0]                     pprot;
+  logic         [           31:0]                     prdata;
+  logic                                               pready;
+  logic                                               pslverr;
+
+  logic         [            3:0]                     clip_rand;
+  logic         [            3:0]                     clip_dir;
+  logic         [            5:0]                     sat_rand;
+  logic         [            5:0]                     sat_dir;
+  logic         [            3:0]                     clip_event;
+  logic         [            5:0]                     sat_event;
+  gain_t        [  NUM_PAIRS-1:0]                     gain;
+  offset_t      [  NUM_PAIRS-1:0]                     offset;
+  logic         [  NUM_PAIRS-1:0][        15:0][13:0] dfe_taps;
+
+  logic                                               acc_req;
+  coef_addr_t                                         acc_addr;
+  logic                                               acc_we;
+  lms_coef_t                                          acc_wdata;
+  logic                                               acc_done;
+  logic                                               acc_err;
+  lms_coef_t                                          acc_rdata;
+  logic                                               run_force;
+  logic                                               run_value;
+
+  // interconnect
+  logic                                               soft_rst;
+  logic                                               freeze;
+  logic         [            1:0]                     mode_req;
+  logic                                               master;
+  logic                                               cmd_go;
+  logic         [            2:0]                     cmd_target;
+  logic                                               sched_armed;
+  logic         [            2:0]                     sched_target;
+  logic         [           31:0]                     sched_symbol;
+  logic         [      ST_DATA:0][        15:0]       dwell;
+  step_cfg_t    [NUM_CLASSES-1:0]                     step_cfg;
+  gain_t                                              gain_init;
+  logic         [    SHIFT_W-1:0]                     agc_shift;
+  logic         [           15:0]                     agc_dwell;
+  logic         [            3:0]                     offset_shift;
+  logic         [           15:0]                     clip_window;
+  logic         [            7:0]                     soft_scale;
+  logic         [       PI_W-1:0]                     pi_code;
+  logic         [  NUM_PAIRS-1:0][DESKEW_W-1:0]       deskew;
+  logic         [  NUM_PAIRS-1:0][         1:0]       lane_map;
+  logic                                               cmd_taken;
+  logic                                               sched_taken;
+  logic                                               cmd_err;
+  train_state_e                                       state;
+  logic                                               agc_active;
+  logic                                               en;
+  logic         [    PHASE_W-1:0]                     phi;
+  logic                                               frame_end;
+  logic                                               dp_rst_n;
+  logic                                               flush;
+  logic                                               run;
+  logic         [            1:0]                     mode_active;
+  logic         [           31:0]                     symbol_count;
+  logic                                               regfile_run;
+
+  assign clip_event  = clip_rand | clip_dir;
+  assign sat_event   = sat_rand | sat_dir;
+  assign regfile_run = run_force ? run_value : run;
+
+  // ===========================================================================
+  // Units under test
+  // ===========================================================================
+  apd_cadence u_cadence (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_soft_rst    (soft_rst),
+      .i_mode_req    (mode_req),
+      .i_state       (state),
+      .o_en          (en),
+      .o_phi         (phi),
+      .o_frame_end   (frame_end),
+      .o_dp_rst_n    (dp_rst_n),
+      .o_flush       (flush),
+      .o_run         (run),
+      .o_mode_active (mode_active),
+      .o_symbol_count(symbol_count)
+  );
+
+  apd_sequencer u_sequencer (
+      .i_clk         (clk),
+      .i_rst_n       (dp_rst_n),
+      .i_en          (en),
+      .i_run         (run),
+      .i_frame_end   (frame_end),
+      .i_symbol_count(symbol_count),
+      .i_dwell       (dwell),
+      .i_agc_dwell   (agc_dwell),
+      .i_cmd_go      (cmd_go),
+      .i_cmd_target  (cmd_target),
+      .i_sched_armed (sched_armed),
+      .i_sched_target(sched_target),
+      .i_sched_symbol(sched_symbol),
+      .o_state       (state),
+      .o_agc_active  (agc_active),
+      .o_cmd_taken   (cmd_taken),
+      .o_sched_taken (sched_taken),
+      .o_cmd_err     (cmd_err)
+  );
+
+  apd_regfile u_regfile (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .i_pprot       (pprot),
+      .o_prdata      (prdata),
+      .o_pready      (pready),
+      .o_pslverr     (pslverr),
+      .o_soft_rst    (soft_rst),
+      .o_freeze      (freeze),
+      .o_mode_req    (mode_req),
+      .o_master      (master),
+      .o_cmd_go      (cmd_go),
+      .o_cmd_target  (cmd_target),
+      .o_sched_armed (sched_armed),
+      .o_sched_target(sched_target),
+      .o_sched_symbol(sched_symbol),
+      .o_dwell       (dwell),
+      .o_step_cfg    (step_cfg),
+      .o_gain_init   (gain_init),
+      .o_agc_shift   (agc_shift),
+      .o_agc_dwell   (agc_dwell),
+      .o_offset_shift(offset_shift),
+      .o_clip_window (clip_window),
+      .o_soft_scale  (soft_scale),
+      .o_pi_code     (pi_code),
+      .o_deskew      (deskew),
+      .o_lane_map    (lane_map),
+      .i_cmd_taken   (cmd_taken),
+      .i_sched_taken (sched_taken),
+      .i_state       (state),
+      .i_mode_active (mode_active),
+      .i_flush       (flush),
+      .i_run         (regfile_run),
+      .i_symbol_count(symbol_count),
+      .i_clip_event  (clip_event),
+      .i_sat_event   (sat_event),
+      .i_cmd_err     (cmd_err),
+      .i_gain        (gain),
+      .i_offset      (offset),
+      .i_dfe_taps    (dfe_taps),
+      .o_acc_req     (acc_req),
+      .o_acc_addr    (acc_addr),
+      .o_acc_we      (acc_we),
+      .o_acc_wdata   (acc_wdata),
+      .i_acc_done    (acc_done),
+      .i_acc_err     (acc_err),
+      .i_acc_rdata   (acc_rdata)
+  );
+
+  // ===========================================================================
+  // Model, stepped on the clock edge with the stimulus of the cycle
+  // ===========================================================================
+  apd_regs_model model;
+  int            errors;
+  bit            check_en;
+
+  function automatic model_in_t sample ();
+    model_in_t in;
+    in.rst_n      = rst_n;
+    in.psel       = psel;
+    in.penable    = penable;
+    in.pwrite     = pwrite;
+    in.paddr      = paddr;
+    in.pwdata     = pwdata;
+    in.pstrb      = pstrb;
+    in.clip_event = clip_event;
+    in.sat_event  = sat_event;
+    in.gain       = gain;
+    in.offset     = offset;
+    in.dfe        = dfe_taps;
+    in.acc_done   = acc_done;
+    in.acc_err    = acc_err;
+    in.acc_rdata  = acc_rdata;
+    in.run_force  = run_force;
+    in.run_value  = run_value;
+    return in;
+  endfunction
+
+  always @(posedge clk) model.step(sample ());
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR t=%0t %s", $time, what);
+    if (errors == MAX_REPORTS) $fatal(1, "FAIL: too many mismatches");
+  endfunction
+
+  function automatic void check_value(input string name, input longint got, input longint exp);
+    if (got != exp) fail($sformatf("%s got 0x%0h expected 0x%0h", name, got, exp));
+  endfunction
+
+  // every output of the three units against the model, once per cycle
+  function automatic void check_cycle();
+    model_in_t  in;
+    model_out_t mo;
+    in = sample ();
+    mo = model.outputs(in);
+
+    check_value("o_en", en, model.en);
+    check_value("o_phi", phi, model.phi);
+    check_value("o_frame_end", frame_end, model.frame_end);
+    check_value("o_dp_rst_n", dp_rst_n, model.dp_rst_n);
+    check_value("o_flush", flush, model.flush);
+    check_value("o_run", run, model.run);
+    check_value("o_mode_active", mode_active, model.mode_active);
+    check_value("o_symbol_count", symbol_count, model.symbol_count);
+    check_value("o_state", state, model.state);
+    check_value("o_agc_active", agc_active, mo.agc_active);
+    check_value("o_cmd_taken", cmd_taken, mo.cmd_taken);
+    check_value("o_sched_taken", sched_taken, mo.sched_taken);
+    check_value("o_cmd_err", cmd_err, mo.cmd_err);
+
+    check_value("o_soft_rst", soft_rst, model.soft_rst);
+    check_value("o_freeze", freeze, model.freeze);
+    check_value("o_mode_req", mode_req, model.mode);
+    check_value("o_master", master, model.master);
+    check_value("o_cmd_go", cmd_go, model.cmd_go);
+    check_value("o_cmd_target", cmd_target, model.cmd_target);
+    check_value("o_sched_armed", sched_armed, model.sched_armed);
+    check_value("o_sched_target", sched_target, model.sched_target);
+    check_value("o_sched_symbol", sched_symbol, model.sched_symbol);
+    for (int s = 0; s < 6; s++) begin
+      check_value($sformatf("o_dwell[%0d]", s), dwell[s], model.dwell[s]);
+      check_value($sformatf("mu_train[%0d]", s), step_cfg[s].mu_train, model.mu_train[s]);
+      check_value($sformatf("mu_track[%0d]", s), step_cfg[s].mu_track, model.mu_track[s]);
+      check_value($sformatf("leak[%0d]", s), step_cfg[s].leak, model.leak[s]);
+    end
+    check_value("o_gain_init", gain_init, model.gain_init);
+    check_value("o_agc_shift", agc_shift, model.agc_shift);
+    check_value("o_agc_dwell", agc_dwell, model.agc_dwell);
+    check_value("o_offset_shift", offset_shift, model.offset_shift);
+    check_value("o_clip_window", clip_window, model.clip_window);
+    check_value("o_soft_scale", soft_scale, model.soft_scale);
+    check_value("o_pi_code", pi_code, model.pi_code);
+    for (int p = 0; p < 4; p++) begin
+      check_value($sformatf("o_deskew[%0d]", p), deskew[p], model.deskew[p]);
+      check_value($sformatf("o_lane_map[%0d]", p), lane_map[p], model.lane_map[p]);
+    end
+
+    if (psel && penable) begin
+      check_value("o_pready", pready, mo.pready);
+      if (pready) begin
+        check_value("o_pslverr", pslverr, mo.pslverr);
+        if (!pwrite && !pslverr) check_value("o_prdata", prdata, mo.prdata);
+      end
+    end
+    check_value("o_acc_req", acc_req, mo.acc_req);
+    if (acc_req) begin
+      check_value("o_acc_addr.cls", acc_addr.cls, model.coef_class);
+      check_value("o_acc_addr.pair", acc_addr.pair, model.coef_pair);
+      check_value("o_acc_addr.path", acc_addr.path, model.coef_path);
+      check_value("o_acc_addr.tap", acc_addr.tap, model.coef_tap);
+      check_value("o_acc_we", acc_we, pwrite);
+      check_value("o_acc_wdata", {12'd0, acc_wdata}, mo.acc_wdata);
+    end
+  endfunction
+
+  always @(negedge clk) if (check_en) check_cycle();
+
+  // ===========================================================================
+  // Coverage of requests that meet, and direct cadence checks
+  // ===========================================================================
+  int       cov_cmd_write_take;
+  int       cov_sched_write_take;
+  int       cov_w1c_set;
+  int       cov_all_due;
+  int       cov_run_drop;
+  bit       last_frame_end;
+  int       last_state;
+  bit       last_rst_n;
+  bit [1:0] last_mode;
+
+  always @(negedge clk) begin
+    if (check_en && rst_n) begin
+      if (psel && penable && pwrite && pready && paddr == A_CMD && pstrb[3] && cmd_taken)
+        cov_cmd_write_take++;
+      if (psel && penable && pwrite && pready && paddr == A_SCHED_CTRL && pstrb[3] && sched_taken)
+        cov_sched_write_take++;
+      if (psel && penable && pwrite && pready && paddr == A_STATUS &&
+          (({15'd0, cmd_err, 2'd0, sat_event, 4'd0, clip_event} & pwdata) != 0))
+        cov_w1c_set++;
+      if (frame_end && run && cmd_go && model.schedule_due() && dwell[state] != 0 &&
+          model.frames + 1 >= int'(dwell[state]) && state != ST_DATA)
+        cov_all_due++;
+      // a mode change is only seen after a boundary in silent
+      if (last_rst_n && mode_active != last_mode && !(last_frame_end && last_state == 0))
+        fail("mode changed away from a silent frame boundary");
+    end
+    last_frame_end = frame_end;
+    last_state     = state;
+    last_rst_n     = rst_n;
+    last_mode      = mode_active;
+  end
+
+  // ===========================================================================
+  // Datapath stand-ins
+  // ===========================================================================
+  int event_rate;
+  bit live_random;
+
+  initial begin
+    clip_rand = '0;
+    sat_rand  = '0;
+    gain      = '0;
+    offset    = '0;
+    dfe_taps  = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      for (int p = 0; p < 4; p++) clip_rand[p] = (event_rate > 0) && ($urandom % event_rate == 0);
+      for (int c = 0; c < 6; c++) sat_rand[c] = (event_rate > 0) && ($urandom % event_rate == 0);
+      if (live_random) begin
+        gain[$urandom%4]                  = gain_t'($urandom);
+        offset[$urandom%4]                = offset_t'($urandom);
+        dfe_taps[$urandom%4][$urandom%16] = 14'($urandom);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Coefficient channel stand-in
+  // ===========================================================================
+  lms_coef_t coef_mem        [int];
+  int        stand_wait;
+  int        stand_requests;
+  int        stand_aborts;
+  int        stand_last_wait;
+
+  initial begin
+    bit         busy;
+    int         left;
+    coef_addr_t held_addr;
+    bit         held_we;
+    lms_coef_t  held_wdata;
+    int         key;
+    busy      = 0;
+    acc_done  = 0;
+    acc_err   = 0;
+    acc_rdata = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      acc_done  = 0;
+      acc_err   = 0;
+      acc_rdata = lms_coef_t'($urandom);
+      if (busy && !acc_req) begin
+        busy = 0;
+        stand_aborts++;
+      end else if (!busy && acc_req) begin
+        busy            = 1;
+        left            = (stand_wait < 0) ? int'($urandom % 8) : stand_wait;
+        stand_last_wait = left;
+        held_addr       = acc_addr;
+        held_we         = acc_we;
+        held_wdata      = acc_wdata;
+        stand_requests++;
+      end else if (busy) begin
+        if (acc_addr != held_addr || acc_we != held_we || acc_wdata != held_wdata)
+          fail("access channel changed while waiting");
+      end
+      if (busy) begin
+        if (left == 0) begin
+          key      = int'(held_addr);
+          acc_done = 1;
+          acc_err  = (held_addr.tap >= STAND_TAPS);
+          if (!acc_err) begin
+            if (held_we) coef_mem[key] = held_wdata;
+            acc_rdata = coef_mem.exists(key) ? coef_mem[key] : lms_coef_t'(key * 37);
+          end
+          busy = 0;
+        end else begin
+          left--;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // APB driver
+  // ===========================================================================
+  bit [3:0] hook_clip;
+  bit [5:0] hook_sat;
+  int       last_waits;
+
+  // start with now set to drive the setup phase in the current cycle
+  task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                     input bit [3:0] strb, output bit [31:0] rdata, output bit err,
+                     input bit now = 0);
+    int waits;
+    if (!now) begin
+      @(posedge clk);
+      #1;
+    end
+    psel    = 1;
+    penable = 0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(posedge clk);
+    #1;
+    penable  = 1;
+    clip_dir = hook_clip;
+    sat_dir  = hook_sat;
+    waits    = 0;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      waits++;
+      if (waits > 2000) $fatal(1, "FAIL: PREADY never rose at 0x%0h", addr);
+    end
+    rdata      = prdata;
+    err        = pslverr;
+    last_waits = waits;
+    @(posedge clk);
+    #1;
+    psel      = 0;
+    penable   = 0;
+    pwrite    = 1'($urandom);
+    paddr     = 12'($urandom);
+    pwdata    = $urandom;
+    pstrb     = 4'($urandom);
+    clip_dir  = '0;
+    sat_dir   = '0;
+    hook_clip = '0;
+    hook_sat  = '0;
+  endtask
+
+  task automatic wr(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb = 4'hF,
+                    input bit expect_err = 0);
+    bit [31:0] rdata;
+    bit        err;
+    apb(1, addr, data, strb, rdata, err);
+    if (err != expect_err)
+      fail($sformatf("write 0x%03h PSLVERR %0d expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic rd(input bit [11:0] addr, output bit [31:0] data, output bit err);
+    apb(0, addr, 32'd0, 4'h0, data, err);
+  endtask
+
+  task automatic rd_expect(input bit [11:0] addr, input bit [31:0] exp, input bit [31:0] mask = '1);
+    bit [31:0] data;
+    bit        err;
+    rd(addr, data, err);
+    if (err) fail($sformatf("read 0x%03h gave PSLVERR", addr));
+    else if ((data & mask) != (exp & mask))
+      fail($sformatf("read 0x%03h = 0x%08h expected 0x%08h", addr, data, exp));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic hard_reset();
+    @(posedge clk);
+    #1;
+    rst_n   = 0;
+    psel    = 0;
+    penable = 0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1;
+  endtask
+
+  task automatic wait_run();
+    int guard;
+    guard = 0;
+    while (!run) begin
+      @(negedge clk);
+      if (++guard > 5000) $fatal(1, "FAIL: run never rose");
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_state(input int target);
+    int guard;
+    guard = 0;
+    while (state != target) begin
+      @(negedge clk);
+      if (++guard > 20000) $fatal(1, "FAIL: state %0d never reached", target);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_boundaries(input int count);
+    int seen;
+    seen = 0;
+    while (seen < count) begin
+      @(negedge clk);
+      if (frame_end) seen++;
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  // soft reset with a given MODE, then wait for the end of the flush
+  task automatic restart(input bit [1:0] mode);
+    wr(A_CTRL, {28'd0, mode, 2'b01});
+    wr(A_CTRL, {28'd0, mode, 2'b00});
+    wait_run();
+  endtask
+
+  // ===========================================================================
+  // Register table from the interface datasheet
+  // ===========================================================================
+  typedef enum int {
+    RO,
+    RW,
+    W1C
+  } access_e;
+
+  typedef struct {
+    bit [11:0]       offset;
+    access_e access;
+    bit [31:0]       reset;
+    bit [31:0]       mask;
+    bit              live;
+  } reg_desc_t;
+
+  reg_desc_t regs[$];
+
+  function automatic void add(input bit [11:0] offset, input access_e access,
+                              input bit [31:0] reset, input bit [31:0] mask, input bit live = 0);
+    reg_desc_t d;
+    d.offset = offset;
+    d.access = access;
+    d.reset  = reset;
+    d.mask   = mask;
+    d.live   = live;
+    regs.push_back(d);
+  endfunction
+
+  function automatic void build_table();
+    add(A_ID, RO, 32'h4150_0100, '1);
+    add(A_CTRL, RW, 32'h0, 32'h0000_001F);
+    add(A_STATE, RO, 32'h0, 32'h0000_0137, 1);
+    add(A_CMD, RW, 32'h0, 32'h8000_0007);
+    add(A_SCHED_CTRL, RW, 32'h0, 32'h8000_0007);
+    add(A_SCHED_SYMBOL, RW, 32'h0, '1);
+    add(A_SYMBOL_COUNT, RO, 32'h0, '1, 1);
+    for (int s = 0; s < 6; s++) add(A_DWELL + 12'(4 * s), RW, 32'h0, 32'h0000_FFFF);
+    for (int c = 0; c < 6; c++) add(A_STEP + 12'(4 * c), RW, 32'h0000_0C08, 32'h001F_1F1F);
+    add(A_GAIN_INIT, RW, 32'h0000_0800, 32'h0000_3FFF);
+    add(A_AGC_CTRL, RW, 32'h0100_0008, 32'hFFFF_001F);
+    add(12'h068, RW, 32'h0000_000A, 32'h0000_000F);
+    add(12'h06C, RW, 32'h0000_0040, 32'h0000_FFFF);
+    add(12'h070, RW, 32'h0000_0040, 32'h0000_00FF);
+    add(12'h074, RW, 32'h0000_0000, 32'h0000_007F);
+    add(12'h078, RW, 32'h0000_0000, 32'h1F1F_1F1F);
+    add(12'h07C, RW, 32'h0000_00E4, 32'h0000_00FF);
+    add(A_STATUS, W1C, 32'h0, 32'h0001_3F0F);
+    for (int p = 0; p < 4; p++) add(A_CLIP_COUNT + 12'(4 * p), RO, 32'h0, 32'h0000_FFFF);
+    for (int p = 0; p < 4; p++) add(A_GAIN + 12'(4 * p), RO, 32'h0, 32'h0000_3FFF, 1);
+    for (int p = 0; p < 4; p++) add(A_OFFSET + 12'(4 * p), RO, 32'h0, '1, 1);
+    add(A_COEF_ADDR, RW, 32'h0, 32'h0007_3FFF);
+    for (int n = 0; n < 64; n++) add(A_DFE_TAP + 12'(4 * n), RO, 32'h0, '1, 1);
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(input bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // ===========================================================================
+  // Directed tests
+  // ===========================================================================
+  task automatic test_reset_values();
+    bit [31:0] data;
+    bit        err;
+    // first cycle after the hard reset
+    hard_reset();
+    apb(0, A_ID, 0, 0, data, err, 1);
+    if (err || data != 32'h4150_0100) fail($sformatf("ID in first cycle = 0x%08h", data));
+    hard_reset();
+    apb(1, A_DWELL + 12'd8, 32'h0000_1234, 4'hF, data, err, 1);
+    if (err) fail("write in first cycle after reset failed");
+    rd_expect(A_DWELL + 12'd8, 32'h0000_1234);
+    hard_reset();
+    apb(0, A_COEF_DATA, 0, 0, data, err, 1);
+    if (!err) fail("COEF_DATA right after reset did not fail");
+
+    hard_reset();
+    live_random = 0;
+    idle(2);
+    foreach (regs[i]) begin
+      bit [31:0] exp;
+      int        n;
+      exp = regs[i].reset;
+      if (regs[i].offset >= A_GAIN && regs[i].offset < A_GAIN + 12'h10) begin
+        exp = 32'(gain[(regs[i].offset-A_GAIN)/4]);
+      end else if (regs[i].offset >= A_OFFSET && regs[i].offset < A_OFFSET + 12'h10) begin
+        exp = 32'(signed'(offset[(regs[i].offset-A_OFFSET)/4]));
+      end else if (regs[i].offset >= A_DFE_TAP) begin
+        n   = (regs[i].offset - A_DFE_TAP) / 4;
+        exp = 32'(signed'(dfe_taps[n/16][n%16]));
+      end
+      // FLUSH is checked against the model only
+      rd_expect(regs[i].offset, exp, (regs[i].offset == A_STATE) ? 32'hFFFF_FEFF : '1);
+    end
+    live_random = 1;
+  endtask
+
+  task automatic test_access_types();
+    bit [31:0] shadow[int];
+    bit [31:0] data;
+    bit [31:0] value;
+    bit [3:0] strb;
+    bit err;
+    bit [11:0] unmapped[16] = '{
+        12'h01C,
+        12'h038,
+        12'h03C,
+        12'h058,
+        12'h05C,
+        12'h094,
+        12'h098,
+        12'h09C,
+        12'h0C8,
+        12'h0FC,
+        12'h200,
+        12'h7F0,
+        12'hFFC,
+        12'h005,
+        12'h102,
+        12'h083
+    };
+
+    // keep the sequencer held so that GO and ARMED stay as written
+    wr(A_CTRL, 32'h1);
+    foreach (regs[i]) if (regs[i].access == RW) shadow[regs[i].offset] = 32'h0;
+    shadow[A_CTRL] = 32'h1;
+    foreach (regs[i]) begin
+      if (regs[i].access != RW || regs[i].offset == A_CTRL) continue;
+      shadow[regs[i].offset] = regs[i].reset;
+    end
+
+    repeat (6) begin
+      foreach (regs[i]) begin
+        if (regs[i].access != RW) continue;
+        value = $urandom;
+        strb  = ($urandom % 2) ? 4'hF : 4'($urandom);
+        if (regs[i].offset == A_CTRL) value[0] = 1'b1;
+        if (regs[i].offset == A_CTRL) strb[0] = 1'b1;
+        wr(regs[i].offset, value, strb);
+        shadow[regs[i].offset] = (shadow[regs[i].offset] & ~strobe_mask(strb)) |
+            (value & strobe_mask(strb));
+        rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask);
+      end
+    end
+
+    // read-only registers refuse writes
+    foreach (regs[i]) begin
+      if (regs[i].access != RO || ($urandom % 4 != 0 && regs[i].offset >= A_DFE_TAP)) continue;
+      wr(regs[i].offset, $urandom, 4'hF, 1);
+    end
+    rd_expect(A_ID, 32'h4150_0100);
+
+    // unmapped and misaligned offsets
+    foreach (unmapped[i]) begin
+      wr(unmapped[i], $urandom, 4'hF, 1);
+      rd(unmapped[i], data, err);
+      if (!err) fail($sformatf("read of unmapped 0x%03h did not fail", unmapped[i]));
+    end
+    repeat (40) begin
+      bit [11:0] addr;
+      addr = 12'h200 + 12'($urandom % 12'hE00);
+      wr(addr, $urandom, 4'($urandom), 1);
+    end
+
+    // nothing moved
+    foreach (regs[i]) begin
+      if (regs[i].access == RW) rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask);
+    end
+    wr(A_CTRL, 32'h0);
+    foreach (regs[i]) begin
+      if (regs[i].access == RW && regs[i].offset != A_CTRL) wr(regs[i].offset, regs[i].reset);
+    end
+  endtask
+
+  task automatic test_status();
+    bit [31:0] data;
+    bit        err;
+    event_rate = 0;
+    wr(A_CTRL, 32'h0);
+    wr(A_STATUS, '1);
+    rd_expect(A_STATUS, 32'h0);
+
+    // one pulse on pairs 1, 3 and classes 0, 5
+    @(posedge clk);
+    #1;
+    clip_dir = 4'b1010;
+    sat_dir  = 6'b100001;
+    @(posedge clk);
+    #1;
+    clip_dir = '0;
+    sat_dir  = '0;
+    rd_expect(A_STATUS, 32'h0000_210A);
+    wr(A_STATUS, 32'h0000_0002, 4'b0001);
+    rd_expect(A_STATUS, 32'h0000_2108);
+    wr(A_STATUS, '1, 4'b0010);
+    rd_expect(A_STATUS, 32'h0000_0008);
+
+    // hardware set and W1C clear in one cycle
+    hook_clip = 4'b0101;
+    hook_sat  = 6'b000010;
+    wr(A_STATUS, '1);
+    rd_expect(A_STATUS, 32'h0000_0205);
+    for (int p = 0; p < 4; p++) rd_expect(A_CLIP_COUNT + 12'(4 * p), 32'd1);
+
+    // pulses counted once each, then saturation at 16 bits
+    repeat (5) begin
+      @(posedge clk);
+      #1;
+      clip_dir = 4'b0001;
+      @(posedge clk);
+      #1;
+      clip_dir = '0;
+    end
+    @(posedge clk);
+    #1;
+    clip_dir = 4'b0100;
+    repeat (65540) @(posedge clk);
+    #1;
+    clip_dir = '0;
+    rd_expect(A_CLIP_COUNT, 32'd6);
+    rd_expect(A_CLIP_COUNT + 12'd4, 32'd1);
+    rd_expect(A_CLIP_COUNT + 12'd8, 32'h0000_FFFF);
+
+    // the soft reset clears counters and status, and keeps configuration
+    wr(A_GAIN_INIT, 32'h0000_1357);
+    wr(A_CTRL, 32'h1);
+    rd_expect(A_STATUS, 32'h0);
+    rd_expect(A_CLIP_COUNT + 12'd8, 32'h0);
+    rd_expect(A_GAIN_INIT, 32'h0000_1357);
+    wr(A_CTRL, 32'h0);
+
+    // first cycle after the soft reset ends, then during the flush
+    wr(A_CTRL, 32'h1);
+    wr(A_CTRL, 32'h0);
+    apb(0, A_COEF_DATA, 0, 0, data, err, 1);
+    if (!err) fail("COEF_DATA in first cycle after soft reset did not fail");
+    apb(0, A_STATUS, 0, 0, data, err, 1);
+    if (err || data != 0) fail("STATUS read after soft reset");
+    wr(A_GAIN_INIT, 32'h0000_0800);
+  endtask
+
+  task automatic coef_access(input bit write, input bit [31:0] value, input int wait_cycles,
+                             input bit expect_err, output bit [31:0] rdata, input bit now = 0);
+    bit err;
+    int requests;
+    requests   = stand_requests;
+    stand_wait = wait_cycles;
+    apb(write, A_COEF_DATA, value, 4'hF, rdata, err, now);
+    if (err != expect_err) fail($sformatf("COEF_DATA PSLVERR %0d expected %0d", err, expect_err));
+    if (wait_cycles >= 0 && stand_requests != requests + 1) fail("COEF_DATA made no request");
+    if (wait_cycles >= 0 && last_waits != wait_cycles)
+      fail($sformatf("COEF_DATA took %0d wait states, expected %0d", last_waits, wait_cycles));
+    stand_wait = -1;
+  endtask
+
+  task automatic test_coef();
+    bit [31:0] data;
+    bit [31:0] values[8] = '{
+        32'h0001_2345,
+        32'hFFFF_FFFB,
+        32'h7FFF_FFFF,
+        32'h8000_0000,
+        32'hFFF7_FFFF,
+        32'h0008_0000,
+        32'h0007_FFFF,
+        32'hFFF8_0000
+    };
+    bit [31:0] expect_values[8] = '{
+        32'h0001_2345,
+        32'hFFFF_FFFB,
+        32'h0007_FFFF,
+        32'hFFF8_0000,
+        32'hFFF8_0000,
+        32'h0007_FFFF,
+        32'h0007_FFFF,
+        32'hFFF8_0000
+    };
+    int requests;
+
+    restart(2'd0);
+    wr(A_COEF_ADDR, {13'd0, 3'd0, 2'd0, 2'd1, 2'd0, 10'd5});
+    foreach (values[i]) begin
+      coef_access(1, values[i], i % 8, 0, data);
+      coef_access(0, 0, (i + 3) % 8, 0, data);
+      if (data != expect_values[i])
+        fail($sformatf("COEF_DATA read 0x%08h expected 0x%08h", data, expect_values[i]));
+    end
+
+    // NEXT class goes through, taps outside the stand-in fail
+    wr(A_COEF_ADDR, {13'd0, 3'd1, 2'd0, 2'd3, 2'd2, 10'd17});
+    coef_access(1, 32'hFFFF_F000, 2, 0, data);
+    coef_access(0, 0, 1, 0, data);
+    if (data != 32'hFFFF_F000) fail("NEXT coefficient read back");
+    wr(A_COEF_ADDR, {13'd0, 3'd0, 2'd0, 2'd0, 2'd0, 10'd300});
+    coef_access(0, 0, 4, 1, data);
+    coef_access(1, 5, 0, 1, data);
+
+    // classes not built fail at once without a request
+    for (int c = 4; c < 8; c++) begin
+      wr(A_COEF_ADDR, {13'd0, 3'(c), 2'd0, 2'd0, 2'd0, 10'd1});
+      requests = stand_requests;
+      coef_access(0, 0, -1, 1, data);
+      if (stand_requests != requests || last_waits != 0) fail("class 4 to 7 made a request");
+    end
+
+    // refused while SOFT_RST is set, also in the cycle right after it is
+    // written, while the datapath still runs
+    wr(A_COEF_ADDR, {13'd0, 3'd2, 2'd0, 2'd2, 2'd0, 10'd4});
+    wr(A_CTRL, 32'h1);
+    requests = stand_requests;
+    coef_access(1, 32'h55, -1, 1, data, 1);
+    coef_access(0, 0, -1, 1, data);
+    if (stand_requests != requests || last_waits != 0) fail("access made a request in reset");
+    wr(A_CTRL, 32'h0);
+    wait_run();
+    coef_access(1, 32'h333, 3, 0, data);
+
+    // the datapath stops while an access waits
+    requests = stand_aborts;
+    fork
+      begin
+        bit err;
+        stand_wait = 12;
+        apb(1, A_COEF_DATA, 32'h777, 4'hF, data, err);
+        if (!err || last_waits > 4) fail("access not ended when the datapath stopped");
+      end
+      begin
+        repeat (5) @(posedge clk);
+        #1;
+        run_force = 1;
+        run_value = 0;
+        repeat (3) @(posedge clk);
+        #1;
+        run_force = 0;
+        cov_run_drop++;
+      end
+    join
+    idle(2);
+    if (stand_aborts != requests + 1) fail("stand-in did not see the aborted access");
+    coef_access(0, 0, 2, 0, data);
+    if (data != 32'h333) fail($sformatf("aborted write took effect, read 0x%08h", data));
+    stand_wait = -1;
+  endtask
+
+  // strobe spacing, flush length, phase and symbol count in one mode
+  task automatic check_cadence(input bit [1:0] mode);
+    int           period;
+    int           gap;
+    int           cycles;
+    int           enabled;
+    int           guard;
+    longint       e_index;
+    bit     [1:0] active;
+    active = (mode == 2'd3) ? 2'd2 : mode;
+    period = 1 << active;
+
+    wr(A_CTRL, {28'd0, mode, 2'b00});
+    guard = 0;
+    while (mode_active != active) begin
+      @(negedge clk);
+      if (++guard > 200) fail("mode did not change in silent");
+    end
+
+    gap = 0;
+    for (int n = 0; n < 40;) begin
+      @(negedge clk);
+      gap++;
+      if (en) begin
+        if (n > 0 && gap != period) fail($sformatf("mode %0d strobe gap %0d", mode, gap));
+        gap = 0;
+        n++;
+      end
+    end
+
+    // flush after a soft reset
+    @(posedge clk);
+    #1;
+    wr(A_CTRL, {28'd0, mode, 2'b01});
+    wr(A_CTRL, {28'd0, mode, 2'b00});
+    while (!dp_rst_n) @(negedge clk);
+    if (!flush || phi != 0) fail("flush did not start at phase 0");
+    cycles  = 0;
+    enabled = 0;
+    while (flush) begin
+      cycles++;
+      if (en) enabled++;
+      if (en && phi != 3'(enabled - 1)) fail("phase in flush");
+      @(negedge clk);
+    end
+    if (enabled != FLUSH_CYCLES) fail($sformatf("flush of %0d enabled cycles", enabled));
+    if (cycles < 127 * period + 1 || cycles > 128 * period)
+      fail($sformatf("flush of %0d cycles at mode %0d", cycles, mode));
+    if (!run || phi != 0 || symbol_count != 0) fail("run start");
+
+    e_index = 0;
+    while (e_index < 100) begin
+      if (en) begin
+        if (phi != 3'(e_index % 8)) fail("phase");
+        if (frame_end != (phi == 7)) fail("frame end");
+        if (symbol_count != 32'(2 * e_index)) fail("symbol count");
+        e_index++;
+      end else if (frame_end) begin
+        fail("frame end without enable");
+      end
+      @(negedge clk);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic test_cadence();
+    check_cadence(2'd1);
+    check_cadence(2'd2);
+    check_cadence(2'd3);
+    check_cadence(2'd0);
+
+    // a mode request outside silent waits for silent
+    wr(A_CMD, GO | 32'd1);
+    wait_state(1);
+    wr(A_CTRL, {28'd0, 2'd1, 2'b00});
+    wait_boundaries(6);
+    if (mode_active != 2'd0) fail("mode changed outside silent");
+    wr(A_CMD, GO | 32'd0);
+    wait_state(0);
+    wait_boundaries(1);
+    if (mode_active != 2'd1) fail("mode not taken in silent");
+    wr(A_CTRL, 32'h0);
+    wait_boundaries(2);
+  endtask
+
+  // state at each frame boundary against the dwell table
+  task automatic test_dwell();
+    int dwell_frames[6] = '{2, 3, 1, 4, 2, 5};
+    int expected[$];
+    int agc_cycles;
+    wr(A_CTRL, 32'h1);
+    for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'(dwell_frames[s]));
+    wr(A_AGC_CTRL, {16'd2, 16'd8});
+    wr(A_CTRL, 32'h0);
+    wait_run();
+    for (int s = 0; s < 5; s++) repeat (dwell_frames[s]) expected.push_back(s);
+    repeat (12) expected.push_back(5);
+    agc_cycles = 0;
+    foreach (expected[i]) begin
+      do begin
+        @(negedge clk);
+        if (agc_active) begin
+          agc_cycles++;
+          if (state != ST_EQUALIZER) fail("AGC outside the equalizer state");
+        end
+      end while (!frame_end);
+      if (state != expected[i])
+        fail($sformatf("boundary %0d in state %0d expected %0d", i, state, expected[i]));
+    end
+    if (agc_cycles != 2 * 8 * 1) fail($sformatf("AGC window of %0d cycles", agc_cycles));
+
+    // AGC_DWELL past the dwell of the state, and zero
+    wr(A_DWELL + 12'd12, 32'd3);
+    wr(A_AGC_CTRL, {16'd5, 16'd8});
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    agc_cycles = 0;
+    while (state == ST_EQUALIZER) begin
+      if (agc_active) agc_cycles++;
+      @(negedge clk);
+    end
+    if (agc_cycles < 3 * 8 - 2 || agc_cycles > 3 * 8) fail("AGC window longer than the state");
+    wr(A_DWELL + 12'd12, 32'd0);
+    wr(A_AGC_CTRL, {16'd0, 16'd8});
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    repeat (60) begin
+      @(negedge clk);
+      if (agc_active) fail("AGC active with AGC_DWELL zero");
+    end
+    wr(A_AGC_CTRL, {16'd256, 16'd8});
+    for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'd0);
+  endtask
+
+  task automatic test_commands();
+    bit [31:0] data;
+    bit        err;
+    bit [31:0] target_symbol;
+    bit [31:0] previous;
+    int        guard;
+
+    // command
+    wr(A_CMD, GO | 32'd2);
+    wait_boundaries(1);
+    if (state != ST_XTALK) fail("command not taken at the next boundary");
+    rd_expect(A_CMD, 32'd2);
+
+    // schedule
+    target_symbol = symbol_count + 32'd301;
+    wr(A_SCHED_SYMBOL, target_symbol);
+    wr(A_SCHED_CTRL, GO | 32'd4);
+    previous = 0;
+    guard    = 0;
+    forever begin
+      @(negedge clk);
+      if (++guard > 5000) begin
+        fail("schedule never taken");
+        break;
+      end
+      if (frame_end) begin
+        if (sched_taken) begin
+          if (symbol_count < target_symbol || previous >= target_symbol)
+            fail("schedule taken at the wrong boundary");
+          break;
+        end
+        previous = symbol_count;
+      end
+    end
+    @(negedge clk);
+    if (state != ST_DFE_EXPORT) fail("schedule target not entered");
+    rd_expect(A_SCHED_CTRL, 32'd4);
+
+    // command, schedule and dwell due at one boundary
+    wr(A_CTRL, 32'h1);
+    wr(A_DWELL, 32'd1);
+    wr(A_DWELL + 12'd12, 32'd1);
+    wr(A_DWELL + 12'd16, 32'd1);
+    wr(A_SCHED_SYMBOL, 32'd0);
+    wr(A_SCHED_CTRL, GO | 32'd4);
+    wr(A_CMD, GO | 32'd3);
+    wr(A_CTRL, 32'h0);
+    wait_run();
+    wait_boundaries(1);
+    if (state != ST_EQUALIZER) fail("command did not win");
+    rd_expect(A_SCHED_CTRL, GO | 32'd4);
+    wait_boundaries(1);
+    if (state != ST_DFE_EXPORT) fail("schedule did not win over dwell");
+    rd_expect(A_SCHED_CTRL, 32'd4);
+    wait_boundaries(1);
+    if (state != ST_DATA) fail("dwell expiry");
+    for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'd0);
+
+    // targets 6 and 7
+    wr(A_STATUS, '1);
+    wr(A_CMD, GO | 32'd6);
+    wait_boundaries(2);
+    if (state != ST_DATA) fail("target 6 changed the state");
+    rd_expect(A_CMD, 32'd6);
+    rd_expect(A_STATUS, 32'h0001_0000, 32'h0001_0000);
+    wr(A_STATUS, 32'h0001_0000);
+    rd_expect(A_STATUS, 32'h0, 32'h0001_0000);
+    wr(A_SCHED_CTRL, GO | 32'd7);
+    wait_boundaries(2);
+    if (state != ST_DATA) fail("target 7 changed the state");
+    rd_expect(A_SCHED_CTRL, 32'd7);
+    rd_expect(A_STATUS, 32'h0001_0000, 32'h0001_0000);
+    apb(0, A_STATE, 0, 0, data, err);
+    if (err || data[2:0] != 3'd5) fail("STATE register");
+  endtask
+
+  // ===========================================================================
+  // Random traffic against the model
+  // ===========================================================================
+  task automatic soak();
+    bit [31:0] data;
+    bit        err;
+    bit [11:0] addr;
+    bit [31:0] value;
+    int        pick;
+    event_rate = 16;
+    for (int op = 0; op < SOAK_OPS; op++) begin
+      pick = $urandom % 100;
+      if (pick < 3 && run) begin
+        // short soft reset
+        wr(A_CTRL, {27'd0, 1'($urandom), 2'($urandom), 1'($urandom), 1'b1});
+        wr(A_CTRL, {27'd0, 1'($urandom), 2'($urandom), 1'($urandom), 1'b0});
+      end else if (pick < 4) begin
+        wr(A_CTRL, {27'd0, 1'($urandom), 2'($urandom), 1'($urandom), 1'b0});
+      end else if (pick < 14) begin
+        wr(A_CMD, {1'($urandom), 28'($urandom), 3'($urandom)}, 4'($urandom) | 4'b1000);
+      end else if (pick < 20) begin
+        wr(A_SCHED_SYMBOL, symbol_count + ($urandom % 64));
+        wr(A_SCHED_CTRL, {1'($urandom), 28'($urandom), 3'($urandom)}, 4'($urandom));
+      end else if (pick < 22) begin
+        // back-to-back writes of a due schedule, to meet a boundary
+        wr(A_SCHED_SYMBOL, 32'd0);
+        repeat (8) wr(A_SCHED_CTRL, {1'b1, 28'd0, 3'($urandom % 6)}, 4'b1000 | 4'($urandom));
+      end else if (pick < 30) begin
+        wr(A_DWELL + 12'(4 * ($urandom % 6)), $urandom % 4, 4'($urandom));
+      end else if (pick < 36) begin
+        wr(A_AGC_CTRL, {16'($urandom % 6), 16'($urandom)}, 4'($urandom));
+      end else if (pick < 46) begin
+        wr(A_STATUS, $urandom, 4'($urandom));
+      end else if (pick < 56) begin
+        wr(A_COEF_ADDR, {13'd0, 3'($urandom % 6), 2'd0, 14'($urandom % 256)}, 4'($urandom));
+      end else if (pick < 68) begin
+        stand_wait = -1;
+        if ($urandom % 16 == 0) begin
+          fork
+            apb(1'($urandom), A_COEF_DATA, $urandom, 4'hF, data, err);
+            begin
+              repeat (1 + $urandom % 4) @(posedge clk);
+              #1;
+              run_force = 1;
+              run_value = 0;
+              @(posedge clk);
+              #1;
+              run_force = 0;
+            end
+          join
+        end else begin
+          apb(1'($urandom), A_COEF_DATA, $urandom, 4'hF, data, err);
+        end
+      end else if (pick < 80) begin
+        addr = regs[$urandom%regs.size()].offset;
+        if (addr == A_CTRL || addr == A_CMD || addr == A_SCHED_CTRL) addr = A_ID;
+        if (addr >= A_DWELL && addr < A_DWELL + 12'h18) value = $urandom % 4;
+        else value = $urandom;
+        apb(1'($urandom), addr, value, 4'($urandom), data, err);
+      end else if (pick < 84) begin
+        addr = 12'($urandom) & 12'hFFC;
+        if ($urandom % 4 == 0) addr[1:0] = 2'($urandom);
+        if (addr == A_CTRL || addr == A_CMD || addr == A_SCHED_CTRL) addr = A_ID;
+        if (addr >= A_DWELL && addr < A_DWELL + 12'h18) addr = A_ID;
+        apb(1'($urandom), addr, $urandom, 4'($urandom), data, err);
+      end else if (pick < 99) begin
+        idle($urandom % 24);
+      end else if ($urandom % 8 == 0) begin
+        hard_reset();
+        if ($urandom % 2) rd(A_ID, data, err);
+      end
+    end
+    event_rate = 0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
+    model       = new();
+    errors      = 0;
+    check_en    = 0;
+    event_rate  = 0;
+    live_random = 1;
+    stand_wait  = -1;
+    run_force   = 0;
+    run_value   = 0;
+    hook_clip   = '0;
+    hook_sat    = '0;
+    clip_dir    = '0;
+    sat_dir     = '0;
+    rst_n       = 0;
+    psel        = 0;
+    penable     = 0;
+    pwrite      = 0;
+    paddr       = '0;
+    pwdata      = '0;
+    pstrb       = '0;
+    pprot       = '0;
+    build_table();
+
+    repeat (3) @(posedge clk);
+    #1;
+    check_en = 1;
+    rst_n    = 1;
+
+    test_reset_values();
+    test_access_types();
+    test_status();
+    test_coef();
+    test_cadence();
+    test_dwell();
+    test_commands();
+    soak();
+    idle(50);
+
+    $display("coverage: cmd write at take %0d, sched write at take %0d, W1C with set %0d, %s",
+             cov_cmd_write_take, cov_sched_write_take, cov_w1c_set,
+             $sformatf("all due %0d, run drop %0d, requests %0d, aborts %0d", cov_all_due,
+                       cov_run_drop, stand_requests, stand_aborts));
+    if (cov_cmd_write_take == 0 || cov_sched_write_take == 0 || cov_w1c_set == 0 ||
+        cov_all_due == 0 || stand_aborts < 2)
+      fail("a case of requests that meet was never reached");
+    if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
+    $display("PASS unit regs: seed %0d, %0d cycles checked against the model", seed, model.cycle);
+    $finish;
+  end
+
+endmodule
