@@ -1,0 +1,691 @@
+// =============================================================================
+// tb.sv : unit testbench of the four-pair slicer
+// =============================================================================
+
+// The reference works in int and compares ports after sign or zero extension.
+/* verilator lint_off WIDTHEXPAND */
+module tb;
+
+  import apd_pkg::*;
+  import slicer_model_pkg::*;
+
+  // ===========================================================================
+  // Test length
+  // ===========================================================================
+  localparam int NP = NUM_PAIRS;
+  localparam int FLUSH = FLUSH_CYCLES;
+  localparam int SWEEP_CYCLES = 65536 / (NP * LANES);
+  localparam int RANDOM_CYCLES = 16000;
+  localparam int MAX_CYCLES = FLUSH + RANDOM_CYCLES + 64;
+  localparam int MAX_SYMBOLS = LANES * MAX_CYCLES;
+  localparam int DESKEW_LIMIT = 16;
+  localparam int STEADY_CYCLES = 12;
+
+  // reference index of ADC symbol 0; the symbols decided in the flush come first
+  localparam int SYMBOL_BASE = LANES * (FLUSH + 7);
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                                                     clk;
+  logic                                                     rst_n;
+  logic                                                     en;
+  logic         [PHASE_W-1:0]                               phi;
+  logic                                                     run;
+  train_state_e                                             state;
+  eq_t          [        3:0][         1:0]                 y;
+  logic         [        3:0][DESKEW_W-1:0]                 deskew;
+  logic         [        3:0][         1:0]                 lane_map;
+  logic         [        7:0]                               soft_scale;
+  soft_t        [        3:0][         1:0]                 soft_sym;
+  hard_t        [        3:0][         1:0]                 hard;
+  logic                                                     soft_valid;
+  errq_t        [        3:0][         1:0]                 tent_err;
+  logic         [        3:0][         1:0]                 tent_err_valid;
+  errq_t        [        3:0][         1:0]                 canc_err;
+  logic         [        3:0][         1:0]                 canc_err_valid;
+  regq_t        [        3:0][         1:0]                 dfe_regr;
+  logic         [PHASE_W-1:0]                               lms_rd_phase;
+  logic         [PHASE_W-1:0]                               lms_wr_phase;
+  lms_coef_t    [        3:0][         1:0]                 lms_rd_coef;
+  logic         [        3:0][         1:0]                 lms_wr_en;
+  lms_coef_t    [        3:0][         1:0]                 lms_wr_coef;
+  logic         [        3:0][        15:0][DFE_COEF_W-1:0] dfe_taps;
+
+  apd_slicer u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_en            (en),
+      .i_phi           (phi),
+      .i_run           (run),
+      .i_state         (state),
+      .i_y             (y),
+      .i_deskew        (deskew),
+      .i_lane_map      (lane_map),
+      .i_soft_scale    (soft_scale),
+      .o_soft          (soft_sym),
+      .o_hard          (hard),
+      .o_soft_valid    (soft_valid),
+      .o_tent_err      (tent_err),
+      .o_tent_err_valid(tent_err_valid),
+      .o_canc_err      (canc_err),
+      .o_canc_err_valid(canc_err_valid),
+      .o_dfe_regr      (dfe_regr),
+      .i_lms_rd_phase  (lms_rd_phase),
+      .i_lms_wr_phase  (lms_wr_phase),
+      .o_lms_rd_coef   (lms_rd_coef),
+      .i_lms_wr_en     (lms_wr_en),
+      .i_lms_wr_coef   (lms_wr_coef),
+      .o_dfe_taps      (dfe_taps)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Segment settings
+  // ===========================================================================
+  typedef enum int {
+    SEG_RANDOM,
+    SEG_SWEEP,
+    SEG_DESKEW,
+    SEG_LARGE_TAPS
+  } segment_e;
+
+  typedef struct {
+    segment_e kind;
+    int       enable_mode;
+    int       cycles;
+    int       write_percent;
+  } segment_t;
+
+  localparam int NUM_SEGMENTS = 6;
+  localparam int DESKEW_STEP_CYCLES = 3 * FRAME_CYCLES;
+  localparam int DESKEW_PATTERN = 20;
+  function automatic segment_t segment_plan(input int index);
+    case (index)
+      0: return '{SEG_RANDOM, 0, RANDOM_CYCLES, 30};
+      1: return '{SEG_DESKEW, 3, 4 * DESKEW_PATTERN * DESKEW_STEP_CYCLES, 20};
+      2: return '{SEG_LARGE_TAPS, 3, RANDOM_CYCLES / 2, 40};
+      3: return '{SEG_SWEEP, 1, SWEEP_CYCLES + 32, 0};
+      4: return '{SEG_RANDOM, 2, RANDOM_CYCLES / 2, 30};
+      default: return '{SEG_DESKEW, 0, DESKEW_PATTERN * DESKEW_STEP_CYCLES, 10};
+    endcase
+  endfunction
+
+  segment_e seg_kind;
+  int       enable_mode;
+  int       clock_count;
+  int       write_percent;
+  int       scale_step;
+
+  function automatic bit enable_now();
+    clock_count++;
+    case (enable_mode)
+      0: return 1'b1;
+      1: return (clock_count % 2) == 0;
+      2: return (clock_count % 4) == 0;
+      default: return $urandom_range(0, 99) < 60;
+    endcase
+  endfunction
+
+  function automatic int y_word();
+    int pick;
+    int extreme;
+    pick = $urandom_range(0, 7);
+    extreme = $urandom_range(0, 5);
+    case (pick)
+      0, 1, 2: return ($urandom_range(0, 1) != 0 ? 2048 : -2048) + $urandom_range(0, 2048) - 1024;
+      3: return $signed(16'($urandom()));
+      4: return $urandom_range(0, 128) - 64;
+      5: return ($urandom_range(0, 1) != 0 ? 1 : -1) * $urandom_range(3000, 5000);
+      6: begin
+        case (extreme)
+          0: return -32768;
+          1: return 32767;
+          2: return 0;
+          3: return -1;
+          4: return 4095;
+          default: return -4096;
+        endcase
+      end
+      default: return $urandom_range(0, 8191) - 4096;
+    endcase
+  endfunction
+
+  function automatic int coef_word();
+    int pick;
+    pick = $urandom_range(0, 3);
+    if (seg_kind == SEG_LARGE_TAPS || $urandom_range(0, 3) == 0) begin
+      case (pick)
+        0: return 131071;
+        1: return -131072;
+        2: return $signed(20'($urandom()));
+        default: return $signed(18'($urandom()));
+      endcase
+    end
+    return $urandom_range(0, 16383) - 8192;
+  endfunction
+
+  function automatic logic [7:0] permutation();
+    int order[NP];
+    logic [7:0] map;
+    for (int i = 0; i < NP; i++) order[i] = i;
+    for (int i = NP - 1; i > 0; i--) begin
+      int j;
+      int t;
+      j = $urandom_range(0, i);
+      t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+    for (int i = 0; i < NP; i++) map[2*i+:2] = 2'(order[i]);
+    return map;
+  endfunction
+
+  function automatic train_state_e state_word();
+    int pick;
+    pick = $urandom_range(0, 9);
+    case (pick)
+      0: return ST_SILENT;
+      1: return ST_ECHO;
+      2: return ST_XTALK;
+      3, 4, 5: return ST_EQUALIZER;
+      6, 7: return ST_DFE_EXPORT;
+      8: return ST_DATA;
+      default: return ST_RETRAIN;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  // q counts enabled cycles from the first one of the flush, so the enabled
+  // cycle number of the specification is E = q - FLUSH. Symbol arrays are
+  // indexed by n + SYMBOL_BASE for ADC symbol n.
+  int m_u               [         NP] [   MAX_SYMBOLS];
+  bit m_on              [MAX_SYMBOLS];
+  bit m_pam16           [MAX_SYMBOLS];
+  int m_deskew          [         NP] [    MAX_CYCLES];
+  int deskew_now        [         NP];
+  int tap_now           [         NP] [      DFE_TAPS];
+  int tap_prev          [         NP] [      DFE_TAPS];
+  int q;
+  bit in_reset;
+  bit seen_reset;
+  int exp_soft          [         NP] [         LANES];
+  int exp_hard          [         NP] [         LANES];
+  bit exp_valid;
+  bit exp_defined;
+
+  // Loop bounds held in a variable keep Verilator from unrolling the per-pair
+  // checks, which would multiply the compile time.
+  int pair_count;
+
+  // coverage
+  int errors;
+  int checks;
+  int cov_deskew        [         NP] [DESKEW_LIMIT+1];
+  int cov_over_limit;
+  int cov_sat_hi;
+  int cov_sat_lo;
+  int cov_round_tie;
+  bit cov_scale         [        256];
+  int cov_u_sat;
+  int cov_u_zero;
+  int cov_fold_lossless;
+  bit cov_fold_value    [       8192];
+  int cov_fold_wrapped;
+  int cov_state_change;
+  int cov_tap_writes;
+  int cov_canc_steady;
+  int cov_regr          [          2] [             2];
+  int cov_valid_pulses;
+
+  function automatic int sym(input int n);
+    return n + SYMBOL_BASE;
+  endfunction
+
+  function automatic int get_u(input int p, input int s);
+    if (s < 0) return 0;
+    return m_u[p][s];
+  endfunction
+
+  function automatic bit get_on(input int s);
+    if (s < 0) return 1'b0;
+    return m_on[s];
+  endfunction
+
+  function automatic bit get_pam16(input int s);
+    if (s < 0) return 1'b0;
+    return m_pam16[s];
+  endfunction
+
+  function automatic int decision(input int p, input int s);
+    return get_u(p, s) >= 0 ? 1 : -1;
+  endfunction
+
+  function automatic int deskew_at(input int p, input int cycle);
+    if (cycle < 0) return 0;
+    return m_deskew[p][cycle];
+  endfunction
+
+  function automatic void show_mismatch(input string what, input int index_a, input int index_b,
+                                        input longint got, input longint want, input int cycle);
+    /*verilator no_inline_task*/
+    $display("FAIL %s [%0d][%0d]: got %0d, expected %0d (q %0d, time %0t)", what, index_a, index_b,
+             got, want, cycle, $time);
+  endfunction
+
+  task automatic expect_eq(input string what, input int index_a, input int index_b,
+                           input longint got, input longint want);
+    checks++;
+    if (got != want) begin
+      errors++;
+      show_mismatch(what, index_a, index_b, got, want, q);
+      if (errors > 20) $fatal(1, "too many mismatches");
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference update at a clock edge
+  // ===========================================================================
+  task automatic model_edge();
+    if (!rst_n) begin
+      for (int p = 0; p < pair_count; p++) begin
+        deskew_now[p] = 0;
+        for (int r = 0; r < DFE_TAPS; r++) begin
+          tap_now[p][r]  = 0;
+          tap_prev[p][r] = 0;
+        end
+      end
+      q           = 0;
+      exp_valid   = 1'b0;
+      exp_defined = 1'b0;
+      seen_reset  = 1'b1;
+      return;
+    end
+
+    if (!en) begin
+      exp_valid = 1'b0;
+      return;
+    end
+
+    // tentative decisions, direct form with the taps of the previous cycle
+    for (int p = 0; p < pair_count; p++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int s;
+        int acc;
+        s = sym(LANES * (q - FLUSH - 7) + lane);
+        if (state == ST_DATA && run) begin
+          m_u[p][s] = y[p][lane];
+        end else begin
+          acc = y[p][lane];
+          for (int k = 1; k <= DFE_TAPS; k++) begin
+            acc -= decision(p, s - k) * filter_tap(tap_prev[p][k%DFE_TAPS]);
+          end
+          if (acc != sat16(acc)) cov_u_sat++;
+          if (acc == 0 && acc != y[p][lane]) cov_u_zero++;
+          m_u[p][s] = sat16(acc);
+        end
+        m_on[s]    = run && (state inside {ST_EQUALIZER, ST_DFE_EXPORT, ST_DATA});
+        m_pam16[s] = run && state == ST_DATA;
+      end
+    end
+
+    // Output register, loaded through the crossbar. In cycle E = q + 1 - FLUSH
+    // it holds ADC symbol n = 2(E - 12) + lane - d, where d is the deskew of
+    // the deskew stage four cycles earlier.
+    exp_valid = 1'b0;
+    for (int slot = 0; slot < pair_count; slot++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int     p;
+        int     d;
+        int     s;
+        final_t fin;
+        p = lane_map[slot];
+        d = deskew_at(p, q - 3);
+        s = sym(LANES * (q + 1 - FLUSH - 12) + lane - d);
+        fin = final_slice(get_u(p, s), get_pam16(s), soft_scale);
+        exp_soft[slot][lane] = fin.soft_value;
+        exp_hard[slot][lane] = fin.hard;
+        exp_valid |= get_on(s);
+        if (q >= FLUSH) begin
+          if (fin.soft_value == 127 && get_on(s)) cov_sat_hi++;
+          if (fin.soft_value == -128 && get_on(s)) cov_sat_lo++;
+          if (get_on(s)) cov_scale[soft_scale] = 1'b1;
+          if (get_pam16(s)) begin
+            int v;
+            v = fold(get_u(p, s));
+            if (((v * soft_scale) % 4096 + 4096) % 4096 == 2048) cov_round_tie++;
+            if (get_u(p, s) >= -4096 && get_u(p, s) < 4096) begin
+              cov_fold_lossless++;
+              cov_fold_value[get_u(p, s)+4096] = 1'b1;
+            end else cov_fold_wrapped++;
+          end
+        end
+      end
+    end
+    exp_defined = (q >= FLUSH);
+
+    // deskew register
+    for (int p = 0; p < pair_count; p++) begin
+      m_deskew[p][q] = deskew_now[p];
+      if (phi == PHASE_W'(FRAME_CYCLES - 1)) begin
+        if (deskew[p] > DESKEW_LIMIT) cov_over_limit++;
+        deskew_now[p] = (deskew[p] > DESKEW_LIMIT) ? DESKEW_LIMIT : int'(deskew[p]);
+      end
+    end
+
+    // coefficients: the taps held in this cycle, then this cycle's writes
+    for (int p = 0; p < pair_count; p++) begin
+      for (int r = 0; r < DFE_TAPS; r++) tap_prev[p][r] = tap_now[p][r];
+      for (int par = 0; par < LANES; par++) begin
+        if (lms_wr_en[p][par]) begin
+          tap_now[p][2*lms_wr_phase+par] = $signed(lms_wr_coef[p][par][17:0]);
+          cov_tap_writes++;
+        end
+      end
+    end
+
+    q++;
+  endtask
+
+  // ===========================================================================
+  // Output checks, after the inputs of the clock settle
+  // ===========================================================================
+  task automatic check_clock();
+    if (!seen_reset) return;
+
+    // coefficient storage
+    for (int p = 0; p < pair_count; p++) begin
+      for (int k = 1; k <= DFE_TAPS; k++) begin
+        int want;
+        want = filter_tap(tap_now[p][k%DFE_TAPS]);
+        expect_eq("dfe_taps", p, k - 1, $signed(dfe_taps[p][k-1]), want);
+      end
+      for (int par = 0; par < LANES; par++) begin
+        expect_eq("lms_rd_coef", p, par, lms_rd_coef[p][par], tap_now[p][2*lms_rd_phase+par]);
+      end
+    end
+
+    expect_eq("soft_valid", 0, 0, soft_valid, exp_valid);
+    if (soft_valid) cov_valid_pulses++;
+
+    if (exp_defined) begin
+      for (int slot = 0; slot < pair_count; slot++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          expect_eq("soft", slot, lane, soft_sym[slot][lane], exp_soft[slot][lane]);
+          expect_eq("hard", slot, lane, hard[slot][lane], exp_hard[slot][lane]);
+        end
+      end
+    end
+
+    if (in_reset) return;
+    if (q < FLUSH) begin
+      for (int p = 0; p < pair_count; p++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          expect_eq("tent_err_valid in flush", p, lane, tent_err_valid[p][lane], 0);
+          expect_eq("canc_err_valid in flush", p, lane, canc_err_valid[p][lane], 0);
+        end
+      end
+      return;
+    end
+
+    if (!en) return;
+    check_enabled();
+  endtask
+
+  task automatic check_enabled();
+    int cycle;
+    int phase;
+    cycle = q - FLUSH;
+    phase = q % FRAME_CYCLES;
+    for (int p = 0; p < pair_count; p++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int s;
+        int want;
+        int read_index;
+        int back;
+        int read_lane;
+        bit steady;
+        final_t fin;
+
+        // tentative error of ADC symbol 2(E - 8) + lane
+        s = sym(LANES * (cycle - 8) + lane);
+        want = err_code(tent_error(get_u(p, s), get_pam16(s)));
+        expect_eq("tent_err", p, lane, tent_err[p][lane], want);
+        expect_eq("tent_err_valid", p, lane, tent_err_valid[p][lane], get_on(s));
+
+        // Canceller error of ADC symbol 2(E - 20) + lane once the deskew has
+        // settled. Right after a change the design reads the complement line
+        // with the deskew of the symbol in the final register, reproduced here.
+        steady = 1'b1;
+        for (int c = q - 4 - STEADY_CYCLES; c <= q - 4; c++) begin
+          if (deskew_at(p, c) != deskew_at(p, q - 4)) steady = 1'b0;
+        end
+        read_index = DESKEW_LIMIT - deskew_at(p, q - 4) + 1 - lane;
+        back = read_index / 2;
+        read_lane = (read_index % 2 == 0) ? 1 : 0;
+        s = sym(LANES * (cycle - back - 12) + read_lane - deskew_at(p, q - back - 4));
+        if (steady) begin
+          if (s != sym(LANES * (cycle - 20) + lane)) begin
+            $fatal(1, "reference canceller timing disagrees with the rule");
+          end
+          cov_canc_steady++;
+        end
+        fin = final_slice(get_u(p, s), get_pam16(s), 0);
+        expect_eq("canc_err", p, lane, canc_err[p][lane], err_code(fin.error));
+        expect_eq("canc_err_valid", p, lane, canc_err_valid[p][lane], get_on(s));
+      end
+
+      // regressors: d[16F] of tentative LMS frame F, and d[16F - 16] for tap 16
+      begin
+        int base_s;
+        int want;
+        base_s = sym(LANES * (cycle - phase - 8));
+        want   = decision(p, phase == 0 ? base_s - 16 : base_s);
+        expect_eq("dfe_regr lane 0 (pair, phase)", p, phase, dfe_regr[p][0], want);
+        want = decision(p, base_s);
+        expect_eq("dfe_regr lane 1 (pair, phase)", p, phase, dfe_regr[p][1], want);
+        cov_regr[phase==0][want>0]++;
+      end
+    end
+
+    // deskew coverage of the soft output register with a settled deskew
+    for (int p = 0; p < pair_count; p++) begin
+      bit settled;
+      settled = 1'b1;
+      for (int c = q - 4 - STEADY_CYCLES; c <= q - 4; c++) begin
+        if (deskew_at(p, c) != deskew_at(p, q - 4)) settled = 1'b0;
+      end
+      if (settled && soft_valid) cov_deskew[p][deskew_at(p, q-4)]++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Clock loop
+  // ===========================================================================
+  train_state_e run_state;
+
+  task automatic drive_clock(input bit reset_now, input bit flush_now);
+    bit enabled;
+    int scale_pick;
+    enabled  = enable_now();
+    in_reset = reset_now;
+    rst_n    = !reset_now;
+    en       = enabled;
+    run      = !reset_now && !flush_now;
+
+    if (enabled && !reset_now) phi = PHASE_W'(q % FRAME_CYCLES);
+    else phi = PHASE_W'($urandom());
+
+    // state moves only at frame boundaries
+    if (reset_now || flush_now) begin
+      state = reset_now ? state_word() : ST_SILENT;
+    end else if (enabled && phi == '0) begin
+      if (seg_kind == SEG_SWEEP) state = ST_DATA;
+      else if ($urandom_range(0, 3) == 0) begin
+        run_state = state_word();
+        if (run_state != state) cov_state_change++;
+        state = run_state;
+      end
+    end
+
+    for (int p = 0; p < pair_count; p++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (reset_now || !enabled) y[p][lane] = eq_t'($urandom());
+        else if (flush_now || q < FLUSH + 7) y[p][lane] = '0;
+        else if (seg_kind == SEG_SWEEP) begin
+          y[p][lane] = eq_t'((q - FLUSH - 7) * NP * LANES + p * LANES + lane);
+        end else y[p][lane] = eq_t'(y_word());
+      end
+    end
+
+    // deskew input, sampled by the design at frame boundaries only
+    if (seg_kind == SEG_DESKEW) begin
+      for (int p = 0; p < pair_count; p++) begin
+        deskew[p] = DESKEW_W'(((q / DESKEW_STEP_CYCLES) + 5 * p) % DESKEW_PATTERN);
+      end
+    end else if (seg_kind != SEG_SWEEP && $urandom_range(0, 59) == 0) begin
+      deskew[$urandom_range(0, NP-1)] = ($urandom_range(0, 4) == 0) ? DESKEW_W'($urandom()) :
+          DESKEW_W'($urandom_range(0, DESKEW_LIMIT));
+    end
+
+    if ($urandom_range(0, 199) == 0) begin
+      if (seg_kind == SEG_SWEEP) lane_map = permutation();
+      else lane_map = 8'($urandom());
+    end
+    scale_pick = $urandom_range(0, 59);
+    if (scale_pick < 6) begin
+      case (scale_pick)
+        0: soft_scale = 8'd255;
+        1: soft_scale = 8'd0;
+        2: soft_scale = 8'd64;
+        3, 4: begin
+          soft_scale = 8'(scale_step);
+          scale_step++;
+        end
+        default: soft_scale = 8'($urandom());
+      endcase
+    end
+
+    lms_rd_phase = PHASE_W'($urandom());
+    lms_wr_phase = PHASE_W'($urandom());
+    for (int p = 0; p < pair_count; p++) begin
+      for (int par = 0; par < LANES; par++) begin
+        lms_wr_en[p][par] = enabled && !reset_now && !flush_now &&
+            $urandom_range(0, 99) < write_percent;
+        lms_wr_coef[p][par] = lms_coef_t'(coef_word());
+      end
+    end
+
+    #2;
+    check_clock();
+    @(posedge clk);
+    model_edge();
+    #1;
+  endtask
+
+  // one call site per task keeps the compiled model small
+  task automatic run_segment(input segment_e kind, input int mode, input int cycles,
+                             input int writes);
+    int reset_clocks;
+    seg_kind      = kind;
+    enable_mode   = mode;
+    write_percent = writes;
+    reset_clocks  = 6 + $urandom_range(0, 10);
+    if (kind == SEG_SWEEP) lane_map = permutation();
+    while (reset_clocks > 0 || q < FLUSH + cycles) begin
+      if (reset_clocks == 0 && q == FLUSH) state = ST_SILENT;
+      drive_clock(reset_clocks > 0, reset_clocks == 0 && q < FLUSH);
+      if (reset_clocks > 0) reset_clocks--;
+    end
+    $display("segment %s done: enable mode %0d, %0d enabled cycles", kind.name(), mode, cycles);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    int seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    pair_count = NP;
+    errors     = 0;
+    checks     = 0;
+    seen_reset = 1'b0;
+    q          = 0;
+    deskew     = '0;
+    lane_map   = 8'hE4;
+    soft_scale = 8'd64;
+    state      = ST_SILENT;
+    #1;
+
+    // reference self-check: the fold keeps every in-range value and the
+    // decision levels are symmetric about zero
+    for (int v = -20000; v < 20000; v++) begin
+      if (v >= -4096 && v < 4096 && fold(v) != v) $fatal(1, "reference fold alters %0d", v);
+      if ((fold(v) - v) % 8192 != 0 || fold(v) < -4096 || fold(v) >= 4096) begin
+        $fatal(1, "reference fold of %0d out of range", v);
+      end
+      if (pam16_level(fold(v)) != -pam16_level(fold(-1 - v))) begin
+        $fatal(1, "reference levels not symmetric at %0d", v);
+      end
+    end
+
+    for (int seg = 0; seg < NUM_SEGMENTS; seg++) begin
+      segment_t plan;
+      plan = segment_plan(seg);
+      run_segment(plan.kind, plan.enable_mode, plan.cycles, plan.write_percent);
+    end
+
+    // coverage
+    for (int p = 0; p < NP; p++) begin
+      for (int d = 0; d <= DESKEW_LIMIT; d++) begin
+        if (cov_deskew[p][d] == 0) begin
+          errors++;
+          $display("FAIL coverage: pair %0d never ran settled at deskew %0d", p, d);
+        end
+      end
+    end
+    for (int v = 0; v < 8192; v++) begin
+      if (!cov_fold_value[v]) begin
+        errors++;
+        $display("FAIL coverage: in-range value %0d never folded", v - 4096);
+        break;
+      end
+    end
+    for (int v = 0; v < 256; v++) begin
+      if (!cov_scale[v]) begin
+        errors++;
+        $display("FAIL coverage: soft scale %0d never loaded", v);
+      end
+    end
+    if (cov_sat_hi == 0 || cov_sat_lo == 0 || cov_round_tie == 0 || cov_u_sat == 0 ||
+        cov_fold_lossless < 8192 || cov_u_zero == 0 || cov_fold_wrapped == 0 || cov_over_limit == 0 ||
+        cov_state_change == 0 || cov_canc_steady == 0 || cov_regr[1][0] == 0 ||
+        cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0) begin
+      errors++;
+      $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
+               cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
+               cov_over_limit);
+      $display("FAIL coverage: states %0d canc %0d regr %0d %0d %0d %0d", cov_state_change,
+               cov_canc_steady, cov_regr[0][0], cov_regr[0][1], cov_regr[1][0], cov_regr[1][1]);
+    end
+
+    $display("coverage: soft sat +%0d -%0d, ties %0d, u saturated %0d, fold in/out %0d/%0d",
+             cov_sat_hi, cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped);
+    $display("coverage: deskew over 16 taken %0d, state changes %0d, tap writes %0d",
+             cov_over_limit, cov_state_change, cov_tap_writes);
+    $display("coverage: settled canceller errors %0d, valid pulses %0d, DFE ties %0d",
+             cov_canc_steady, cov_valid_pulses, cov_u_zero);
+
+    if (errors != 0) $fatal(1, "FAIL: %0d mismatches in %0d checks", errors, checks);
+    $display("PASS slicer: %0d checks, seed %0d", checks, seed);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on WIDTHEXPAND */

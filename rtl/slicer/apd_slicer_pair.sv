@@ -1,0 +1,341 @@
+// =============================================================================
+// apd_slicer_pair.sv : slicer path of one pair, DFE to final slicer
+// =============================================================================
+
+module apd_slicer_pair (
+    input  logic                                                                i_clk,
+    input  logic                                                                i_rst_n,
+    input  logic                                                                i_en,
+    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_phi,
+    input  logic                                                                i_on,
+    input  logic                                                                i_pam16,
+    input  apd_pkg::eq_t       [                  1:0]                          i_y,
+    input  logic               [apd_pkg::DESKEW_W-1:0]                          i_deskew,
+    input  logic               [                  7:0]                          i_soft_scale,
+    output apd_pkg::soft_t     [                  1:0]                          o_soft,
+    output apd_pkg::hard_t     [                  1:0]                          o_hard,
+    output logic               [                  1:0]                          o_on,
+    output apd_pkg::errq_t     [                  1:0]                          o_tent_err,
+    output logic               [                  1:0]                          o_tent_err_valid,
+    output apd_pkg::errq_t     [                  1:0]                          o_canc_err,
+    output logic               [                  1:0]                          o_canc_err_valid,
+    output apd_pkg::regq_t     [                  1:0]                          o_dfe_regr,
+    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_lms_rd_phase,
+    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_lms_wr_phase,
+    output apd_pkg::lms_coef_t [                  1:0]                          o_lms_rd_coef,
+    input  logic               [                  1:0]                          i_lms_wr_en,
+    input  apd_pkg::lms_coef_t [                  1:0]                          i_lms_wr_coef,
+    output logic               [apd_pkg::DFE_TAPS-1:0][apd_pkg::DFE_COEF_W-1:0] o_dfe_taps
+);
+
+  import apd_pkg::*;
+
+  // ===========================================================================
+  // Widths and constants
+  // ===========================================================================
+  localparam int DESKEW_SYMBOLS = LANES * DESKEW_MAX;
+  localparam int LINE_CYCLES = DESKEW_SYMBOLS / LANES;
+  localparam int SEQ_SYMBOLS = LANES * (LINE_CYCLES + 1);
+  localparam int DFE_HIST_CYCLES = DFE_TAPS / LANES - 2;
+  localparam int FEXT_STAGES = 3;
+
+  // the final register holds what the deskew stage formed this many cycles ago
+  localparam int FINAL_DIST = FEXT_STAGES + 1;
+
+  localparam int PAM2_UNIT = PAM2_LEVEL << EQ_FRAC;
+  localparam int PAM16_HALF = 1 << EQ_FRAC;
+  localparam int LEVEL_SHIFT = EQ_FRAC + 1;
+  localparam int ERR_SHIFT = 2;
+  localparam int SOFT_SHIFT = 12;
+  localparam int SCALE_W = 8;
+  localparam int PROD_W = EQ_W + SCALE_W + 1;
+  localparam int SOFT_FULL_W = PROD_W - SOFT_SHIFT;
+
+  localparam logic signed [SOFT_FULL_W-1:0] SOFT_MAX = (1 <<< (SOFT_W - 1)) - 1;
+  localparam logic signed [SOFT_FULL_W-1:0] SOFT_MIN = -(1 <<< (SOFT_W - 1));
+
+  typedef logic [DESKEW_W-1:0] deskew_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SOFT_FULL_W-1:0] soft_full_t;
+
+  // error of a symbol: PAM2 against +-8 units, PAM16 against its odd level
+  function automatic logic signed [31:0] slicer_error(input eq_t value, input logic dec,
+                                                      input logic pam16);
+    if (pam16) begin
+      return 32'(value[LEVEL_SHIFT-1:0]) - PAM16_HALF;
+    end
+    return 32'(value) - (dec ? PAM2_UNIT : -PAM2_UNIT);
+  endfunction
+
+  // ===========================================================================
+  // Tentative slicer and DFE
+  // ===========================================================================
+  eq_t [1:0] tent_u;
+  logic [1:0] tent_on;
+  logic [1:0] tent_pam16;
+  logic [1:0] tent_dec;
+  logic [DFE_HIST_CYCLES-1:0][1:0] dec_hist;
+
+  apd_dfe_slicer u_dfe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (i_en),
+      .i_phi         (i_phi),
+      .i_on          (i_on),
+      .i_pam16       (i_pam16),
+      .i_y           (i_y),
+      .i_dec_hist    (dec_hist),
+      .o_u           (tent_u),
+      .o_on          (tent_on),
+      .o_pam16       (tent_pam16),
+      .o_regr        (o_dfe_regr),
+      .i_lms_rd_phase(i_lms_rd_phase),
+      .i_lms_wr_phase(i_lms_wr_phase),
+      .o_lms_rd_coef (o_lms_rd_coef),
+      .i_lms_wr_en   (i_lms_wr_en),
+      .i_lms_wr_coef (i_lms_wr_coef),
+      .o_taps        (o_dfe_taps)
+  );
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      tent_dec[lane] = ~tent_u[lane][EQ_W-1];
+      o_tent_err[lane] =
+          errq_code(slicer_error(tent_u[lane], tent_dec[lane], tent_pam16[lane]), ERR_SHIFT);
+      o_tent_err_valid[lane] = tent_on[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Deskew line
+  // ===========================================================================
+  // line_*_r[j] holds the tentative register of j + 1 cycles ago. A decision
+  // is the sign of its u, so the line is also the DFE decision history. The
+  // samples are not reset. The flush leaves u = 0 in the line, so every
+  // decision before the first symbol after the flush reads +1.
+  eq_t  [LINE_CYCLES-1:0][1:0] line_u_r;
+  logic [LINE_CYCLES-1:0][1:0] line_on_r;
+  logic [LINE_CYCLES-1:0][1:0] line_pam16_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      line_u_r <= {line_u_r[LINE_CYCLES-2:0], tent_u};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_on_r    <= '0;
+      line_pam16_r <= '0;
+    end else if (i_en) begin
+      line_on_r    <= {line_on_r[LINE_CYCLES-2:0], tent_on};
+      line_pam16_r <= {line_pam16_r[LINE_CYCLES-2:0], tent_pam16};
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < DFE_HIST_CYCLES; j++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        dec_hist[j][lane] = ~line_u_r[j][lane][EQ_W-1];
+      end
+    end
+  end
+
+  // deskew value, taken at a frame boundary
+  deskew_t deskew_r;
+  deskew_t deskew_prev_r;
+  deskew_t deskew_limited;
+  logic    deskew_load;
+
+  assign deskew_limited = (i_deskew > deskew_t'(DESKEW_SYMBOLS)) ? deskew_t'(DESKEW_SYMBOLS) :
+      i_deskew;
+
+  assign deskew_load = i_en && i_phi == PHASE_W'(FRAME_CYCLES - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deskew_r      <= '0;
+      deskew_prev_r <= '0;
+    end else if (deskew_load) begin
+      deskew_r      <= deskew_limited;
+      deskew_prev_r <= deskew_r;
+    end
+  end
+
+  // symbols newest first; a delay of d symbols reads seq[d] on lane 1 and
+  // seq[d + 1] on lane 0
+  eq_t [SEQ_SYMBOLS-1:0] seq_u;
+  logic [SEQ_SYMBOLS-1:0] seq_on;
+  logic [SEQ_SYMBOLS-1:0] seq_pam16;
+  eq_t [1:0] dsk_u;
+  logic [1:0] dsk_on;
+  logic [1:0] dsk_pam16;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      seq_u[1-lane]     = tent_u[lane];
+      seq_on[1-lane]    = tent_on[lane];
+      seq_pam16[1-lane] = tent_pam16[lane];
+      for (int j = 0; j < LINE_CYCLES; j++) begin
+        seq_u[2*j+3-lane]     = line_u_r[j][lane];
+        seq_on[2*j+3-lane]    = line_on_r[j][lane];
+        seq_pam16[2*j+3-lane] = line_pam16_r[j][lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      dsk_u[lane]     = seq_u[deskew_r+DESKEW_W'(1-lane)];
+      dsk_on[lane]    = seq_on[deskew_r+DESKEW_W'(1-lane)];
+      dsk_pam16[lane] = seq_pam16[deskew_r+DESKEW_W'(1-lane)];
+    end
+  end
+
+  // ===========================================================================
+  // FEXT stages
+  // ===========================================================================
+  // The FEXT bank is not built, so u passes unchanged. The training decision
+  // is carried beside it because the final slicer must keep the tentative one.
+  eq_t [FEXT_STAGES-1:0][1:0] fext_u_r;
+  logic [FEXT_STAGES-1:0][1:0] fext_dec_r;
+  logic [FEXT_STAGES-1:0][1:0] fext_on_r;
+  logic [FEXT_STAGES-1:0][1:0] fext_pam16_r;
+  logic [1:0] dsk_dec;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      dsk_dec[lane] = ~dsk_u[lane][EQ_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      fext_u_r   <= {fext_u_r[FEXT_STAGES-2:0], dsk_u};
+      fext_dec_r <= {fext_dec_r[FEXT_STAGES-2:0], dsk_dec};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fext_on_r    <= '0;
+      fext_pam16_r <= '0;
+    end else if (i_en) begin
+      fext_on_r    <= {fext_on_r[FEXT_STAGES-2:0], dsk_on};
+      fext_pam16_r <= {fext_pam16_r[FEXT_STAGES-2:0], dsk_pam16};
+    end
+  end
+
+  // ===========================================================================
+  // Final slicer
+  // ===========================================================================
+  eq_t [1:0] fin_u;
+  logic [1:0] fin_dec;
+  logic [1:0] fin_pam16;
+  eq_t [1:0] fold_v;
+  prod_t [1:0] soft_prod;
+  soft_full_t [1:0] soft_full;
+  errq_t [1:0] canc_err;
+
+  assign fin_u     = fext_u_r[FEXT_STAGES-1];
+  assign fin_dec   = fext_dec_r[FEXT_STAGES-1];
+  assign fin_pam16 = fext_pam16_r[FEXT_STAGES-1];
+  assign o_on      = fext_on_r[FEXT_STAGES-1];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      // modulo-32 fold
+      fold_v[lane] = fin_pam16[lane] ? EQ_W'(signed'(fin_u[lane][FOLD_W-1:0])) : fin_u[lane];
+
+      if (fin_pam16[lane]) begin
+        o_hard[lane] = {~fold_v[lane][FOLD_W-1], fold_v[lane][FOLD_W-2:LEVEL_SHIFT]};
+      end else begin
+        o_hard[lane] = hard_t'(fin_dec[lane]);
+      end
+
+      soft_prod[lane] = prod_t'(fold_v[lane]) * prod_t'({1'b0, i_soft_scale})
+          + prod_t'(1 << (SOFT_SHIFT - 1));
+      soft_full[lane] = SOFT_FULL_W'(soft_prod[lane] >>> SOFT_SHIFT);
+      if (soft_full[lane] > SOFT_MAX) begin
+        o_soft[lane] = SOFT_MAX[SOFT_W-1:0];
+      end else if (soft_full[lane] < SOFT_MIN) begin
+        o_soft[lane] = SOFT_MIN[SOFT_W-1:0];
+      end else begin
+        o_soft[lane] = soft_full[lane][SOFT_W-1:0];
+      end
+
+      canc_err[lane] =
+          errq_code(slicer_error(fold_v[lane], fin_dec[lane], fin_pam16[lane]), ERR_SHIFT);
+    end
+  end
+
+  // ===========================================================================
+  // Canceller error and complement delay
+  // ===========================================================================
+  // canc_err_r[0] is the final register, the others its history. A delay of
+  // 16 - d symbols brings every pair to the same canceller error timing.
+  errq_t [LINE_CYCLES:0][1:0] canc_err_r;
+  logic [LINE_CYCLES:0][1:0] canc_vld_r;
+  errq_t [SEQ_SYMBOLS-1:0] cseq_err;
+  logic [SEQ_SYMBOLS-1:0] cseq_vld;
+  deskew_t final_deskew;
+  deskew_t complement;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      canc_err_r <= {canc_err_r[LINE_CYCLES-1:0], canc_err};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      canc_vld_r <= '0;
+    end else if (i_en) begin
+      canc_vld_r <= {canc_vld_r[LINE_CYCLES-1:0], o_on};
+    end
+  end
+
+  // The final register holds what the deskew stage formed FINAL_DIST enabled
+  // cycles earlier, so early in a frame it still carries the deskew of the
+  // previous frame.
+  assign final_deskew = (i_phi < PHASE_W'(FINAL_DIST)) ? deskew_prev_r : deskew_r;
+  assign complement   = deskew_t'(DESKEW_SYMBOLS) - final_deskew;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int j = 0; j <= LINE_CYCLES; j++) begin
+        cseq_err[2*j+1-lane] = canc_err_r[j][lane];
+        cseq_vld[2*j+1-lane] = canc_vld_r[j][lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_canc_err[lane]       = cseq_err[complement+DESKEW_W'(1-lane)];
+      o_canc_err_valid[lane] = cseq_vld[complement+DESKEW_W'(1-lane)];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  if (FINAL_DIST >= FRAME_CYCLES) begin : g_bad_dist
+    $error("FINAL_DIST must stay below one frame");
+  end
+
+  a_deskew_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      deskew_r <= deskew_t'(DESKEW_SYMBOLS) && deskew_prev_r <= deskew_t'(DESKEW_SYMBOLS));
+
+  a_deskew_frame_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !deskew_load |=> $stable(deskew_r));
+
+  a_tent_lanes_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tent_on[0] == tent_on[1] && tent_pam16[0] == tent_pam16[1]);
+
+  a_final_pam16_is_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fin_pam16 & ~o_on) == '0);
+
+endmodule
