@@ -275,8 +275,11 @@ frame boundaries. In enabled cycle t its output lanes carry x[2(t-2) - L_s]
 and x[2(t-2) - L_s + 1], which aligns a window engine of start lag L_s with
 the dense echo filter input. Each stream keeps the previous SRAM word, so one
 new word per frame serves it. Samples not yet written to the SRAM are
-forwarded from the staging register. After L_s changes, the output is valid
-from the second frame boundary on.
+forwarded from the staging register. A new L_s is sampled at a frame
+boundary, and the output is exact from the second frame boundary after that
+one. The SRAM holds 64 frames, four times the flush, so a count of the words
+written since the reset makes every older word read as zero, and the
+regressor chain resets to the code of zero.
 
 Regressor Chain
 ---------------
