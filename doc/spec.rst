@@ -231,8 +231,10 @@ ADC symbol n is
 
 where E_p[n] = sum_l P(c_l, x_p[n - 24 - l]) over the dense echo taps of pair
 p, and N_qp is the same sum over the NEXT path from disturber q into pair p
-with x_q. The sums follow the fast-FIR arithmetic above, which equals the
-direct sum except for the coefficient timing. The stages from the DAC port to
+with x_q. The sums follow the fast-FIR arithmetic above, with Y1 formed as
+C - A - B. Because each sub-filter rounds its own rows, Y1 differs from a
+direct-form sum by up to 256 LSB (4 ADC codes) at 192 taps with rail inputs,
+so a model must form the three sub-filters as the RTL does. The stages from the DAC port to
 the residual subtraction are listed below.
 
 ======  ==============================================================

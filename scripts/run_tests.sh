@@ -3,8 +3,9 @@
 # run_tests.sh : run a list of top-level tests on one build
 # =============================================================================
 # Usage: run_tests.sh BINARY LIST LOGDIR
-# Each LIST line is "name [plusargs...]". A test named in dv/tb/known_failures.txt
-# is reported but does not fail the run; every other test must print "PASS name".
+# Each LIST line is "name plusargs...", the plusargs selecting the test. A test
+# named in dv/tb/known_failures.txt is reported but does not fail the run; every
+# other test must exit cleanly and print a line starting with PASS.
 set -u
 binary=$1
 list=$2
@@ -20,11 +21,11 @@ while read -r name args; do
   log="$logdir/$name.log"
   start=$(date +%s)
   # shellcheck disable=SC2086
-  "$binary" +TEST="$name" $args +verilator+rand+reset+2 > "$log" 2>&1
+  "$binary" $args +verilator+rand+reset+2 > "$log" 2>&1
   status=$?
   secs=$(( $(date +%s) - start ))
   grep '^FIGURE' "$log" || true
-  if [[ $status -eq 0 ]] && grep -q "^PASS $name" "$log"; then
+  if [[ $status -eq 0 ]] && grep -q "^PASS" "$log"; then
     echo "pass  $name (${secs} s)"
     passed=$((passed + 1))
   elif [[ -f $known_file ]] && grep -q "^$name " "$known_file"; then

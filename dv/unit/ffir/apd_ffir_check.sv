@@ -1,0 +1,364 @@
+// =============================================================================
+// apd_ffir_check.sv : stimulus and checks for one fast-FIR instance
+// =============================================================================
+
+module apd_ffir_check
+  import apd_pkg::*;
+  import apd_ffir_model_pkg::*;
+#(
+    parameter bit IS_NEXT  = 1'b0,
+    parameter int NUM_TAPS = 32,
+    parameter int SALT     = 1,
+    parameter int RUN_LEN  = 1000
+) (
+    input  logic i_clk,
+    output logic o_done
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int NUM_BLOCKS = NUM_TAPS / BLOCK_TAPS;
+  localparam int SUB_TAPS = NUM_TAPS / 2;
+  localparam int FILL = SUB_TAPS + 6;
+
+  typedef enum int {
+    X_ZERO,
+    X_MIN,
+    X_MAX,
+    X_ALTERNATE,
+    X_RAIL,
+    X_RANDOM
+  } x_mode_e;
+
+  typedef enum int {
+    C_MIN,
+    C_MAX,
+    C_RAIL,
+    C_RANDOM,
+    C_MIXED
+  } coef_mode_e;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  logic                                       rst_n;
+  logic                                       en;
+  dac_t      [           1:0]                 x;
+  logic      [           1:0][FFIR_OUT_W-1:0] y;
+  logic      [   PHASE_W-1:0]                 rd_phase;
+  logic      [   PHASE_W-1:0]                 wr_phase;
+  lms_coef_t [NUM_BLOCKS-1:0][           1:0] rd_coef;
+  logic      [NUM_BLOCKS-1:0][           1:0] wr_en;
+  lms_coef_t [NUM_BLOCKS-1:0][           1:0] wr_coef;
+
+  apd_ffir #(
+      .IS_NEXT (IS_NEXT),
+      .NUM_TAPS(NUM_TAPS)
+  ) u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_en          (en),
+      .i_x           (x),
+      .o_y           (y),
+      .i_lms_rd_phase(rd_phase),
+      .i_lms_wr_phase(wr_phase),
+      .o_lms_rd_coef (rd_coef),
+      .i_lms_wr_en   (wr_en),
+      .i_lms_wr_coef (wr_coef)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  apd_rng        rng;
+  apd_ffir_model model;
+  x_mode_e       x_mode;
+  coef_mode_e    coef_mode;
+  int            en_percent;
+  int            wr_percent;
+  bit            wr_sweep;
+  int            sweep_phase;
+  bit            checking;
+  bit            prev_disabled;
+  longint        y_prev        [2];
+  longint        checked;
+  longint        writes;
+  longint        reads;
+  longint        lane1_off;
+  longint        settled;
+  longint        last_write;
+  longint        lane1_max_off;
+
+  function automatic string name();
+    return $sformatf("ffir[%s %0d]", IS_NEXT ? "next" : "echo", NUM_TAPS);
+  endfunction
+
+  function automatic longint pick_x(input int lane);
+    case (x_mode)
+      X_ZERO:      return 0;
+      X_MIN:       return -512;
+      X_MAX:       return 511;
+      X_ALTERNATE: return (lane == 0) ? -512 : 511;
+      X_RAIL:      return rng.chance(50) ? -512 : 511;
+      default:     return rng.range(-512, 511);
+    endcase
+  endfunction
+
+  function automatic longint pick_coef(input int tap);
+    case (coef_mode)
+      C_MIN:    return model.stored_min(tap);
+      C_MAX:    return model.stored_max(tap);
+      C_RAIL:   return rng.chance(50) ? model.stored_min(tap) : model.stored_max(tap);
+      C_RANDOM: return rng.range(model.stored_min(tap), model.stored_max(tap));
+      default: begin
+        if (rng.chance(20)) return rng.chance(50) ? model.stored_min(tap) : model.stored_max(tap);
+        if (rng.chance(30)) return rng.range(-64, 63);
+        return rng.range(model.stored_min(tap), model.stored_max(tap));
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+  task automatic check_reads(input int phase);
+    longint got;
+    longint want;
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int par = 0; par < 2; par++) begin
+        got  = longint'(rd_coef[block][par]);
+        want = model.read(block, par, phase);
+        if (got !== want)
+          $fatal(
+              1,
+              "%s: lane %0d/%0d phase %0d reads %0d, tap %0d holds %0d",
+              name(),
+              block,
+              par,
+              phase,
+              got,
+              16 * block + 2 * phase + par,
+              want
+          );
+        reads++;
+      end
+    end
+  endtask
+
+  // every phase of every lane, within the low half of one clock
+  task automatic sweep_reads();
+    for (int phase = 0; phase < 8; phase++) begin
+      rd_phase = PHASE_W'(phase);
+      #0.5;
+      check_reads(phase);
+    end
+  endtask
+
+  task automatic check_y();
+    longint want[2];
+    longint direct;
+    longint got;
+    model.expected(want[0], want[1]);
+    for (int lane = 0; lane < 2; lane++) begin
+      got = longint'($signed(y[lane]));
+      if (got !== want[lane])
+        $fatal(
+            1, "%s: cycle %0d lane %0d y=%0d, model %0d", name(), model.cycle, lane, got, want[lane]
+        );
+    end
+    // rounding difference of C - A - B from the direct sum, with settled coefficients
+    if (model.cycle - last_write > SUB_TAPS + 6) begin
+      direct = model.direct_odd(model.cycle - 3);
+      settled++;
+      if (direct != want[1]) lane1_off++;
+      if (direct - want[1] > lane1_max_off) lane1_max_off = direct - want[1];
+      if (want[1] - direct > lane1_max_off) lane1_max_off = want[1] - direct;
+    end
+    checked++;
+  endtask
+
+  // ===========================================================================
+  // One clock cycle of stimulus
+  // ===========================================================================
+  task automatic tick();
+    longint x0;
+    longint x1;
+    longint value;
+    int     tap;
+    int     phase;
+
+    @(negedge i_clk);
+    en    = rng.chance(en_percent);
+    wr_en = '0;
+
+    // outputs are held from the last edge, which a disabled cycle leaves alone
+    if (checking && en) check_y();
+    if (checking && prev_disabled && (longint'($signed(
+            y[0]
+        )) != y_prev[0] || longint'($signed(
+            y[1]
+        )) != y_prev[1]))
+      $fatal(1, "%s: o_y changed after a disabled cycle", name());
+    y_prev[0] = longint'($signed(y[0]));
+    y_prev[1] = longint'($signed(y[1]));
+    prev_disabled = !en;
+
+    phase    = rng.below(8);
+    rd_phase = PHASE_W'(phase);
+    #0.5;
+    check_reads(phase);
+
+    if (!en) begin
+      // ignored while disabled
+      x[0]     = dac_t'(rng.range(-512, 511));
+      x[1]     = dac_t'(rng.range(-512, 511));
+      wr_phase = PHASE_W'(rng.below(8));
+      return;
+    end
+
+    x0   = pick_x(0);
+    x1   = pick_x(1);
+    x[0] = dac_t'(x0);
+    x[1] = dac_t'(x1);
+    model.step(x0, x1);
+
+    if (wr_sweep) begin
+      wr_phase = PHASE_W'(sweep_phase);
+      sweep_phase = (sweep_phase + 1) % 8;
+    end else begin
+      wr_phase = PHASE_W'(rng.below(8));
+    end
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int par = 0; par < 2; par++) begin
+        wr_coef[block][par] = lms_coef_t'(rng.range(-(1 << 19), (1 << 19) - 1));
+        if (wr_sweep || rng.chance(wr_percent)) begin
+          tap = 16 * block + 2 * int'(wr_phase) + par;
+          value = pick_coef(tap);
+          wr_en[block][par] = 1'b1;
+          wr_coef[block][par] = lms_coef_t'(value);
+          model.write(block, par, int'(wr_phase), value);
+          last_write = model.cycle;
+          writes++;
+        end
+      end
+    end
+  endtask
+
+  task automatic run(input int cycles);
+    longint stop_cycle;
+    stop_cycle = model.cycle + cycles;
+    while (model.cycle < stop_cycle) tick();
+  endtask
+
+  // one disabled cycle that reads every phase
+  task automatic idle_sweep();
+    @(negedge i_clk);
+    en    = 1'b0;
+    wr_en = '0;
+    prev_disabled = 1'b0;
+    sweep_reads();
+  endtask
+
+  // reset, then zero input until every delay line holds zeros
+  task automatic reset_and_flush();
+    checking = 1'b0;
+    @(negedge i_clk);
+    rst_n = 1'b0;
+    wr_en = '0;
+    repeat (3) begin
+      @(negedge i_clk);
+      en = rng.chance(50);
+    end
+    @(negedge i_clk);
+    rst_n = 1'b1;
+    en    = 1'b0;
+    prev_disabled = 1'b0;
+    model.reset();
+    last_write = 0;
+    sweep_reads();
+    x_mode     = X_ZERO;
+    wr_percent = 0;
+    wr_sweep   = 1'b0;
+    run(FILL);
+    checking = 1'b1;
+  endtask
+
+  // load every tap in eight enabled cycles, then play the input patterns
+  task automatic extreme_set(input coef_mode_e mode);
+    coef_mode   = mode;
+    wr_sweep    = 1'b1;
+    sweep_phase = 0;
+    x_mode      = X_ZERO;
+    run(8);
+    wr_sweep = 1'b0;
+    idle_sweep();
+    for (int mode = X_MIN; mode <= X_RANDOM; mode++) begin
+      x_mode = x_mode_e'(mode);
+      run(FILL);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    o_done        = 1'b0;
+    rng           = new(64'($urandom()) ^ (64'(SALT) << 32) ^ 64'(NUM_TAPS));
+    model         = new(IS_NEXT, NUM_TAPS);
+    checked       = 0;
+    writes        = 0;
+    reads         = 0;
+    lane1_off     = 0;
+    settled       = 0;
+    last_write    = 0;
+    lane1_max_off = 0;
+    rst_n         = 1'b0;
+    en            = 1'b0;
+    x             = '0;
+    wr_en         = '0;
+    wr_coef       = '0;
+    rd_phase      = '0;
+    wr_phase      = '0;
+    en_percent    = 100;
+    checking      = 1'b0;
+    prev_disabled = 1'b0;
+
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      if (model.filter_w(tap) != canc_coef_w(IS_NEXT, tap))
+        $fatal(1, "%s: package width of tap %0d differs from the datasheet table", name(), tap);
+    end
+
+    // extremes, every cycle enabled and then with gaps
+    reset_and_flush();
+    extreme_set(C_MAX);
+    extreme_set(C_MIN);
+    en_percent = 60;
+    extreme_set(C_RAIL);
+    extreme_set(C_MAX);
+
+    // random coefficients written in mid-stream at random phases
+    coef_mode  = C_MIXED;
+    x_mode     = X_RANDOM;
+    wr_percent = 30;
+    en_percent = 75;
+    run(RUN_LEN);
+    x_mode = X_RAIL;
+    coef_mode = C_RAIL;
+    run(RUN_LEN / 4);
+
+    // reset in mid-stream clears the coefficients
+    en_percent = 50;
+    reset_and_flush();
+    coef_mode = C_RANDOM;
+    x_mode = X_RANDOM;
+    wr_percent = 50;
+    run(RUN_LEN / 2);
+    idle_sweep();
+
+    $display("%s: %0d outputs, %0d writes, %0d reads checked", name(), checked, writes, reads);
+    $display("%s: lane 1 differs from the direct sum in %0d of %0d settled outputs, by at most %0d",
+             name(), lane1_off, settled, lane1_max_off);
+    o_done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// =============================================================================
+// tb.sv : fast-FIR unit testbench at reduced and full size
+// =============================================================================
+
+module tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int NUM_CHECKS = 6;
+
+  logic                  clk;
+  logic [NUM_CHECKS-1:0] done;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // reduced sizes
+  apd_ffir_check #(
+      .IS_NEXT (1'b0),
+      .NUM_TAPS(16),
+      .SALT    (1),
+      .RUN_LEN (3000)
+  ) u_echo_16 (
+      .i_clk (clk),
+      .o_done(done[0])
+  );
+
+  apd_ffir_check #(
+      .IS_NEXT (1'b0),
+      .NUM_TAPS(32),
+      .SALT    (2),
+      .RUN_LEN (3000)
+  ) u_echo_32 (
+      .i_clk (clk),
+      .o_done(done[1])
+  );
+
+  apd_ffir_check #(
+      .IS_NEXT (1'b1),
+      .NUM_TAPS(16),
+      .SALT    (3),
+      .RUN_LEN (3000)
+  ) u_next_16 (
+      .i_clk (clk),
+      .o_done(done[2])
+  );
+
+  apd_ffir_check #(
+      .IS_NEXT (1'b1),
+      .NUM_TAPS(32),
+      .SALT    (4),
+      .RUN_LEN (3000)
+  ) u_next_32 (
+      .i_clk (clk),
+      .o_done(done[3])
+  );
+
+  // full sizes
+  apd_ffir_check #(
+      .IS_NEXT (1'b0),
+      .NUM_TAPS(192),
+      .SALT    (5),
+      .RUN_LEN (2000)
+  ) u_echo_192 (
+      .i_clk (clk),
+      .o_done(done[4])
+  );
+
+  apd_ffir_check #(
+      .IS_NEXT (1'b1),
+      .NUM_TAPS(96),
+      .SALT    (6),
+      .RUN_LEN (2000)
+  ) u_next_96 (
+      .i_clk (clk),
+      .o_done(done[5])
+  );
+
+  initial begin
+    wait (&done);
+    $display("PASS unit_ffir: %0d fast-FIR instances match the model", NUM_CHECKS);
+    $finish;
+  end
+
+  initial begin
+    #5ms;
+    $fatal(1, "FAIL unit_ffir: timeout");
+  end
+
+endmodule

@@ -1,0 +1,322 @@
+// =============================================================================
+// apd_ffir.sv : two-parallel fast FIR canceller filter
+// =============================================================================
+
+module apd_ffir
+  import apd_pkg::*;
+#(
+    parameter bit IS_NEXT  = 1'b0,
+    parameter int NUM_TAPS = 192
+) (
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_en,
+    input  dac_t      [                    1:0]                 i_x,
+    output logic      [                    1:0][FFIR_OUT_W-1:0] o_y,
+    input  logic      [            PHASE_W-1:0]                 i_lms_rd_phase,
+    input  logic      [            PHASE_W-1:0]                 i_lms_wr_phase,
+    output lms_coef_t [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] o_lms_rd_coef,
+    input  logic      [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] i_lms_wr_en,
+    input  lms_coef_t [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] i_lms_wr_coef
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int SUB_TAPS = NUM_TAPS / 2;
+  localparam int NUM_BLOCKS = NUM_TAPS / BLOCK_TAPS;
+  localparam int NUM_SUBS = 3;
+  localparam int SUB_A = 0;
+  localparam int SUB_B = 1;
+  localparam int SUB_C = 2;
+
+  // widest filter coefficient, and H0+H1 one bit more
+  localparam int COEF_MAX_W = canc_coef_w(IS_NEXT, 0);
+  localparam int HSUM_MAX_W = COEF_MAX_W + 1;
+
+  // broadcast input: x, or x0+x1 for C
+  localparam int IN_MAX_W = DAC_W + 1;
+
+  localparam int PSUM_MAX_W = canc_psum_w(IS_NEXT, NUM_TAPS, SUB_C, 0);
+
+  // Y1 = C - A - B is bounded by the sum of all three sub-filter bounds
+  function automatic int out_bound_w();
+    longint total;
+    total = 0;
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      total += canc_prod_bound(canc_coef_w(IS_NEXT, tap), tap % 2);
+      if (tap % 2 == 0) total += canc_prod_bound(canc_coef_w(IS_NEXT, tap), SUB_C);
+    end
+    return clog2_int(total + 1) + 1;
+  endfunction
+
+  // ===========================================================================
+  // Booth radix-4 recode
+  // ===========================================================================
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
+
+  // bits = {c[2j+1], c[2j], c[2j-1]}; a zero digit has one = two = 0
+  function automatic booth_t booth_recode(input logic [2:0] bits);
+    booth_t digit;
+    digit.neg = bits[2];
+    digit.one = bits[1] ^ bits[0];
+    digit.two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
+    return digit;
+  endfunction
+
+  // Sign extension of every compressor operand is replaced by an inverted MSB
+  // and one constant per tap, which keeps the sign bits out of the compressor.
+  function automatic longint sign_bias(input int mult_w, input int digits, input int psum_in_w);
+    longint bias;
+    int     drop;
+    int     shift;
+    bias = 0;
+    for (int j = 0; j < digits; j++) begin
+      drop  = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
+      shift = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
+      bias += 64'sd1 <<< (shift + mult_w - drop - 1);
+    end
+    if (psum_in_w > 0) bias += 64'sd1 <<< (psum_in_w - 1);
+    return -bias;
+  endfunction
+
+  // ===========================================================================
+  // Coefficient store and lane access
+  // ===========================================================================
+  lms_coef_t                    stored[NUM_TAPS];
+  logic signed [COEF_MAX_W-1:0] coef  [NUM_TAPS];
+
+  for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_coef
+    localparam int STORED_W = canc_coef_w(IS_NEXT, tap) + COEF_XFRAC;
+    localparam int BLOCK = tap / BLOCK_TAPS;
+    localparam logic [PHASE_W-1:0] PHASE = PHASE_W'((tap % BLOCK_TAPS) / 2);
+    localparam int PAR = tap % 2;
+
+    logic signed [STORED_W-1:0] coef_r;
+    logic                       write;
+
+    assign write = i_lms_wr_en[BLOCK][PAR] && (i_lms_wr_phase == PHASE);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        coef_r <= '0;
+      end else if (write) begin
+        coef_r <= i_lms_wr_coef[BLOCK][PAR][STORED_W-1:0];
+      end
+    end
+
+    assign stored[tap] = LMS_COEF_W'(coef_r);
+    assign coef[tap]   = COEF_MAX_W'(coef_r >>> COEF_XFRAC);
+  end
+
+  // lane read select
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int par = 0; par < 2; par++) begin
+        o_lms_rd_coef[block][par] = stored[BLOCK_TAPS*block+2*int'(i_lms_rd_phase)+par];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sub-filter coefficients, H0+H1 one enabled cycle late
+  // ===========================================================================
+  logic signed [HSUM_MAX_W-1:0] sub_coef[NUM_SUBS][SUB_TAPS];
+
+  for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_hsum
+    localparam int COEF_W = canc_coef_w(IS_NEXT, 2 * idx);
+
+    logic signed [COEF_W:0] hsum_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        hsum_r <= (COEF_W + 1)'(coef[2*idx]) + (COEF_W + 1)'(coef[2*idx+1]);
+      end
+    end
+
+    assign sub_coef[SUB_A][idx] = HSUM_MAX_W'(coef[2*idx]);
+    assign sub_coef[SUB_B][idx] = HSUM_MAX_W'(coef[2*idx+1]);
+    assign sub_coef[SUB_C][idx] = HSUM_MAX_W'(hsum_r);
+  end
+
+  // ===========================================================================
+  // Input multiples register
+  // ===========================================================================
+  logic signed [IN_MAX_W-1:0] mult_pos[NUM_SUBS];
+  logic signed [  IN_MAX_W:0] mult_neg[NUM_SUBS];
+
+  for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_mult
+    localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
+
+    logic signed [IN_W-1:0] in_pos;
+    logic signed [  IN_W:0] in_neg;
+    logic signed [IN_W-1:0] pos_r;
+    logic signed [  IN_W:0] neg_r;
+
+    if (sub == SUB_C) begin : g_sum
+      assign in_pos = IN_W'(i_x[0]) + IN_W'(i_x[1]);
+      assign in_neg = -(IN_W + 1)'(i_x[0]) - (IN_W + 1)'(i_x[1]);
+    end else begin : g_lane
+      assign in_pos = i_x[sub];
+      assign in_neg = -(IN_W + 1)'(i_x[sub]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        pos_r <= in_pos;
+        neg_r <= in_neg;
+      end
+    end
+
+    assign mult_pos[sub] = IN_MAX_W'(pos_r);
+    assign mult_neg[sub] = (IN_MAX_W + 1)'(neg_r);
+  end
+
+  // ===========================================================================
+  // Transposed multiply-accumulate chains
+  // ===========================================================================
+  // psum[sub][idx] leaves sub-filter tap idx; psum[sub][SUB_TAPS] is the empty tail
+  logic signed [PSUM_MAX_W-1:0] psum[NUM_SUBS][SUB_TAPS+1];
+
+  for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_sub
+    localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
+    localparam int MULT_W = IN_W + 2;
+
+    assign psum[sub][SUB_TAPS] = '0;
+
+    for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_tap
+      localparam int COEF_W = canc_coef_w(IS_NEXT, 2 * idx) + ((sub == SUB_C) ? 1 : 0);
+      localparam int DIGITS = (COEF_W + 1) / 2;
+      localparam int PSUM_W = canc_psum_w(IS_NEXT, NUM_TAPS, sub, idx);
+      localparam int PSUM_IN_W = (idx == SUB_TAPS - 1) ? 0 : canc_psum_w(
+          IS_NEXT, NUM_TAPS, sub, idx + 1
+      );
+      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(MULT_W, DIGITS, PSUM_IN_W));
+
+      // coefficient sign-extended to whole digits, with c[-1] = 0
+      logic        [2*DIGITS:0] coef_bits;
+      logic        [PSUM_W-1:0] row_term     [DIGITS];
+      logic        [DIGITS-1:0] round_bit;
+      logic        [PSUM_W-1:0] psum_in_term;
+      logic        [PSUM_W-1:0] psum_nxt;
+      logic signed [PSUM_W-1:0] psum_r;
+
+      assign coef_bits = {(2 * DIGITS)'($signed(sub_coef[sub][idx][COEF_W-1:0])), 1'b0};
+
+      for (genvar j = 0; j < DIGITS; j++) begin : g_row
+        localparam int DROP = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
+        localparam int SHIFT = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
+
+        booth_t                   digit;
+        logic signed [    IN_W:0] base;
+        logic signed [MULT_W-1:0] row;
+
+        assign digit = booth_recode(coef_bits[2*j+2-:3]);
+        assign base  = digit.neg ? (IN_W + 1)'(mult_neg[sub]) : (IN_W + 1)'(mult_pos[sub]);
+
+        always_comb begin
+          if (digit.two) row = MULT_W'(base) <<< 1;
+          else if (digit.one) row = MULT_W'(base);
+          else row = '0;
+        end
+
+        // truncated row with inverted sign, rounding bit 9 into column 10
+        assign row_term[j] = PSUM_W'({~row[MULT_W-1], row[MULT_W-2:DROP]}) << SHIFT;
+
+        if (DROP > 0) begin : g_round
+          assign round_bit[j] = row[DROP-1];
+        end else begin : g_exact
+          assign round_bit[j] = 1'b0;
+        end
+      end
+
+      if (PSUM_IN_W > 0) begin : g_chain
+        assign psum_in_term = PSUM_W'({
+          ~psum[sub][idx+1][PSUM_IN_W-1], psum[sub][idx+1][PSUM_IN_W-2:0]
+        });
+      end else begin : g_tail
+        assign psum_in_term = '0;
+      end
+
+      // one compressor and one carry-propagate add per tap
+      always_comb begin
+        psum_nxt = BIAS + psum_in_term;
+        for (int j = 0; j < DIGITS; j++) begin
+          psum_nxt = psum_nxt + row_term[j] + PSUM_W'(round_bit[j]);
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          psum_r <= psum_nxt;
+        end
+      end
+
+      assign psum[sub][idx] = PSUM_MAX_W'(psum_r);
+    end
+  end
+
+  // ===========================================================================
+  // Post-add: Y0 = A + z^-1 B, Y1 = C - A - B
+  // ===========================================================================
+  localparam int HEAD_B_W = canc_psum_w(IS_NEXT, NUM_TAPS, SUB_B, 0);
+
+  logic signed [  HEAD_B_W-1:0]                 head_b_dly_r;
+  logic signed [FFIR_OUT_W-1:0]                 y0_nxt;
+  logic signed [FFIR_OUT_W-1:0]                 y1_nxt;
+  logic        [           1:0][FFIR_OUT_W-1:0] y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      head_b_dly_r <= HEAD_B_W'(psum[SUB_B][0]);
+    end
+  end
+
+  assign y0_nxt = FFIR_OUT_W'(psum[SUB_A][0]) + FFIR_OUT_W'(head_b_dly_r);
+  assign y1_nxt = FFIR_OUT_W'(psum[SUB_C][0]) - FFIR_OUT_W'(psum[SUB_A][0])
+      - FFIR_OUT_W'(psum[SUB_B][0]);
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      y_r[0] <= y0_nxt;
+      y_r[1] <= y1_nxt;
+    end
+  end
+
+  assign o_y = y_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  initial begin
+    assert (NUM_TAPS % BLOCK_TAPS == 0 && NUM_TAPS > 0)
+    else $fatal(1, "NUM_TAPS must be a positive multiple of BLOCK_TAPS");
+    assert (out_bound_w() <= FFIR_OUT_W)
+    else $fatal(1, "fast-FIR output width too narrow for Y1");
+  end
+
+  // lane writes land in enabled cycles only
+  property p_write_enabled;
+    @(posedge i_clk) disable iff (!i_rst_n) |i_lms_wr_en |-> i_en;
+  endproperty
+  a_write_enabled :
+  assert property (p_write_enabled)
+  else $error("coefficient write outside an enabled cycle");
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_en, i_lms_wr_en, i_lms_rd_phase}
+  ))
+  else $error("unknown control input");
+
+  a_write_phase_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_lms_wr_en |-> !$isunknown(
+      i_lms_wr_phase
+  ))
+  else $error("unknown write phase");
+
+endmodule

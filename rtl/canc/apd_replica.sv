@@ -1,0 +1,75 @@
+// =============================================================================
+// apd_replica.sv : echo and NEXT replica sum and its delay stages
+// =============================================================================
+
+module apd_replica
+  import apd_pkg::*;
+(
+    input  logic                                             i_clk,
+    input  logic                                             i_en,
+    input  logic [ NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_echo,
+    input  logic [NEXT_PATHS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_next,
+    output res_t [ NUM_PAIRS-1:0][LANES-1:0]                 o_replica
+);
+
+  // echo plus three NEXT paths
+  localparam int SUM_W = FFIR_OUT_W + 2;
+  localparam logic signed [SUM_W-1:0] RES_HI = SUM_W'(2 ** (RES_W - 1) - 1);
+  localparam logic signed [SUM_W-1:0] RES_LO = -SUM_W'(2 ** (RES_W - 1));
+
+  // Until the timing unit is built, the select stages carry the centre
+  // sample and the interpolator stages are plain delays.
+  res_t [NUM_PAIRS-1:0][LANES-1:0] sum_nxt;
+  res_t [NUM_PAIRS-1:0][LANES-1:0] sum_r;
+  res_t [NUM_PAIRS-1:0][LANES-1:0] select_r   [2];
+  res_t [NUM_PAIRS-1:0][LANES-1:0] lookahead_r[2];
+  res_t [NUM_PAIRS-1:0][LANES-1:0] interp_r   [2];
+  res_t [NUM_PAIRS-1:0][LANES-1:0] replica_r;
+
+  // ===========================================================================
+  // Replica sum, saturated to the residual width
+  // ===========================================================================
+  always_comb begin
+    logic signed [SUM_W-1:0] total;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        total = SUM_W'($signed(i_echo[pair][lane]));
+        for (int j = 0; j < OTHER_PAIRS; j++) begin
+          total += SUM_W'($signed(i_next[OTHER_PAIRS*pair+j][lane]));
+        end
+        if (total > RES_HI) sum_nxt[pair][lane] = res_t'(RES_HI);
+        else if (total < RES_LO) sum_nxt[pair][lane] = res_t'(RES_LO);
+        else sum_nxt[pair][lane] = res_t'(total);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stages
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      sum_r          <= sum_nxt;
+      // whole-symbol select
+      select_r[0]    <= sum_r;
+      select_r[1]    <= select_r[0];
+      // interpolator look-ahead
+      lookahead_r[0] <= select_r[1];
+      lookahead_r[1] <= lookahead_r[0];
+      // interpolator multiply and add
+      interp_r[0]    <= lookahead_r[1];
+      interp_r[1]    <= interp_r[0];
+      replica_r      <= interp_r[1];
+    end
+  end
+
+  assign o_replica = replica_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_enable_known :
+  assert property (@(posedge i_clk) !$isunknown(i_en))
+  else $error("unknown symbol enable");
+
+endmodule
