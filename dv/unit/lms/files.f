@@ -1,0 +1,8 @@
+rtl/pkg/apd_pkg.sv
+rtl/lms/apd_lfsr.sv
+rtl/lms/apd_lms_lane.sv
+rtl/lms/apd_lms_access.sv
+rtl/lms/apd_lms_engine.sv
+dv/unit/lms/lms_model_pkg.sv
+dv/unit/lms/lms_env.sv
+dv/unit/lms/tb.sv

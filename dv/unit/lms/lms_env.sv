@@ -1,0 +1,1161 @@
+// =============================================================================
+// lms_env.sv : LMS engine, filter stand-ins, stimulus and checks
+// =============================================================================
+
+module lms_env #(
+    parameter int ECHO_TAPS   = 192,
+    parameter int NEXT_TAPS   = 96,
+    parameter int EN_MODE     = 0,     // 0 every cycle, 1 every second, 2 every fourth, 3 random
+    parameter int ENV_ID      = 0,
+    parameter int SOAK_CYCLES = 20000
+) (
+    input  logic i_clk,
+    output logic o_done,
+    output int   o_errors
+);
+  import apd_pkg::*;
+  import lms_model_pkg::*;
+
+  localparam int EB = ECHO_TAPS / 16;
+  localparam int NB = NEXT_TAPS / 16;
+  localparam int NUM_LANES = 4 * EB * 2 + 12 * NB * 2 + 4 * 2 * 2 + 4 * 2;
+  localparam int NEXT_BASE = 4 * ECHO_TAPS;
+  localparam int FFE_BASE = NEXT_BASE + 12 * NEXT_TAPS;
+  localparam int DFE_BASE = FFE_BASE + 4 * 24;
+  localparam int MEM_SIZE = DFE_BASE + 4 * 16;
+
+  // ===========================================================================
+  // Random source
+  // ===========================================================================
+  longint unsigned rng_state;
+
+  function automatic int unsigned rnd32();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int rnd(int lo, int hi);
+    return lo + int'(rnd32() % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return rnd(0, 99) < percent;
+  endfunction
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                                        rst_n;
+  logic                                        en;
+  logic         [    PHASE_W-1:0]              phi;
+  logic                                        run;
+  train_state_e                                state;
+  logic                                        freeze;
+  logic         [            3:0]              clip;
+  step_cfg_t    [NUM_CLASSES-1:0]              step_cfg;
+  errq_t        [            3:0][   1:0]      res_err;
+  errq_t        [            3:0][   1:0]      canc_err;
+  logic         [            3:0][   1:0]      canc_valid;
+  errq_t        [            3:0][   1:0]      tent_err;
+  logic         [            3:0][   1:0]      tent_valid;
+  regq_t        [            3:0][  63:0]      hist_regr;
+  regq_t        [            3:0][   1:0]      ffe_regr;
+  regq_t        [            3:0][   1:0]      dfe_regr;
+  logic         [    PHASE_W-1:0]              canc_rd_phase;
+  logic         [    PHASE_W-1:0]              canc_wr_phase;
+  logic         [    PHASE_W-1:0]              tent_rd_phase;
+  logic         [    PHASE_W-1:0]              tent_wr_phase;
+  lms_coef_t    [            3:0][EB-1:0][1:0] echo_rd;
+  logic         [            3:0][EB-1:0][1:0] echo_wr_en;
+  lms_coef_t    [            3:0][EB-1:0][1:0] echo_wr;
+  lms_coef_t    [           11:0][NB-1:0][1:0] next_rd;
+  logic         [           11:0][NB-1:0][1:0] next_wr_en;
+  lms_coef_t    [           11:0][NB-1:0][1:0] next_wr;
+  lms_coef_t    [            3:0][   1:0][1:0] ffe_rd;
+  logic         [            3:0][   1:0][1:0] ffe_wr_en;
+  lms_coef_t    [            3:0][   1:0][1:0] ffe_wr;
+  lms_coef_t    [            3:0][   1:0]      dfe_rd;
+  logic         [            3:0][   1:0]      dfe_wr_en;
+  lms_coef_t    [            3:0][   1:0]      dfe_wr;
+  logic                                        acc_req;
+  coef_addr_t                                  acc_addr;
+  logic                                        acc_we;
+  lms_coef_t                                   acc_wdata;
+  logic                                        acc_done;
+  logic                                        acc_err;
+  lms_coef_t                                   acc_rdata;
+  logic         [NUM_CLASSES-1:0]              sat_event;
+
+  apd_lms_engine #(
+      .ECHO_TAPS  (ECHO_TAPS),
+      .NEXT_TAPS  (NEXT_TAPS),
+      .REGR_BLOCKS(64)
+  ) u_dut (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n),
+      .i_en            (en),
+      .i_phi           (phi),
+      .i_run           (run),
+      .i_state         (state),
+      .i_freeze        (freeze),
+      .i_clip_active   (clip),
+      .i_step_cfg      (step_cfg),
+      .i_res_err       (res_err),
+      .i_canc_err      (canc_err),
+      .i_canc_err_valid(canc_valid),
+      .i_tent_err      (tent_err),
+      .i_tent_err_valid(tent_valid),
+      .i_hist_regr     (hist_regr),
+      .i_ffe_regr      (ffe_regr),
+      .i_dfe_regr      (dfe_regr),
+      .o_canc_rd_phase (canc_rd_phase),
+      .o_canc_wr_phase (canc_wr_phase),
+      .o_tent_rd_phase (tent_rd_phase),
+      .o_tent_wr_phase (tent_wr_phase),
+      .i_echo_rd_coef  (echo_rd),
+      .o_echo_wr_en    (echo_wr_en),
+      .o_echo_wr_coef  (echo_wr),
+      .i_next_rd_coef  (next_rd),
+      .o_next_wr_en    (next_wr_en),
+      .o_next_wr_coef  (next_wr),
+      .i_ffe_rd_coef   (ffe_rd),
+      .o_ffe_wr_en     (ffe_wr_en),
+      .o_ffe_wr_coef   (ffe_wr),
+      .i_dfe_rd_coef   (dfe_rd),
+      .o_dfe_wr_en     (dfe_wr_en),
+      .o_dfe_wr_coef   (dfe_wr),
+      .i_acc_req       (acc_req),
+      .i_acc_addr      (acc_addr),
+      .i_acc_we        (acc_we),
+      .i_acc_wdata     (acc_wdata),
+      .o_acc_done      (acc_done),
+      .o_acc_err       (acc_err),
+      .o_acc_rdata     (acc_rdata),
+      .o_sat_event     (sat_event)
+  );
+
+  // ===========================================================================
+  // Filter stand-ins: stored coefficients and their phase selects
+  // ===========================================================================
+  lms_coef_t sim_mem[MEM_SIZE];
+  lms_coef_t ref_mem[MEM_SIZE];
+  int        visits [MEM_SIZE];
+  lms_coef_t junk;
+
+  function automatic int mem_index(int cls, int unit, int tap);
+    case (cls)
+      ECHO:    return unit * ECHO_TAPS + tap;
+      NEXT:    return NEXT_BASE + unit * NEXT_TAPS + tap;
+      FFE:     return FFE_BASE + unit * 24 + tap;
+      default: return DFE_BASE + unit * 16 + tap - 1;
+    endcase
+  endfunction
+
+  always_comb begin
+    for (int par = 0; par < 2; par++) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int b = 0; b < EB; b++) begin
+          echo_rd[p][b][par] =
+              sim_mem[mem_index(ECHO, p, slot_tap(ECHO, b, int'(canc_rd_phase), par))];
+        end
+        for (int b = 0; b < 2; b++) begin
+          if (slot_tap(FFE, b, int'(tent_rd_phase), par) < 0) ffe_rd[p][b][par] = junk;
+          else
+            ffe_rd[p][b][par] = sim_mem[mem_index(
+              FFE, p, slot_tap(FFE, b, int'(tent_rd_phase), par)
+            )];
+        end
+        dfe_rd[p][par] = sim_mem[mem_index(DFE, p, slot_tap(DFE, 0, int'(tent_rd_phase), par))];
+      end
+      for (int path = 0; path < 12; path++) begin
+        for (int b = 0; b < NB; b++) begin
+          next_rd[path][b][par] =
+              sim_mem[mem_index(NEXT, path, slot_tap(NEXT, b, int'(canc_rd_phase), par))];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lane table and model state
+  // ===========================================================================
+  typedef struct {
+    bit     wr;
+    bit     update;
+    bit     sat;
+    bit     sat_high;
+    bit     acc_done;
+    int     index;
+    int     phase;
+    longint value;
+    longint old;
+    longint raw;
+  } entry_t;
+
+  lane_t                    lanes        [NUM_LANES];
+  entry_t                   stage1       [NUM_LANES];
+  entry_t                   stage2       [NUM_LANES];
+  logic   [           31:0] lfsr         [        4];
+  int                       cycle;
+  int                       errors;
+
+  // expectations that are due in a later clock
+  logic   [NUM_CLASSES-1:0] sat_expect;
+  bit     [NUM_CLASSES-1:0] sticky_dut;
+  bit     [NUM_CLASSES-1:0] sticky_ref;
+  int                       done_cycle;
+  bit                       done_error;
+  bit                       rdata_check;
+  longint                   rdata_expect;
+
+  // register-file stand-in
+  typedef enum int {
+    RF_IDLE,
+    RF_WAIT,
+    RF_DROP
+  } rf_state_e;
+  rf_state_e                  rf_state;
+  int                         rf_rise;
+  int                         rf_lane;
+  int                         rf_tap;
+  bit                         rf_valid;
+  bit                         rf_served;
+  int                         rf_gap;
+  bit                         rf_enable;
+  int                         acc_count;
+  int                         acc_errors_seen;
+  int                         acc_writes_seen;
+  int                         acc_reads_seen;
+  int                         acc_replaced;
+  int                         acc_clamped;
+
+  // saturation coverage per lane width and limit
+  bit        [3:0][20:0][1:0] sat_cover;
+
+  // rounding statistics of the update writes (in 1/256 LSB)
+  longint                     round_sum;
+  longint                     round_count;
+  longint                     drift_sum       [4];
+  longint                     exact_sum       [4];
+  longint                     update_count    [4];
+
+  // pending stand-in writes, applied after the clock edge
+  int                         pend_index      [$];
+  lms_coef_t                  pend_value      [$];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) $display("ERROR env%0d cycle %0d: %s", ENV_ID, cycle, msg);
+  endfunction
+
+  function automatic void build_lanes();
+    int n;
+    n = 0;
+    for (int p = 0; p < 4; p++) begin
+      for (int par = 0; par < 2; par++) begin
+        for (int b = 0; b < EB; b++) begin
+          lanes[n] = '{ECHO, p, b, par, p, 2 * b + par, stored_width(ECHO, b)};
+          n++;
+        end
+        for (int j = 0; j < 3; j++) begin
+          for (int b = 0; b < NB; b++) begin
+            lanes[n] = '{
+                NEXT,
+                3 * p + j,
+                b,
+                par,
+                p,
+                24 + 12 * j + 2 * b + par,
+                stored_width(NEXT, b)
+            };
+            n++;
+          end
+        end
+        for (int b = 0; b < 2; b++) begin
+          lanes[n] = '{FFE, p, b, par, p, 60 + 2 * b + par, 20};
+          n++;
+        end
+        lanes[n] = '{DFE, p, 0, par, p, 64 + par, 18};
+        n++;
+      end
+    end
+    if (n != NUM_LANES) $fatal(1, "lane table size");
+  endfunction
+
+  // ===========================================================================
+  // DUT port access per lane
+  // ===========================================================================
+  function automatic bit dut_wr_en(int n);
+    lane_t l;
+    l = lanes[n];
+    case (l.cls)
+      ECHO:    return echo_wr_en[l.unit][l.block][l.par];
+      NEXT:    return next_wr_en[l.unit][l.block][l.par];
+      FFE:     return ffe_wr_en[l.unit][l.block][l.par];
+      default: return dfe_wr_en[l.unit][l.par];
+    endcase
+  endfunction
+
+  function automatic longint dut_wr_coef(int n);
+    lane_t l;
+    l = lanes[n];
+    case (l.cls)
+      ECHO:    return longint'(echo_wr[l.unit][l.block][l.par]);
+      NEXT:    return longint'(next_wr[l.unit][l.block][l.par]);
+      FFE:     return longint'(ffe_wr[l.unit][l.block][l.par]);
+      default: return longint'(dfe_wr[l.unit][l.par]);
+    endcase
+  endfunction
+
+  function automatic int lane_err(int n, output bit valid);
+    lane_t l;
+    l = lanes[n];
+    if (l.cls == ECHO || l.cls == NEXT) begin
+      if (canc_uses_residual(int'(state))) begin
+        valid = 1'b1;
+        return int'(res_err[l.pair][l.par]);
+      end
+      valid = canc_valid[l.pair][l.par];
+      return int'(canc_err[l.pair][l.par]);
+    end
+    valid = tent_valid[l.pair][l.par];
+    return int'(tent_err[l.pair][l.par]);
+  endfunction
+
+  function automatic int lane_regr(int n);
+    lane_t l;
+    l = lanes[n];
+    case (l.cls)
+      ECHO:    return int'(hist_regr[l.pair][l.block]);
+      NEXT:    return int'(hist_regr[disturber(l.pair, l.unit%3)][l.block]);
+      FFE:     return int'(ffe_regr[l.pair][l.block]);
+      default: return int'(dfe_regr[l.pair][l.par]);
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // One clock of the model, compared with the outputs of the same clock
+  // ===========================================================================
+  function automatic void check_cycle();
+    bit                       write_slot;
+    logic   [NUM_CLASSES-1:0] sat_now;
+    entry_t                   decided    [NUM_LANES];
+    int                       idx_list   [        $];
+    longint                   val_list   [        $];
+
+    write_slot = en && run && rst_n;
+    sat_now = '0;
+
+    // saturation pulse and access completion registered in the last clock
+    if (sat_event !== sat_expect) begin
+      fail($sformatf("sat_event %b, expected %b", sat_event, sat_expect));
+    end
+    sticky_dut |= sat_event;
+    if (acc_done !== (cycle == done_cycle)) begin
+      fail($sformatf("acc_done %b, expected %b", acc_done, cycle == done_cycle));
+    end else if (acc_done) begin
+      if (acc_err !== done_error) fail("acc_err");
+      if (rdata_check && longint'(acc_rdata) != rdata_expect) begin
+        fail($sformatf("acc_rdata %0d, expected %0d", acc_rdata, rdata_expect));
+      end
+    end
+
+    // writes of this clock
+    for (int n = 0; n < NUM_LANES; n++) begin
+      bit     exp_wr;
+      bit     got_wr;
+      longint got;
+      int     wr_phase;
+      int     tap;
+      exp_wr = write_slot && stage2[n].wr;
+      got_wr = dut_wr_en(n);
+      if (got_wr !== exp_wr) begin
+        fail($sformatf(
+             "lane %0d (class %0d unit %0d block %0d par %0d) wr_en %b, expected %b",
+             n,
+             lanes[n].cls,
+             lanes[n].unit,
+             lanes[n].block,
+             lanes[n].par,
+             got_wr,
+             exp_wr
+             ));
+        continue;
+      end
+      if (!got_wr) continue;
+      got = dut_wr_coef(n);
+      wr_phase = (lanes[n].cls <= NEXT) ? int'(canc_wr_phase) : int'(tent_wr_phase);
+      if (got != stage2[n].value) begin
+        fail($sformatf(
+             "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d)",
+             n,
+             lanes[n].cls,
+             lanes[n].block,
+             got,
+             stage2[n].value,
+             stage2[n].old
+             ));
+      end
+      if (wr_phase != stage2[n].phase) begin
+        fail($sformatf("lane %0d wr_phase %0d, expected %0d", n, wr_phase, stage2[n].phase));
+      end
+      if (got != clamp_width(got, lanes[n].width)) fail("write outside the stored width");
+      tap = slot_tap(lanes[n].cls, lanes[n].block, wr_phase, lanes[n].par);
+      if (tap < 0) begin
+        fail("write to a slot without a tap");
+        continue;
+      end
+      pend_index.push_back(mem_index(lanes[n].cls, lanes[n].unit, tap));
+      pend_value.push_back(lms_coef_t'(got));
+      visits[mem_index(lanes[n].cls, lanes[n].unit, tap)]++;
+      if (stage2[n].update && !stage2[n].sat) begin
+        round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
+        round_count++;
+        drift_sum[lanes[n].cls] += got - stage2[n].old;
+        exact_sum[lanes[n].cls] += stage2[n].raw;
+        update_count[lanes[n].cls]++;
+      end
+      if (stage2[n].sat) begin
+        sat_now[lanes[n].cls] = 1'b1;
+        sat_cover[lanes[n].cls][lanes[n].width][stage2[n].sat_high] = 1'b1;
+      end
+      if (stage2[n].acc_done) begin
+        done_cycle = cycle + 1;
+        done_error = 1'b0;
+      end
+      idx_list.push_back(stage2[n].index);
+      val_list.push_back(stage2[n].value);
+    end
+    // an access whose slot had no update still completes
+    if (write_slot) begin
+      for (int n = 0; n < NUM_LANES; n++) begin
+        if (stage2[n].acc_done && !stage2[n].wr) begin
+          done_cycle = cycle + 1;
+          done_error = 1'b0;
+        end
+      end
+    end
+    sticky_ref |= sat_now;
+
+    // decisions of an enabled read cycle
+    if (en && rst_n) begin
+      for (int n = 0; n < NUM_LANES; n++) begin
+        lane_t l;
+        int    phase;
+        int    tap;
+        bit    valid;
+        int    e;
+        int    mode;
+        int    mu;
+        bit    sat;
+        longint raw;
+        l = lanes[n];
+        phase = read_phase(l.cls, int'(phi));
+        tap = slot_tap(l.cls, l.block, phase, l.par);
+        decided[n] = '{default: 0};
+        decided[n].phase = phase;
+        if (tap < 0) continue;
+        decided[n].index = mem_index(l.cls, l.unit, tap);
+        decided[n].old = longint'(ref_mem[decided[n].index]);
+        e = lane_err(n, valid);
+        mode = class_mode(l.cls, int'(state));
+        mu = (mode == 2) ? int'(step_cfg[l.cls].mu_track) : int'(step_cfg[l.cls].mu_train);
+        if (run && !freeze && valid && mode != 0 && !clip[l.pair]) begin
+          decided[n].wr = 1'b1;
+          decided[n].update = 1'b1;
+          decided[n].value = lms_update(
+              decided[n].old,
+              e,
+              lane_regr(
+                  n
+              ),
+              mu,
+              int'(step_cfg[l.cls].leak),
+              dither(
+                  lfsr[l.pair], l.lfsr_lane
+              ),
+              (l.cls == FFE) ? -1 : 1,
+              l.width,
+              sat,
+              raw
+          );
+          decided[n].sat = sat;
+          decided[n].sat_high = decided[n].value > 0;
+          decided[n].raw = raw;
+        end
+        // access channel slot
+        if (rf_state == RF_WAIT && rf_valid && !rf_served && n == rf_lane &&
+            cycle >= rf_rise + 2 && run && tap == rf_tap) begin
+          rf_served = 1'b1;
+          decided[n].acc_done = 1'b1;
+          if (acc_we) begin
+            if (decided[n].update) acc_replaced++;
+            if (clamp_width(longint'(acc_wdata), l.width) != longint'(acc_wdata)) acc_clamped++;
+            decided[n].wr = 1'b1;
+            decided[n].update = 1'b0;
+            decided[n].sat = 1'b0;
+            decided[n].value = clamp_width(longint'(acc_wdata), l.width);
+            rdata_check = 1'b0;
+          end else begin
+            rdata_check  = 1'b1;
+            rdata_expect = decided[n].old;
+          end
+        end
+      end
+    end
+
+    // model memory takes this clock's writes after the reads
+    foreach (idx_list[i]) ref_mem[idx_list[i]] = lms_coef_t'(val_list[i]);
+
+    // register-file side: invalid addresses finish in the next clock
+    if (rf_state == RF_WAIT && !rf_valid && cycle == rf_rise && rst_n && run) begin
+      done_cycle  = cycle + 1;
+      done_error  = 1'b1;
+      rdata_check = 1'b0;
+    end
+
+    // pipeline advance, reset and flush
+    if (!rst_n) begin
+      foreach (stage1[n]) begin
+        stage1[n] = '{default: 0};
+        stage2[n] = '{default: 0};
+      end
+      sat_now = '0;
+      done_cycle = -10;
+    end else if (en) begin
+      stage2 = stage1;
+      stage1 = decided;
+    end
+    sat_expect = sat_now;
+    for (int p = 0; p < 4; p++) begin
+      if (!rst_n || !run) lfsr[p] = lfsr_seed(p);
+      else if (en) lfsr[p] = lfsr_next(lfsr[p]);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Clock framing: inputs after the falling edge, checks just after
+  // ===========================================================================
+  int en_count;
+  int reset_left;
+  int flush_left;
+  int init_how;
+
+  function automatic void start_cycle();
+    cycle++;
+    while (pend_index.size() > 0) begin
+      sim_mem[pend_index.pop_front()] = pend_value.pop_front();
+    end
+    if (cycle % 64 == 0) compare_memories();
+    // phase counter of the enabled cycles
+    if (en) phi = phi + 1'b1;
+    case (EN_MODE)
+      0:       en = 1'b1;
+      1:       en = (cycle % 2) == 0;
+      2:       en = (cycle % 4) == 0;
+      default: en = chance(50);
+    endcase
+    junk = lms_coef_t'(rnd32());
+    // reset, then a flush in which the filters come out of reset
+    if (reset_left > 0) begin
+      if (rst_n) phi = 3'(rnd(0, 7));
+      rst_n = 1'b0;
+      run   = 1'b0;
+      reset_left--;
+    end else if (flush_left > 0) begin
+      if (!rst_n) init_memories(init_how);
+      rst_n = 1'b1;
+      run   = 1'b0;
+      flush_left--;
+    end else begin
+      rst_n = 1'b1;
+      run   = 1'b1;
+    end
+    register_file();
+    randomize_inputs();
+  endfunction
+
+  function automatic void finish_cycle();
+    if (en && rst_n) en_count++;
+    check_cycle();
+    if (rf_state == RF_WAIT && acc_done) rf_state = RF_DROP;
+  endfunction
+
+  initial begin
+    wait (rst_n === 1'b0);
+    forever begin
+      @(negedge i_clk);
+      start_cycle();
+      #1;
+      finish_cycle();
+    end
+  end
+
+  // ===========================================================================
+  // Register-file stand-in: one COEF_DATA access at a time
+  // ===========================================================================
+  int     acc_mode;  // 0 random, 1 writes of extreme values, 2 invalid addresses
+  bit     readback_req;
+  longint last_wdata;
+
+  function automatic void pick_address();
+    int cls;
+    int tap;
+    int path;
+    int roll;
+    roll = rnd(0, 99);
+    if (acc_mode == 2 || roll < 8) begin
+      // invalid: class, tap range, path 3 or DFE tap 0
+      case (rnd(
+          0, 5
+      ))
+        0: begin
+          cls  = rnd(4, 7);
+          tap  = rnd(0, 15);
+          path = rnd(0, 2);
+        end
+        1: begin
+          cls  = ECHO;
+          tap  = rnd(ECHO_TAPS, 1023);
+          path = rnd(0, 3);
+        end
+        2: begin
+          cls  = NEXT;
+          tap  = rnd(0, 1023);
+          path = (tap < NEXT_TAPS) ? 3 : rnd(0, 3);
+        end
+        3: begin
+          cls  = FFE;
+          tap  = rnd(24, 1023);
+          path = rnd(0, 3);
+        end
+        4: begin
+          cls  = DFE;
+          tap  = 0;
+          path = rnd(0, 3);
+        end
+        default: begin
+          cls  = DFE;
+          tap  = rnd(17, 1023);
+          path = rnd(0, 3);
+        end
+      endcase
+    end else begin
+      cls  = rnd(0, 3);
+      path = rnd(0, 2);
+      case (cls)
+        ECHO:    tap = rnd(0, ECHO_TAPS - 1);
+        NEXT:    tap = rnd(0, NEXT_TAPS - 1);
+        FFE:     tap = rnd(0, 23);
+        default: tap = rnd(1, 16);
+      endcase
+      // the path field means nothing outside NEXT
+      if (cls != NEXT) path = rnd(0, 3);
+    end
+    acc_addr.cls = 3'(cls);
+    acc_addr.pair = 2'(rnd(0, 3));
+    acc_addr.path = 2'(path);
+    acc_addr.tap = 10'(tap);
+    acc_we = chance(50) || acc_mode == 1;
+    case (rnd(
+        0, 3
+    ))
+      0: acc_wdata = lms_coef_t'(rnd32());
+      1: acc_wdata = chance(50) ? 20'sh7FFFF : 20'sh80000;
+      2: acc_wdata = lms_coef_t'(rnd(-600, 600));
+      default:
+      acc_wdata =
+          lms_coef_t'(longint'(rnd(-3, 3)) + (chance(50) ? 1 : -1) * (64'sd1 <<< (rnd(13, 19))));
+    endcase
+    last_wdata = longint'(acc_wdata);
+  endfunction
+
+  function automatic int find_lane(int cls, int unit, int tap);
+    for (int n = 0; n < NUM_LANES; n++) begin
+      if (lanes[n].cls != cls || lanes[n].unit != unit) continue;
+      for (int phase = 0; phase < 8; phase++) begin
+        if (slot_tap(cls, lanes[n].block, phase, lanes[n].par) == tap) return n;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void register_file();
+    case (rf_state)
+      RF_IDLE: begin
+        acc_req = 1'b0;
+        if (readback_req && rst_n && run) begin
+          // read the tap of the last write back
+          readback_req = 1'b0;
+          acc_req = 1'b1;
+          acc_we = 1'b0;
+          rf_rise = cycle;
+          rf_served = 1'b0;
+          rf_state = RF_WAIT;
+          acc_count++;
+          acc_reads_seen++;
+        end else if (rf_gap > 0) rf_gap--;
+        else if (rf_enable && rst_n && run) begin
+          pick_address();
+          acc_req = 1'b1;
+          rf_rise = cycle;
+          rf_served = 1'b0;
+          rf_valid = address_valid(int'(acc_addr.cls), int'(acc_addr.path), int'(acc_addr.tap),
+                                   ECHO_TAPS, NEXT_TAPS);
+          if (rf_valid) begin
+            rf_tap = int'(acc_addr.tap);
+            rf_lane = find_lane(
+                int'(acc_addr.cls),
+                (acc_addr.cls == NEXT) ? 3 * int'(acc_addr.pair) +
+                                int'(acc_addr.path) : int'(acc_addr.pair),
+                rf_tap
+            );
+            if (rf_lane < 0) $fatal(1, "no lane for a valid address");
+          end
+          rf_state = RF_WAIT;
+          acc_count++;
+          if (!rf_valid) acc_errors_seen++;
+          else if (acc_we) acc_writes_seen++;
+          else acc_reads_seen++;
+        end
+      end
+      RF_WAIT: begin
+        if (cycle - rf_rise > 200) fail("access never completed");
+        // a pending access ends in error without the engine during reset and flush
+        if (!rst_n || !run || cycle - rf_rise > 200) begin
+          acc_req  = 1'b0;
+          rf_state = RF_IDLE;
+          rf_gap   = rnd(0, 3);
+        end
+      end
+      default: begin
+        acc_req  = 1'b0;
+        rf_state = RF_IDLE;
+        rf_gap   = rnd(0, 6);
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+  int p_valid;
+  int p_state;
+  int p_freeze;
+  int p_clip;
+  int p_cfg;
+  bit random_data;
+
+  function automatic regq_t random_regr();
+    if (chance(5)) return -4'sd8;
+    return regq_t'(2 * rnd(-4, 3) + 1);
+  endfunction
+
+  function automatic step_cfg_t random_cfg();
+    step_cfg_t cfg;
+    cfg.mu_train = 5'(chance(70) ? rnd(0, 12) : rnd(0, 31));
+    cfg.mu_track = 5'(chance(70) ? rnd(0, 12) : rnd(0, 31));
+    cfg.leak = chance(50) ? 5'd0 : 5'(chance(70) ? rnd(6, 31) : rnd(1, 31));
+    return cfg;
+  endfunction
+
+  function automatic void randomize_inputs();
+    if (random_data) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int par = 0; par < 2; par++) begin
+          res_err[p][par] = errq_t'(rnd32());
+          canc_err[p][par] = errq_t'(rnd32());
+          tent_err[p][par] = errq_t'(rnd32());
+          canc_valid[p][par] = chance(p_valid);
+          tent_valid[p][par] = chance(p_valid);
+          ffe_regr[p][par] = random_regr();
+          dfe_regr[p][par] = random_regr();
+        end
+        for (int b = 0; b < 64; b++) hist_regr[p][b] = random_regr();
+      end
+    end
+    if (chance(p_state)) state = train_state_e'(rnd(0, 7));
+    if (chance(p_freeze)) freeze = !freeze;
+    for (int p = 0; p < 4; p++) if (chance(p_clip)) clip[p] = !clip[p];
+    if (chance(p_cfg)) step_cfg[rnd(0, NUM_CLASSES-1)] = random_cfg();
+  endfunction
+
+  function automatic void init_memories(int how);
+    for (int n = 0; n < NUM_LANES; n++) begin
+      for (int phase = 0; phase < 8; phase++) begin
+        int     tap;
+        int     w;
+        longint v;
+        tap = slot_tap(lanes[n].cls, lanes[n].block, phase, lanes[n].par);
+        if (tap < 0) continue;
+        w = lanes[n].width;
+        case (how)
+          // anywhere in range, limits included
+          0: begin
+            case (rnd(
+                0, 5
+            ))
+              0: v = (64'sd1 <<< (w - 1)) - 1 - rnd(0, 2);
+              1: v = -(64'sd1 <<< (w - 1)) + rnd(0, 2);
+              2: v = rnd(-100, 100);
+              default: v = longint'(int'(rnd32())) % (64'sd1 <<< (w - 1));
+            endcase
+          end
+          // middle of the range
+          1: v = longint'(int'(rnd32())) % (64'sd1 <<< (w - 3));
+          // next to the upper limit, or the lower one for the FFE
+          2:
+          v = (lanes[n].cls == FFE) ?
+              -(64'sd1 <<< (w - 1)) + rnd(0, 3) : (64'sd1 <<< (w - 1)) - 1 - rnd(0, 3);
+          default:
+          v = (lanes[n].cls != FFE) ?
+              -(64'sd1 <<< (w - 1)) + rnd(0, 3) : (64'sd1 <<< (w - 1)) - 1 - rnd(0, 3);
+        endcase
+        sim_mem[mem_index(lanes[n].cls, lanes[n].unit, tap)] = lms_coef_t'(v);
+        ref_mem[mem_index(lanes[n].cls, lanes[n].unit, tap)] = lms_coef_t'(v);
+      end
+    end
+  endfunction
+
+  function automatic void compare_memories();
+    int count;
+    count = 0;
+    // writes of the last clock edge
+    while (pend_index.size() > 0) begin
+      sim_mem[pend_index.pop_front()] = pend_value.pop_front();
+    end
+    for (int i = 0; i < MEM_SIZE; i++) begin
+      if (sim_mem[i] !== ref_mem[i]) begin
+        count++;
+        if (count <= 3)
+          fail($sformatf("stored coefficient %0d is %0d, model %0d", i, sim_mem[i], ref_mem[i]));
+      end
+    end
+  endfunction
+
+  // directed changes land after the rising edge, so they belong to the next cycle
+  task automatic wait_cycles(int count);
+    repeat (count) begin
+      @(posedge i_clk);
+      #1;
+    end
+  endtask
+
+  task automatic do_reset(int how);
+    init_how   = how;
+    flush_left = rnd(1, 20);
+    reset_left = rnd(1, 4);
+    while (reset_left > 0 || flush_left > 0) wait_cycles(1);
+    wait_cycles(1);
+  endtask
+  // constant error and regressor for the directed scenarios
+  function automatic void hold_data(int e, int x_low, int x_high);
+    random_data = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      for (int par = 0; par < 2; par++) begin
+        res_err[p][par] = errq_t'(e);
+        canc_err[p][par] = errq_t'(e);
+        tent_err[p][par] = errq_t'(e);
+        canc_valid[p][par] = 1'b1;
+        tent_valid[p][par] = 1'b1;
+        ffe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
+        dfe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
+      end
+      for (int b = 0; b < 64; b++) hist_regr[p][b] = regq_t'((p < 2) ? x_low : x_high);
+    end
+  endfunction
+
+  function automatic void quiet_control(train_state_e st);
+    state = st;
+    freeze = 1'b0;
+    clip = '0;
+    p_state = 0;
+    p_freeze = 0;
+    p_clip = 0;
+    p_cfg = 0;
+  endfunction
+
+  function automatic void set_steps(int mu, int leak);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      step_cfg[c].mu_train = 5'(mu);
+      step_cfg[c].mu_track = 5'(mu);
+      step_cfg[c].leak = 5'(leak);
+    end
+  endfunction
+
+  // enabled cycles until the current access completes
+  task automatic drain_access();
+    rf_enable = 1'b0;
+    while (rf_state != RF_IDLE) wait_cycles(1);
+    wait_cycles(2);
+  endtask
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+  task automatic scenario_soak();
+    random_data = 1'b1;
+    p_valid = 85;
+    p_state = 3;
+    p_freeze = 1;
+    p_clip = 2;
+    p_cfg = 2;
+    acc_mode = 0;
+    rf_enable = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    for (int part = 0; part < 4; part++) begin
+      wait_cycles(SOAK_CYCLES / 4);
+      drain_access();
+      do_reset(0);
+      rf_enable = 1'b1;
+    end
+    drain_access();
+    compare_memories();
+  endtask
+
+  // every tap once per frame while every class adapts
+  task automatic scenario_visits();
+    int frames;
+    int start;
+    int count_bad;
+    frames = 40;
+    quiet_control(ST_EQUALIZER);
+    random_data = 1'b1;
+    p_valid = 100;
+    set_steps(20, 0);
+    wait_cycles(24);
+    start = en_count;
+    while (en_count - start < 2) wait_cycles(1);
+    foreach (visits[i]) visits[i] = 0;
+    start = en_count;
+    while (en_count - start < 8 * frames) wait_cycles(1);
+    count_bad = 0;
+    foreach (visits[i]) begin
+      if (visits[i] != frames) begin
+        count_bad++;
+        if (count_bad <= 3)
+          fail($sformatf("tap %0d written %0d times in %0d frames", i, visits[i], frames));
+      end
+    end
+    $display("env%0d visits: %0d taps, %0d frames, %0d taps off count", ENV_ID, MEM_SIZE, frames,
+             count_bad);
+    compare_memories();
+  endtask
+
+  // both limits of every stored width, with the sticky events
+  task automatic scenario_saturation();
+    for (int dir = 0; dir < 2; dir++) begin
+      quiet_control(ST_EQUALIZER);
+      set_steps(0, 0);
+      hold_data(dir == 0 ? 127 : -127, 7, 7);
+      do_reset(2 + dir);
+      wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
+      compare_memories();
+    end
+    // the lower limit of 4-bit regressors
+    quiet_control(ST_DATA);
+    set_steps(0, 0);
+    hold_data(-128, -8, -8);
+    wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
+    compare_memories();
+  endtask
+
+  // A constant update of 1/16 LSB must drift by 1/16 LSB per update on average,
+  // where truncation would give 0 (or -1 for -1/16). The dither fields of one pair
+  // are rotations of one LFSR state that moves one bit per cycle, so they are far
+  // from independent; over 600 to 2400 cycles from the seeds their hit rate was
+  // found within 0.86 to 1.09 of 1/16, and the drift is accepted within 25 percent.
+  task automatic scenario_dither();
+    real ratio;
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      quiet_control(ST_EQUALIZER);
+      set_steps(4, 0);
+      hold_data(sign, 1, 1);
+      do_reset(1);
+      foreach (drift_sum[c]) begin
+        drift_sum[c] = 0;
+        exact_sum[c] = 0;
+        update_count[c] = 0;
+      end
+      wait_cycles(8 * 100 * (EN_MODE == 0 ? 1 : EN_MODE == 2 ? 4 : 2));
+      compare_memories();
+      for (int c = 0; c < 4; c++) begin
+        ratio = real'(drift_sum[c]) * 256.0 / real'(exact_sum[c]);
+        $display(
+            "env%0d dither class %0d, error sign %0d: %0d updates, drift %0d, exact %0.1f, ratio %0.3f",
+            ENV_ID, c, sign, update_count[c], drift_sum[c], real'(exact_sum[c]) / 256.0, ratio);
+        if (update_count[c] < 1000) fail("too few updates in the dither scenario");
+        if (ratio < 0.75 || ratio > 1.25) begin
+          fail($sformatf("dither drift of class %0d is %0.3f of the exact drift", c, ratio));
+        end
+      end
+    end
+  endtask
+
+  // extreme writes, invalid addresses and read-back under freeze
+  task automatic scenario_access();
+    quiet_control(ST_DATA);
+    random_data = 1'b1;
+    p_valid = 90;
+    for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    rf_enable = 1'b1;
+    acc_mode  = 2;
+    wait_cycles(400);
+    drain_access();
+    acc_mode  = 1;
+    rf_enable = 1'b1;
+    wait_cycles(600);
+    drain_access();
+    // freeze: a write reads back saturated
+    freeze = 1'b1;
+    for (int i = 0; i < 40; i++) begin
+      longint sat_value;
+      int     w;
+      acc_mode  = 1;
+      rf_enable = 1'b1;
+      while (rf_state == RF_IDLE) wait_cycles(1);
+      rf_enable = 1'b0;
+      while (rf_state != RF_IDLE) wait_cycles(1);
+      if (!rf_valid) continue;
+      w = lanes[rf_lane].width;
+      sat_value = clamp_width(last_wdata, w);
+      acc_mode = 0;
+      readback_req = 1'b1;
+      while (readback_req || rf_state != RF_IDLE) wait_cycles(1);
+      if (longint'(acc_rdata) != sat_value) begin
+        fail($sformatf(
+             "read back %0d after writing %0d, expected %0d", acc_rdata, last_wdata, sat_value));
+      end
+    end
+    freeze   = 1'b0;
+    acc_mode = 0;
+    drain_access();
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+  initial begin
+    o_done = 1'b0;
+    o_errors = 0;
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'($urandom()) << 20) ^ longint'(ENV_ID + 1);
+    build_lanes();
+    cycle = 0;
+    errors = 0;
+    en_count = 0;
+    done_cycle = -10;
+    sat_expect = '0;
+    sticky_dut = '0;
+    sticky_ref = '0;
+    sat_cover = '0;
+    round_sum = 0;
+    round_count = 0;
+    reset_left = 0;
+    flush_left = 0;
+    init_how = 0;
+    readback_req = 1'b0;
+    acc_mode = 0;
+    last_wdata = 0;
+    rf_valid = 1'b0;
+    rf_served = 1'b0;
+    rf_rise = 0;
+    rdata_check = 1'b0;
+    rdata_expect = 0;
+    done_error = 1'b0;
+    rf_state = RF_IDLE;
+    rf_gap = 0;
+    rf_enable = 1'b0;
+    rf_lane = 0;
+    rf_tap = 0;
+    acc_count = 0;
+    acc_errors_seen = 0;
+    acc_reads_seen = 0;
+    acc_writes_seen = 0;
+    acc_replaced = 0;
+    acc_clamped = 0;
+    acc_req = 1'b0;
+    acc_addr = '0;
+    acc_we = 1'b0;
+    acc_wdata = '0;
+    rst_n = 1'b0;
+    run = 1'b0;
+    en = 1'b0;
+    phi = '0;
+    state = ST_SILENT;
+    freeze = 1'b0;
+    clip = '0;
+    random_data = 1'b1;
+    p_valid = 85;
+    p_state = 3;
+    p_freeze = 1;
+    p_clip = 2;
+    p_cfg = 2;
+    for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    foreach (stage1[n]) begin
+      stage1[n] = '{default: 0};
+      stage2[n] = '{default: 0};
+    end
+    for (int i = 0; i < MEM_SIZE; i++) begin
+      sim_mem[i] = '0;
+      ref_mem[i] = '0;
+      visits[i]  = 0;
+    end
+    randomize_inputs();
+
+    do_reset(0);
+    scenario_soak();
+    scenario_visits();
+    scenario_saturation();
+    scenario_dither();
+    scenario_access();
+    compare_memories();
+
+    // coverage of the saturation limits of every stored width
+    for (int n = 0; n < NUM_LANES; n++) begin
+      for (int high = 0; high < 2; high++) begin
+        if (!sat_cover[lanes[n].cls][lanes[n].width][high]) begin
+          fail($sformatf(
+               "class %0d width %0d never saturated at the %s limit",
+               lanes[n].cls,
+               lanes[n].width,
+               high ? "upper" : "lower"
+               ));
+        end
+      end
+    end
+    if (sticky_dut !== sticky_ref || sticky_dut[3:0] !== 4'hF || sticky_dut[5:4] !== 2'b00) begin
+      fail($sformatf("sticky saturation %b, model %b", sticky_dut, sticky_ref));
+    end
+    if (round_count < 10000) fail("too few updates for the rounding statistics");
+    else begin
+      real mean;
+      mean = real'(round_sum) / real'(round_count) / 256.0;
+      $display("env%0d rounding: %0d updates, mean error %0.5f LSB", ENV_ID, round_count, mean);
+      // each error lies in (-1, 1) LSB, so its spread is below 0.5 LSB
+      if (mean > 2.5 / $sqrt(real'(round_count)) || mean < -2.5 / $sqrt(real'(round_count))) begin
+        fail("mean rounding error is not close to zero");
+      end
+    end
+    if (acc_errors_seen < 20 || acc_writes_seen < 20 || acc_reads_seen < 20) begin
+      fail($sformatf(
+           "too few accesses: %0d invalid, %0d writes, %0d reads",
+           acc_errors_seen,
+           acc_writes_seen,
+           acc_reads_seen
+           ));
+    end
+    if (acc_replaced < 5 || acc_clamped < 5) begin
+      fail($sformatf(
+           "access writes: %0d replaced an update, %0d were clamped", acc_replaced, acc_clamped));
+    end
+    $display(
+        "env%0d (echo %0d, next %0d, enable mode %0d): %0d cycles, %0d accesses (%0d invalid, %0d writes, %0d reads, %0d writes over an update, %0d clamped), %0d errors",
+        ENV_ID, ECHO_TAPS, NEXT_TAPS, EN_MODE, cycle, acc_count, acc_errors_seen, acc_writes_seen,
+        acc_reads_seen, acc_replaced, acc_clamped, errors);
+    o_errors = errors;
+    o_done   = 1'b1;
+  end
+
+endmodule

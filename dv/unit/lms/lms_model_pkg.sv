@@ -1,0 +1,185 @@
+// =============================================================================
+// lms_model_pkg.sv : reference model of the shared LMS engine
+// =============================================================================
+
+package lms_model_pkg;
+
+  // ===========================================================================
+  // Classes and lane table
+  // ===========================================================================
+  localparam int ECHO = 0;
+  localparam int NEXT = 1;
+  localparam int FFE = 2;
+  localparam int DFE = 3;
+
+  typedef struct {
+    int cls;
+    int unit;       // pair, or path 3p + j for NEXT
+    int block;
+    int par;
+    int pair;       // pair of the error, the clip window and the dither LFSR
+    int lfsr_lane;  // dither field number inside the pair
+    int width;      // stored width
+  } lane_t;
+
+  // stored widths, four bits finer than the filter words
+  function automatic int stored_width(int cls, int block);
+    /* verilator no_inline_task */
+    case (cls)
+      ECHO: begin
+        if (block == 0) return 20;
+        if (block == 1) return 18;
+        if (block <= 3) return 17;
+        if (block <= 5) return 16;
+        if (block <= 7) return 15;
+        return 14;
+      end
+      NEXT: begin
+        if (block == 0) return 17;
+        if (block == 1) return 16;
+        if (block == 2) return 15;
+        return 14;
+      end
+      FFE: return 20;
+      default: return 18;
+    endcase
+  endfunction
+
+  function automatic int disturber(int victim, int j);
+    return (j < victim) ? j : j + 1;
+  endfunction
+
+  // ===========================================================================
+  // Schedule
+  // ===========================================================================
+  function automatic int read_phase(int cls, int phi);
+    /* verilator no_inline_task */
+    // canceller errors of symbol n arrive in cycle n/2 + 20
+    if (cls == ECHO || cls == NEXT) return (phi + 8 - 20 % 8) % 8;
+    return phi;
+  endfunction
+
+  // tap updated by a lane at LMS phase p, -1 when the slot has no tap
+  function automatic int slot_tap(int cls, int block, int phase, int par);
+    /* verilator no_inline_task */
+    int tap;
+    if (cls == DFE) begin
+      tap = 2 * phase + par;
+      return (tap == 0) ? 16 : tap;
+    end
+    tap = 16 * block + 2 * phase + par;
+    if (cls == FFE && tap >= 24) return -1;
+    return tap;
+  endfunction
+
+  // ===========================================================================
+  // Sequencer table
+  // ===========================================================================
+  // returns 0 off, 1 train, 2 track
+  function automatic int class_mode(int cls, int state);
+    /* verilator no_inline_task */
+    case (state)
+      1: return (cls == ECHO) ? 1 : 0;
+      2: return (cls == ECHO || cls == NEXT) ? 1 : 0;
+      3: return (cls == ECHO || cls == NEXT) ? 2 : 1;
+      4: return (cls == ECHO || cls == NEXT) ? 2 : (cls == FFE) ? 1 : 0;
+      5: return (cls == DFE) ? 0 : 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit canc_uses_residual(int state);
+    return state == 1 || state == 2;
+  endfunction
+
+  // ===========================================================================
+  // Dither LFSR
+  // ===========================================================================
+  function automatic logic [31:0] lfsr_seed(int pair);
+    case (pair)
+      0: return 32'h0000ACE1;
+      1: return 32'h12345678;
+      2: return 32'h9E3779B9;
+      default: return 32'h7F4A7C15;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] lfsr_next(logic [31:0] s);
+    return s[0] ? ((s >> 1) ^ 32'h80200003) : (s >> 1);
+  endfunction
+
+  function automatic int dither(logic [31:0] s, int lane);
+    /* verilator no_inline_task */
+    int          r;
+    logic [31:0] rotated;
+    r = (7 * lane) % 32;
+    rotated = (r == 0) ? s : ((s >> r) | (s << (32 - r)));
+    return int'(rotated[7:0]);
+  endfunction
+
+  // ===========================================================================
+  // Update
+  // ===========================================================================
+  function automatic longint floor_div_pow2(longint v, int k);
+    /* verilator no_inline_task */
+    longint q;
+    q = v / (64'sd1 <<< k);
+    if (q * (64'sd1 <<< k) > v) q = q - 1;
+    return q;
+  endfunction
+
+  // new stored value; raw gets t - k for the rounding statistics
+  function automatic longint lms_update(longint c, int e, int x, int m, int lambda, int d,
+                                        int sigma, int width, output bit sat, output longint raw);
+    /* verilator no_inline_task */
+    longint g;
+    longint t;
+    longint k;
+    longint v;
+    longint hi;
+    longint lo;
+    g   = sigma * e * x;
+    t   = floor_div_pow2(g * 256, m);
+    k   = (lambda == 0) ? 0 : floor_div_pow2(c * 256, lambda);
+    raw = t - k;
+    v   = c + floor_div_pow2(t - k + d, 8);
+    hi  = (64'sd1 <<< (width - 1)) - 1;
+    lo  = -(64'sd1 <<< (width - 1));
+    sat = 1'b0;
+    if (v > hi) begin
+      v   = hi;
+      sat = 1'b1;
+    end
+    if (v < lo) begin
+      v   = lo;
+      sat = 1'b1;
+    end
+    return v;
+  endfunction
+
+  function automatic longint clamp_width(longint v, int width);
+    /* verilator no_inline_task */
+    longint hi;
+    longint lo;
+    hi = (64'sd1 <<< (width - 1)) - 1;
+    lo = -(64'sd1 <<< (width - 1));
+    if (v > hi) return hi;
+    if (v < lo) return lo;
+    return v;
+  endfunction
+
+  // ===========================================================================
+  // Access addresses
+  // ===========================================================================
+  function automatic bit address_valid(int cls, int path, int tap, int echo_taps, int next_taps);
+    /* verilator no_inline_task */
+    case (cls)
+      ECHO: return tap < echo_taps;
+      NEXT: return tap < next_taps && path != 3;
+      FFE: return tap < 24;
+      DFE: return tap >= 1 && tap <= 16;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,73 @@
+// =============================================================================
+// tb.sv : LMS engine unit testbench at full and reduced sizes
+// =============================================================================
+
+module tb;
+  localparam int NUM_ENVS = 4;
+
+  logic                clk;
+  logic [NUM_ENVS-1:0] done;
+  int                  errors[NUM_ENVS];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // full size at 10G and on a random enable, reduced sizes at the other rates
+  lms_env #(
+      .ECHO_TAPS  (192),
+      .NEXT_TAPS  (96),
+      .EN_MODE    (0),
+      .ENV_ID     (0),
+      .SOAK_CYCLES(6000)
+  ) u_full_10g (
+      .i_clk   (clk),
+      .o_done  (done[0]),
+      .o_errors(errors[0])
+  );
+
+  lms_env #(
+      .ECHO_TAPS  (192),
+      .NEXT_TAPS  (96),
+      .EN_MODE    (3),
+      .ENV_ID     (1),
+      .SOAK_CYCLES(6000)
+  ) u_full_random (
+      .i_clk   (clk),
+      .o_done  (done[1]),
+      .o_errors(errors[1])
+  );
+
+  lms_env #(
+      .ECHO_TAPS  (16),
+      .NEXT_TAPS  (16),
+      .EN_MODE    (2),
+      .ENV_ID     (2),
+      .SOAK_CYCLES(24000)
+  ) u_tiny_2g5 (
+      .i_clk   (clk),
+      .o_done  (done[2]),
+      .o_errors(errors[2])
+  );
+
+  lms_env #(
+      .ECHO_TAPS  (48),
+      .NEXT_TAPS  (32),
+      .EN_MODE    (1),
+      .ENV_ID     (3),
+      .SOAK_CYCLES(16000)
+  ) u_mid_5g (
+      .i_clk   (clk),
+      .o_done  (done[3]),
+      .o_errors(errors[3])
+  );
+
+  initial begin
+    int total;
+    wait (&done);
+    total = 0;
+    foreach (errors[i]) total += errors[i];
+    if (total != 0) $fatal(1, "FAIL: %0d mismatches", total);
+    $display("PASS lms: %0d environments, no mismatches", NUM_ENVS);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,258 @@
+// =============================================================================
+// apd_lms_access.sv : coefficient access channel through the LMS lanes
+// =============================================================================
+
+module apd_lms_access #(
+    parameter int ECHO_TAPS = 192,
+    parameter int NEXT_TAPS = 96
+) (
+    input  logic                                                              i_clk,
+    input  logic                                                              i_rst_n,
+    input  logic                                                              i_en,
+    input  logic                                                              i_run,
+    input  logic                [apd_pkg::PHASE_W-1:0]                        i_canc_rd_phase,
+    input  logic                [apd_pkg::PHASE_W-1:0]                        i_tent_rd_phase,
+    // request
+    input  logic                                                              i_acc_req,
+    input  apd_pkg::coef_addr_t                                               i_acc_addr,
+    input  logic                                                              i_acc_we,
+    input  apd_pkg::lms_coef_t                                                i_acc_wdata,
+    output logic                                                              o_acc_done,
+    output logic                                                              o_acc_err,
+    output apd_pkg::lms_coef_t                                                o_acc_rdata,
+    // lanes
+    input  apd_pkg::lms_coef_t  [                 3:0][ECHO_TAPS/16-1:0][1:0] i_echo_coef,
+    input  apd_pkg::lms_coef_t  [                11:0][NEXT_TAPS/16-1:0][1:0] i_next_coef,
+    input  apd_pkg::lms_coef_t  [                 3:0][             1:0][1:0] i_ffe_coef,
+    input  apd_pkg::lms_coef_t  [                 3:0][             1:0]      i_dfe_coef,
+    output logic                [                 3:0][ECHO_TAPS/16-1:0][1:0] o_echo_wr,
+    output logic                [                11:0][NEXT_TAPS/16-1:0][1:0] o_next_wr,
+    output logic                [                 3:0][             1:0][1:0] o_ffe_wr,
+    output logic                [                 3:0][             1:0]      o_dfe_wr,
+    output apd_pkg::lms_coef_t                                                o_wdata
+);
+  import apd_pkg::*;
+
+  localparam int ECHO_BLOCKS = ECHO_TAPS / BLOCK_TAPS;
+  localparam int NEXT_BLOCKS = NEXT_TAPS / BLOCK_TAPS;
+  localparam int BLOCK_W = COEF_TAP_W - 4;
+  localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
+  localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
+
+  // ===========================================================================
+  // Request decode
+  // ===========================================================================
+  logic                    addr_ok;
+  logic      [BLOCK_W-1:0] tap_block;
+  logic      [BLOCK_W-1:0] req_block;
+  int                      stored_w;
+  lms_coef_t               limit_max;
+  lms_coef_t               limit_min;
+  lms_coef_t               wdata_sat;
+
+  assign tap_block = i_acc_addr.tap[COEF_TAP_W-1:4];
+
+  always_comb begin
+    addr_ok  = 1'b0;
+    stored_w = LMS_COEF_W;
+    unique case (i_acc_addr.cls)
+      CLASS_ECHO: begin
+        addr_ok  = int'(i_acc_addr.tap) < ECHO_TAPS;
+        stored_w = echo_coef_w(int'(tap_block)) + COEF_XFRAC;
+      end
+      CLASS_NEXT: begin
+        addr_ok  = int'(i_acc_addr.tap) < NEXT_TAPS && i_acc_addr.path != 2'd3;
+        stored_w = next_coef_w(int'(tap_block)) + COEF_XFRAC;
+      end
+      CLASS_FFE: begin
+        addr_ok  = int'(i_acc_addr.tap) < FFE_TAPS;
+        stored_w = FFE_COEF_STORED_W;
+      end
+      CLASS_DFE: begin
+        addr_ok  = i_acc_addr.tap != '0 && int'(i_acc_addr.tap) <= DFE_TAPS;
+        stored_w = DFE_COEF_STORED_W;
+      end
+      default: ;
+    endcase
+  end
+
+  // DFE tap 16 sits at phase 0 of block 0
+  assign req_block = (i_acc_addr.cls == CLASS_DFE) ? '0 : tap_block;
+
+  // written value saturated to the stored width of the tap
+  assign limit_max = (LMS_COEF_W'(1) <<< (stored_w - 1)) - LMS_COEF_W'(1);
+  assign limit_min = ~limit_max;
+  assign wdata_sat = (i_acc_wdata > limit_max) ? limit_max :
+                     (i_acc_wdata < limit_min) ? limit_min : i_acc_wdata;
+
+  // ===========================================================================
+  // Request sequence
+  // ===========================================================================
+  typedef enum logic [2:0] {
+    ACC_IDLE,
+    ACC_SETTLE,
+    ACC_SEEK,
+    ACC_SLOT1,
+    ACC_SLOT2
+  } acc_state_e;
+
+  acc_state_e               state_r;
+  acc_state_e               state_nxt;
+  logic                     done_r;
+  logic                     done_nxt;
+  logic                     err_r;
+  logic                     err_nxt;
+  logic                     accept;
+  logic                     slot_hit;
+
+  logic       [        1:0] cls_r;
+  logic       [        1:0] pair_r;
+  logic       [        1:0] path_r;
+  logic       [BLOCK_W-1:0] block_r;
+  logic       [PHASE_W-1:0] phase_r;
+  logic                     par_r;
+  logic                     we_r;
+  lms_coef_t                wdata_r;
+  lms_coef_t                rdata_r;
+  lms_coef_t                rdata_nxt;
+
+  // the done cycle still sees the old request high
+  assign accept   = state_r == ACC_IDLE && i_acc_req && !done_r && i_run;
+  assign slot_hit = phase_r == (cls_r[1] ? i_tent_rd_phase : i_canc_rd_phase);
+
+  always_comb begin
+    state_nxt = state_r;
+    done_nxt  = 1'b0;
+    err_nxt   = 1'b0;
+    unique case (state_r)
+      ACC_IDLE: begin
+        if (accept && addr_ok) state_nxt = ACC_SETTLE;
+        else if (accept) begin
+          done_nxt = 1'b1;
+          err_nxt  = 1'b1;
+        end
+      end
+      ACC_SETTLE: state_nxt = ACC_SEEK;
+      ACC_SEEK:   if (i_en && slot_hit) state_nxt = ACC_SLOT1;
+      ACC_SLOT1:  if (i_en) state_nxt = ACC_SLOT2;
+      ACC_SLOT2: begin
+        if (i_en) begin
+          state_nxt = ACC_IDLE;
+          done_nxt  = 1'b1;
+        end
+      end
+      default:    state_nxt = ACC_IDLE;
+    endcase
+    if (!i_run) begin
+      state_nxt = ACC_IDLE;
+      done_nxt  = 1'b0;
+      err_nxt   = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ACC_IDLE;
+      done_r  <= 1'b0;
+      err_r   <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      done_r  <= done_nxt;
+      err_r   <= err_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      cls_r   <= i_acc_addr.cls[1:0];
+      pair_r  <= i_acc_addr.pair;
+      path_r  <= i_acc_addr.path;
+      block_r <= req_block;
+      phase_r <= i_acc_addr.tap[3:1];
+      par_r   <= i_acc_addr.tap[0];
+      we_r    <= i_acc_we;
+      wdata_r <= wdata_sat;
+    end
+  end
+
+  // ===========================================================================
+  // Lane select, read capture and write strobes
+  // ===========================================================================
+  logic [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_sel;
+  logic [11:0][NEXT_BLOCKS-1:0][1:0] next_sel;
+  logic [ 3:0][            1:0][1:0] ffe_sel;
+  logic [ 3:0][            1:0]      dfe_sel;
+  logic                              wr_hit;
+
+  always_comb begin
+    rdata_nxt = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int par = 0; par < LANES; par++) begin
+        for (int block = 0; block < ECHO_BLOCKS; block++) begin
+          echo_sel[pair][block][par] = cls_r == 2'(CLASS_ECHO) && int'(pair_r) == pair &&
+              int'(block_r) == block && int'(par_r) == par;
+          if (echo_sel[pair][block][par]) rdata_nxt |= i_echo_coef[pair][block][par];
+        end
+        for (int other = 0; other < OTHER_PAIRS; other++) begin
+          for (int block = 0; block < NEXT_BLOCKS; block++) begin
+            next_sel[OTHER_PAIRS*pair+other][block][par] = cls_r == 2'(CLASS_NEXT) &&
+                int'(pair_r) == pair && int'(path_r) == other && int'(block_r) == block &&
+                int'(par_r) == par;
+            if (next_sel[OTHER_PAIRS*pair+other][block][par]) begin
+              rdata_nxt |= i_next_coef[OTHER_PAIRS*pair+other][block][par];
+            end
+          end
+        end
+        for (int block = 0; block < FFE_BLOCKS; block++) begin
+          ffe_sel[pair][block][par] = cls_r == 2'(CLASS_FFE) && int'(pair_r) == pair &&
+              int'(block_r) == block && int'(par_r) == par;
+          if (ffe_sel[pair][block][par]) rdata_nxt |= i_ffe_coef[pair][block][par];
+        end
+        dfe_sel[pair][par] = cls_r == 2'(CLASS_DFE) && int'(pair_r) == pair && int'(par_r) == par;
+        if (dfe_sel[pair][par]) rdata_nxt |= i_dfe_coef[pair][par];
+      end
+    end
+  end
+
+  // the lanes hold the value read in E until the end of E+1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rdata_r <= '0;
+    else if (state_r == ACC_SLOT1 && i_en && !we_r) rdata_r <= rdata_nxt;
+  end
+
+  assign wr_hit = state_r == ACC_SLOT1 && we_r && i_run;
+
+  assign o_echo_wr = wr_hit ? echo_sel : '0;
+  assign o_next_wr = wr_hit ? next_sel : '0;
+  assign o_ffe_wr = wr_hit ? ffe_sel : '0;
+  assign o_dfe_wr = wr_hit ? dfe_sel : '0;
+  assign o_wdata = wdata_r;
+
+  assign o_acc_done = done_r;
+  assign o_acc_err = err_r;
+  assign o_acc_rdata = rdata_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_done |=> !o_acc_done);
+
+  a_err_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_err |-> o_acc_done);
+
+  a_one_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {echo_sel, next_sel, ffe_sel, dfe_sel}
+  ));
+
+  a_lane_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ACC_SEEK, ACC_SLOT1, ACC_SLOT2} |->
+      $onehot(
+      {echo_sel, next_sel, ffe_sel, dfe_sel}
+  ));
+
+  a_idle_without_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> state_r == ACC_IDLE);
+endmodule

@@ -1,0 +1,467 @@
+// =============================================================================
+// apd_lms_engine.sv : shared LMS engine for every adaptive coefficient
+// =============================================================================
+
+module apd_lms_engine #(
+    parameter int ECHO_TAPS   = 192,
+    parameter int NEXT_TAPS   = 96,
+    parameter int REGR_BLOCKS = 64
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+    input logic [apd_pkg::PHASE_W-1:0] i_phi,
+    input logic i_run,
+    input apd_pkg::train_state_e i_state,
+    input logic i_freeze,
+    input logic [3:0] i_clip_active,
+    input apd_pkg::step_cfg_t [apd_pkg::NUM_CLASSES-1:0] i_step_cfg,
+    // errors
+    input apd_pkg::errq_t [3:0][1:0] i_res_err,
+    input apd_pkg::errq_t [3:0][1:0] i_canc_err,
+    input logic [3:0][1:0] i_canc_err_valid,
+    input apd_pkg::errq_t [3:0][1:0] i_tent_err,
+    input logic [3:0][1:0] i_tent_err_valid,
+    // regressors
+    input apd_pkg::regq_t [3:0][REGR_BLOCKS-1:0] i_hist_regr,
+    input apd_pkg::regq_t [3:0][1:0] i_ffe_regr,
+    input apd_pkg::regq_t [3:0][1:0] i_dfe_regr,
+    // phases
+    output logic [apd_pkg::PHASE_W-1:0] o_canc_rd_phase,
+    output logic [apd_pkg::PHASE_W-1:0] o_canc_wr_phase,
+    output logic [apd_pkg::PHASE_W-1:0] o_tent_rd_phase,
+    output logic [apd_pkg::PHASE_W-1:0] o_tent_wr_phase,
+    // dense echo lanes
+    input apd_pkg::lms_coef_t [3:0][ECHO_TAPS/16-1:0][1:0] i_echo_rd_coef,
+    output logic [3:0][ECHO_TAPS/16-1:0][1:0] o_echo_wr_en,
+    output apd_pkg::lms_coef_t [3:0][ECHO_TAPS/16-1:0][1:0] o_echo_wr_coef,
+    // NEXT lanes
+    input apd_pkg::lms_coef_t [11:0][NEXT_TAPS/16-1:0][1:0] i_next_rd_coef,
+    output logic [11:0][NEXT_TAPS/16-1:0][1:0] o_next_wr_en,
+    output apd_pkg::lms_coef_t [11:0][NEXT_TAPS/16-1:0][1:0] o_next_wr_coef,
+    // FFE lanes
+    input apd_pkg::lms_coef_t [3:0][1:0][1:0] i_ffe_rd_coef,
+    output logic [3:0][1:0][1:0] o_ffe_wr_en,
+    output apd_pkg::lms_coef_t [3:0][1:0][1:0] o_ffe_wr_coef,
+    // DFE lanes
+    input apd_pkg::lms_coef_t [3:0][1:0] i_dfe_rd_coef,
+    output logic [3:0][1:0] o_dfe_wr_en,
+    output apd_pkg::lms_coef_t [3:0][1:0] o_dfe_wr_coef,
+    // access channel
+    input logic i_acc_req,
+    input apd_pkg::coef_addr_t i_acc_addr,
+    input logic i_acc_we,
+    input apd_pkg::lms_coef_t i_acc_wdata,
+    output logic o_acc_done,
+    output logic o_acc_err,
+    output apd_pkg::lms_coef_t o_acc_rdata,
+    // status
+    output logic [apd_pkg::NUM_CLASSES-1:0] o_sat_event
+);
+  import apd_pkg::*;
+
+  localparam int ECHO_BLOCKS = ECHO_TAPS / BLOCK_TAPS;
+  localparam int NEXT_BLOCKS = NEXT_TAPS / BLOCK_TAPS;
+  localparam int REGR_USED = (ECHO_BLOCKS > NEXT_BLOCKS) ? ECHO_BLOCKS : NEXT_BLOCKS;
+  localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
+  localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
+  localparam int FFE_LAST_PHASE = (FFE_TAPS - BLOCK_TAPS) / LANES - 1;
+
+  // lane numbering of one pair sets the dither field of the lane
+  function automatic logic [DITHER_W-1:0] dither_field(input logic [LFSR_W-1:0] state,
+                                                       input int lane);
+    logic [DITHER_W-1:0] field;
+    for (int bit_index = 0; bit_index < DITHER_W; bit_index++) begin
+      field[bit_index] = state[(LFSR_LANE_STEP*lane+bit_index)%LFSR_W];
+    end
+    return field;
+  endfunction
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  // canceller errors arrive CANC_ERR_LAT = 20 cycles after their symbols
+  logic [PHASE_W-1:0] canc_phase_r;
+  logic [PHASE_W-1:0] canc_wr_phase_r;
+  logic [PHASE_W-1:0] tent_phase_r;
+  logic [PHASE_W-1:0] tent_wr_phase_r;
+
+  assign o_canc_rd_phase = i_phi - PHASE_W'(CANC_ERR_LAT);
+  assign o_tent_rd_phase = i_phi;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      canc_phase_r    <= o_canc_rd_phase;
+      canc_wr_phase_r <= canc_phase_r;
+      tent_phase_r    <= o_tent_rd_phase;
+      tent_wr_phase_r <= tent_phase_r;
+    end
+  end
+
+  assign o_canc_wr_phase = canc_wr_phase_r;
+  assign o_tent_wr_phase = tent_wr_phase_r;
+
+  // ===========================================================================
+  // Class enables and steps of the training state
+  // ===========================================================================
+  logic echo_on;
+  logic next_on;
+  logic ffe_on;
+  logic dfe_on;
+  logic canc_track;
+  logic ffe_track;
+  logic canc_residual;
+
+  always_comb begin
+    echo_on       = 1'b0;
+    next_on       = 1'b0;
+    ffe_on        = 1'b0;
+    dfe_on        = 1'b0;
+    canc_track    = 1'b0;
+    ffe_track     = 1'b0;
+    canc_residual = 1'b0;
+    case (i_state)
+      ST_ECHO: begin
+        echo_on       = 1'b1;
+        canc_residual = 1'b1;
+      end
+      ST_XTALK: begin
+        echo_on       = 1'b1;
+        next_on       = 1'b1;
+        canc_residual = 1'b1;
+      end
+      ST_EQUALIZER: begin
+        echo_on    = 1'b1;
+        next_on    = 1'b1;
+        ffe_on     = 1'b1;
+        dfe_on     = 1'b1;
+        canc_track = 1'b1;
+      end
+      ST_DFE_EXPORT: begin
+        echo_on    = 1'b1;
+        next_on    = 1'b1;
+        ffe_on     = 1'b1;
+        canc_track = 1'b1;
+      end
+      ST_DATA: begin
+        echo_on    = 1'b1;
+        next_on    = 1'b1;
+        ffe_on     = 1'b1;
+        canc_track = 1'b1;
+        ffe_track  = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  // ===========================================================================
+  // Read cycle E: shared error, regressor, dither and enable registers
+  // ===========================================================================
+  logic                       adapt_ok;
+  errq_t [3:0][          1:0] canc_err_nxt;
+  logic  [3:0][          1:0] canc_ok;
+  logic  [3:0][          1:0] tent_ok;
+  errq_t [3:0][          1:0] canc_err_r;
+  errq_t [3:0][          1:0] tent_err_r;
+  logic  [3:0][          1:0] echo_upd_r;
+  logic  [3:0][          1:0] next_upd_r;
+  logic  [3:0][          1:0] ffe_upd_r;
+  logic  [3:0][          1:0] dfe_upd_r;
+  regq_t [3:0][REGR_USED-1:0] hist_regr_r;
+  regq_t [3:0][          1:0] ffe_regr_r;
+  regq_t [3:0][          1:0] dfe_regr_r;
+  logic  [3:0][   LFSR_W-1:0] lfsr_state;
+  logic  [3:0][   LFSR_W-1:0] dither_r;
+  logic  [3:0][  SHIFT_W-1:0] mu_r;
+  logic  [3:0][  SHIFT_W-1:0] leak_r;
+
+  assign adapt_ok = i_run & ~i_freeze;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int par = 0; par < LANES; par++) begin
+        canc_err_nxt[pair][par] = canc_residual ? i_res_err[pair][par] : i_canc_err[pair][par];
+        canc_ok[pair][par] = adapt_ok && !i_clip_active[pair] &&
+            (canc_residual || i_canc_err_valid[pair][par]);
+        tent_ok[pair][par] = adapt_ok && !i_clip_active[pair] && i_tent_err_valid[pair][par];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      echo_upd_r <= '0;
+      next_upd_r <= '0;
+      ffe_upd_r  <= '0;
+      dfe_upd_r  <= '0;
+    end else if (i_en) begin
+      echo_upd_r <= echo_on ? canc_ok : '0;
+      next_upd_r <= next_on ? canc_ok : '0;
+      ffe_upd_r  <= ffe_on ? tent_ok : '0;
+      dfe_upd_r  <= dfe_on ? tent_ok : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      canc_err_r <= canc_err_nxt;
+      tent_err_r <= i_tent_err;
+      ffe_regr_r <= i_ffe_regr;
+      dfe_regr_r <= i_dfe_regr;
+      dither_r   <= lfsr_state;
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        hist_regr_r[pair] <= i_hist_regr[pair][REGR_USED-1:0];
+      end
+      mu_r[CLASS_ECHO] <= canc_track ? i_step_cfg[CLASS_ECHO].mu_track :
+                                       i_step_cfg[CLASS_ECHO].mu_train;
+      mu_r[CLASS_NEXT] <= canc_track ? i_step_cfg[CLASS_NEXT].mu_track :
+                                       i_step_cfg[CLASS_NEXT].mu_train;
+      mu_r[CLASS_FFE]  <= ffe_track ? i_step_cfg[CLASS_FFE].mu_track :
+                                      i_step_cfg[CLASS_FFE].mu_train;
+      mu_r[CLASS_DFE] <= i_step_cfg[CLASS_DFE].mu_train;
+      for (int cls = 0; cls < 4; cls++) leak_r[cls] <= i_step_cfg[cls].leak;
+    end
+  end
+
+  // ===========================================================================
+  // Dither LFSRs
+  // ===========================================================================
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_lfsr
+    apd_lfsr #(
+        .SEED(LFSR_SEED[pair])
+    ) u_lfsr (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_en),
+        .i_run  (i_run),
+        .o_state(lfsr_state[pair])
+    );
+  end
+
+  // ===========================================================================
+  // Access channel
+  // ===========================================================================
+  lms_coef_t [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_coef;
+  lms_coef_t [11:0][NEXT_BLOCKS-1:0][1:0] next_coef;
+  lms_coef_t [ 3:0][            1:0][1:0] ffe_coef;
+  lms_coef_t [ 3:0][            1:0]      dfe_coef;
+  logic      [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_acc_wr;
+  logic      [11:0][NEXT_BLOCKS-1:0][1:0] next_acc_wr;
+  logic      [ 3:0][            1:0][1:0] ffe_acc_wr;
+  logic      [ 3:0][            1:0]      dfe_acc_wr;
+  lms_coef_t                              acc_wdata;
+
+  apd_lms_access #(
+      .ECHO_TAPS(ECHO_TAPS),
+      .NEXT_TAPS(NEXT_TAPS)
+  ) u_access (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_en           (i_en),
+      .i_run          (i_run),
+      .i_canc_rd_phase(o_canc_rd_phase),
+      .i_tent_rd_phase(o_tent_rd_phase),
+      .i_acc_req      (i_acc_req),
+      .i_acc_addr     (i_acc_addr),
+      .i_acc_we       (i_acc_we),
+      .i_acc_wdata    (i_acc_wdata),
+      .o_acc_done     (o_acc_done),
+      .o_acc_err      (o_acc_err),
+      .o_acc_rdata    (o_acc_rdata),
+      .i_echo_coef    (echo_coef),
+      .i_next_coef    (next_coef),
+      .i_ffe_coef     (ffe_coef),
+      .i_dfe_coef     (dfe_coef),
+      .o_echo_wr      (echo_acc_wr),
+      .o_next_wr      (next_acc_wr),
+      .o_ffe_wr       (ffe_acc_wr),
+      .o_dfe_wr       (dfe_acc_wr),
+      .o_wdata        (acc_wdata)
+  );
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+  logic                              wr_gate;
+  logic [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_sat;
+  logic [11:0][NEXT_BLOCKS-1:0][1:0] next_sat;
+  logic [ 3:0][            1:0][1:0] ffe_sat;
+  logic [ 3:0][            1:0]      dfe_sat;
+
+  // writes land only in enabled cycles outside reset and flush
+  assign wr_gate = i_en & i_run & i_rst_n;
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
+    for (genvar par = 0; par < LANES; par++) begin : g_par
+
+      // dense echo
+      for (genvar block = 0; block < ECHO_BLOCKS; block++) begin : g_echo
+        apd_lms_lane #(
+            .COEF_W(echo_coef_w(block) + COEF_XFRAC),
+            .NEGATE(1'b0)
+        ) u_lane (
+            .i_clk      (i_clk),
+            .i_rst_n    (i_rst_n),
+            .i_en       (i_en),
+            .i_wr_gate  (wr_gate),
+            .i_rd_coef  (i_echo_rd_coef[pair][block][par]),
+            .i_upd      (echo_upd_r[pair][par]),
+            .i_err      (canc_err_r[pair][par]),
+            .i_regr     (hist_regr_r[pair][block]),
+            .i_dither   (dither_field(dither_r[pair], LANE_BASE_ECHO + LANES * block + par)),
+            .i_mu       (mu_r[CLASS_ECHO]),
+            .i_leak     (leak_r[CLASS_ECHO]),
+            .i_acc_wr   (echo_acc_wr[pair][block][par]),
+            .i_acc_wdata(acc_wdata),
+            .o_coef     (echo_coef[pair][block][par]),
+            .o_wr_en    (o_echo_wr_en[pair][block][par]),
+            .o_wr_coef  (o_echo_wr_coef[pair][block][par]),
+            .o_sat      (echo_sat[pair][block][par])
+        );
+      end
+
+      // NEXT: path 3p + j of victim p takes the j-th other pair as disturber
+      for (genvar other = 0; other < OTHER_PAIRS; other++) begin : g_path
+        localparam int PATH = OTHER_PAIRS * pair + other;
+        localparam int DISTURBER = (other < pair) ? other : other + 1;
+        for (genvar block = 0; block < NEXT_BLOCKS; block++) begin : g_next
+          apd_lms_lane #(
+              .COEF_W(next_coef_w(block) + COEF_XFRAC),
+              .NEGATE(1'b0)
+          ) u_lane (
+              .i_clk(i_clk),
+              .i_rst_n(i_rst_n),
+              .i_en(i_en),
+              .i_wr_gate(wr_gate),
+              .i_rd_coef(i_next_rd_coef[PATH][block][par]),
+              .i_upd(next_upd_r[pair][par]),
+              .i_err(canc_err_r[pair][par]),
+              .i_regr(hist_regr_r[DISTURBER][block]),
+              .i_dither(dither_field(
+                  dither_r[pair], LANE_BASE_NEXT + LANES * (NEXT_BLOCKS_FULL * other + block) + par
+              )),
+              .i_mu(mu_r[CLASS_NEXT]),
+              .i_leak(leak_r[CLASS_NEXT]),
+              .i_acc_wr(next_acc_wr[PATH][block][par]),
+              .i_acc_wdata(acc_wdata),
+              .o_coef(next_coef[PATH][block][par]),
+              .o_wr_en(o_next_wr_en[PATH][block][par]),
+              .o_wr_coef(o_next_wr_coef[PATH][block][par]),
+              .o_sat(next_sat[PATH][block][par])
+          );
+        end
+      end
+
+      // FFE: block 1 holds taps 16 to 23, so it has no tap past FFE_LAST_PHASE
+      for (genvar block = 0; block < FFE_BLOCKS; block++) begin : g_ffe
+        logic upd;
+        if (block == 0) begin : g_full
+          assign upd = ffe_upd_r[pair][par];
+        end else begin : g_short
+          assign upd = ffe_upd_r[pair][par] && int'(tent_phase_r) <= FFE_LAST_PHASE;
+        end
+        apd_lms_lane #(
+            .COEF_W(FFE_COEF_STORED_W),
+            .NEGATE(1'b1)
+        ) u_lane (
+            .i_clk      (i_clk),
+            .i_rst_n    (i_rst_n),
+            .i_en       (i_en),
+            .i_wr_gate  (wr_gate),
+            .i_rd_coef  (i_ffe_rd_coef[pair][block][par]),
+            .i_upd      (upd),
+            .i_err      (tent_err_r[pair][par]),
+            .i_regr     (ffe_regr_r[pair][block]),
+            .i_dither   (dither_field(dither_r[pair], LANE_BASE_FFE + LANES * block + par)),
+            .i_mu       (mu_r[CLASS_FFE]),
+            .i_leak     (leak_r[CLASS_FFE]),
+            .i_acc_wr   (ffe_acc_wr[pair][block][par]),
+            .i_acc_wdata(acc_wdata),
+            .o_coef     (ffe_coef[pair][block][par]),
+            .o_wr_en    (o_ffe_wr_en[pair][block][par]),
+            .o_wr_coef  (o_ffe_wr_coef[pair][block][par]),
+            .o_sat      (ffe_sat[pair][block][par])
+        );
+      end
+
+      // DFE
+      apd_lms_lane #(
+          .COEF_W(DFE_COEF_STORED_W),
+          .NEGATE(1'b0)
+      ) u_dfe_lane (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_en       (i_en),
+          .i_wr_gate  (wr_gate),
+          .i_rd_coef  (i_dfe_rd_coef[pair][par]),
+          .i_upd      (dfe_upd_r[pair][par]),
+          .i_err      (tent_err_r[pair][par]),
+          .i_regr     (dfe_regr_r[pair][par]),
+          .i_dither   (dither_field(dither_r[pair], LANE_BASE_DFE + par)),
+          .i_mu       (mu_r[CLASS_DFE]),
+          .i_leak     (leak_r[CLASS_DFE]),
+          .i_acc_wr   (dfe_acc_wr[pair][par]),
+          .i_acc_wdata(acc_wdata),
+          .o_coef     (dfe_coef[pair][par]),
+          .o_wr_en    (o_dfe_wr_en[pair][par]),
+          .o_wr_coef  (o_dfe_wr_coef[pair][par]),
+          .o_sat      (dfe_sat[pair][par])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Saturation events
+  // ===========================================================================
+  logic [NUM_CLASSES-1:0] sat_nxt;
+  logic [NUM_CLASSES-1:0] sat_r;
+
+  always_comb begin
+    sat_nxt             = '0;
+    sat_nxt[CLASS_ECHO] = |echo_sat;
+    sat_nxt[CLASS_NEXT] = |next_sat;
+    sat_nxt[CLASS_FFE]  = |ffe_sat;
+    sat_nxt[CLASS_DFE]  = |dfe_sat;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sat_r <= '0;
+    else sat_r <= sat_nxt;
+  end
+
+  assign o_sat_event = sat_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  if (ECHO_TAPS % BLOCK_TAPS != 0 || ECHO_TAPS < BLOCK_TAPS || ECHO_TAPS > ECHO_TAPS_FULL)
+  begin : g_bad_echo
+    $error("apd_lms_engine: ECHO_TAPS must be a multiple of 16 from 16 to 192");
+  end
+  if (NEXT_TAPS % BLOCK_TAPS != 0 || NEXT_TAPS < BLOCK_TAPS || NEXT_TAPS > NEXT_TAPS_FULL)
+  begin : g_bad_next
+    $error("apd_lms_engine: NEXT_TAPS must be a multiple of 16 from 16 to 96");
+  end
+  if (REGR_BLOCKS < REGR_USED) begin : g_bad_regr
+    $error("apd_lms_engine: REGR_BLOCKS is shorter than the canceller");
+  end
+
+  a_write_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |{o_echo_wr_en, o_next_wr_en, o_ffe_wr_en, o_dfe_wr_en} |-> i_en && i_run);
+
+  logic ffe_short_wr;
+
+  always_comb begin
+    ffe_short_wr = 1'b0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) ffe_short_wr |= |o_ffe_wr_en[pair][1];
+  end
+
+  a_ffe_short_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ffe_short_wr |-> int'(o_tent_wr_phase) <= FFE_LAST_PHASE);
+
+  a_sat_built_classes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sat_event[NUM_CLASSES-1:CLASS_DFE+1] == '0);
+endmodule
