@@ -19,7 +19,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets synth clean
+.PHONY: all lint elab test units tb tb_full test_top targets synth mutants clean
 
 all: lint elab test
 
@@ -84,3 +84,9 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate one-line faults, each run on a copy against its test
+# -----------------------------------------------------------------------------
+mutants:
+	scripts/run_mutants.py

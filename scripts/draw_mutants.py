@@ -32,9 +32,9 @@ OPERATORS = [
     (r"&&", "||"),
     (r"\|\|", "&&"),
     (r">>>", ">>"),
-    (r"(?<![<>=!])>=", ">"),
-    (r"(?<![<>=!])<=(?=\s*[^=])", "<"),
-    (r"(?<![<>])>(?![>=])", ">="),
+    (r"(?<![<>=!])>=", "<"),
+    (r"(?<![<>=])<(?![<=])", ">"),
+    (r"(?<![<>=-])>(?![>=])", "<"),
     (r" \+ ", " - "),
     (r" - ", " + "),
     (r"1'b1", "1'b0"),
@@ -46,7 +46,7 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state|_en\b|en_|valid|phase|phi|done|req|ready|flush|run|"
     r"count|counter|freeze|clip|window|sel|select|armed|go|taken|rst)", re.I)
-SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|\$|import|module|endmodule|parameter|localparam|input|output)")
+SKIP = re.compile(r"^\s*(//|for\s*\(|assert|a_\w+\s*:|`|\$|import|module|endmodule|parameter|localparam|input|output)")
 
 
 def candidates():
@@ -88,7 +88,8 @@ def main():
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
+    rows = [line for line in existing if not line.startswith("#")]
+    taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
 
     pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
     keys = [f"{index}" for index in range(len(pool))]
@@ -97,8 +98,11 @@ def main():
     half = args.count // 2
     chosen = shuf(control, half, args.seed_file) + shuf(data, args.count - half, args.seed_file)
 
-    lines = existing or ["id\tfile\tline\tkind\ttest\told\tnew"]
-    next_id = len(lines)
+    lines = existing or [
+        "# Deliberate test bugs: each row is a one-line RTL fault applied to a copy of the tree,"
+        " never to the product.",
+        "id\tfile\tline\tkind\ttest\told\tnew"]
+    next_id = len(rows) if rows else 1
     for key in chosen:
         folder, path, number, old, new, kind = pool[int(key)]
         lines.append("\t".join([f"M{next_id:02d}", path, str(number), kind, UNIT_TEST[folder],

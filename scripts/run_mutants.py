@@ -23,7 +23,8 @@ TIMEOUT = 600
 
 
 def load_rows():
-    lines = (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
+    lines = [line for line in (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
+             if not line.startswith("#")]
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
