@@ -74,7 +74,11 @@ Access
 
 The register file is an APB4 slave with 32-bit registers at word-aligned byte
 addresses. Accesses to every register except COEF_DATA complete without wait
-states. PSTRB masks the bytes of a write to a read-write register. An access
+states. Read data is taken in the setup cycle of the access (PSEL high,
+PENABLE low), so a live value such as GAINn, OFFSETn, STATE or SYMBOL_COUNT is
+the value held in that cycle. A write takes effect in the clock after the
+access completes. Setting CTRL.SOFT_RST stops o_soft_valid from that clock,
+and the datapath reset follows one clock later. PSTRB masks the bytes of a write to a read-write register. An access
 to an unmapped address, a write to a read-only register, and the COEF_DATA
 cases of spec 7.6 end with PSLVERR and have no effect. PPROT is not checked.
 

@@ -65,6 +65,7 @@ module apd_top
   logic          [             PHASE_W-1:0] phi;
   logic                                     frame_end;
   logic                                     dp_rst_n;
+  logic                                     dp_rst_run_n;
   logic                                     flush;
   logic                                     run;
   logic          [                     1:0] mode_active;
@@ -155,7 +156,7 @@ module apd_top
       .o_en           (sym_en),
       .o_phi          (phi),
       .o_frame_end    (frame_end),
-      .o_dp_rst_n     (dp_rst_n),
+      .o_dp_rst_n     (dp_rst_run_n),
       .o_flush        (flush),
       .o_run          (run),
       .o_mode_active  (mode_active),
@@ -184,6 +185,10 @@ module apd_top
   );
 
   assign o_sym_strobe = sym_en;
+
+  // The hard reset reaches the datapath directly as well, so no unit sees the
+  // power-up value of the cadence's reset register.
+  assign dp_rst_n = i_rst_n & dp_rst_run_n;
 
   // ===========================================================================
   // Port words
@@ -338,6 +343,12 @@ module apd_top
   logic      [NUM_PAIRS-1:0][LANES-1:0] dfe_wr_en;
   lms_coef_t [NUM_PAIRS-1:0][LANES-1:0] dfe_wr_coef;
 
+  logic slicer_soft_valid;
+
+  // Symbols stop at the port in the clock after SOFT_RST is written, one clock
+  // before the datapath reset reaches the slicer.
+  assign o_soft_valid = slicer_soft_valid && !soft_rst;
+
   apd_slicer u_slicer (
       .i_clk            (i_clk),
       .i_rst_n          (dp_rst_n),
@@ -351,7 +362,7 @@ module apd_top
       .i_soft_scale     (soft_scale),
       .o_soft           (o_soft),
       .o_hard           (o_hard),
-      .o_soft_valid     (o_soft_valid),
+      .o_soft_valid     (slicer_soft_valid),
       .o_tent_err       (tent_err),
       .o_tent_err_valid (tent_err_valid),
       .o_canc_err       (canc_err),
