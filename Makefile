@@ -6,13 +6,14 @@ SHELL        := /bin/bash
 BUILD        ?= build
 JOBS         ?= $(shell nproc)
 SEED         ?= 1
+COPT         ?= -O1
 export TMPDIR := /tmp
 export TERM   ?= xterm
 
 VERILATOR    ?= verilator
 VFLAGS       := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-                --output-split 20000 -O1 -CFLAGS "-O1"
+                --output-split 20000 -O1 -CFLAGS "$(COPT)"
 RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # reduced size for the shared top-level build, full size for the targets

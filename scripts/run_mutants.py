@@ -57,7 +57,7 @@ def apply(row, target):
 
 def run_test(directory, test):
     try:
-        result = subprocess.run(["make", "-s", test, "JOBS=2"], cwd=directory, capture_output=True,
+        result = subprocess.run(["make", "-s", test, "JOBS=2", "COPT=-O0"], cwd=directory, capture_output=True,
                                 text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
