@@ -36,6 +36,8 @@ module apd_lms_access #(
   localparam int ECHO_BLOCKS = ECHO_TAPS / BLOCK_TAPS;
   localparam int NEXT_BLOCKS = NEXT_TAPS / BLOCK_TAPS;
   localparam int BLOCK_W = COEF_TAP_W - 4;
+  localparam int ECHO_BLOCK_W = (ECHO_BLOCKS > 1) ? $clog2(ECHO_BLOCKS) : 1;
+  localparam int NEXT_BLOCK_W = (NEXT_BLOCKS > 1) ? $clog2(NEXT_BLOCKS) : 1;
   localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
   localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
 
@@ -115,6 +117,10 @@ module apd_lms_access #(
   lms_coef_t                wdata_r;
   lms_coef_t                rdata_r;
   lms_coef_t                rdata_nxt;
+  lms_coef_t    [      3:0] class_rdata_r;
+  logic         [      3:0] next_path;
+
+  assign next_path = 4'(OTHER_PAIRS) * 4'(pair_r) + 4'(path_r);
 
   // the done cycle still sees the old request high
   assign accept   = state_r == ACC_IDLE && i_acc_req && !done_r && i_run;
@@ -185,39 +191,48 @@ module apd_lms_access #(
   logic                              wr_hit;
 
   always_comb begin
-    rdata_nxt = '0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int par = 0; par < LANES; par++) begin
         for (int block = 0; block < ECHO_BLOCKS; block++) begin
           echo_sel[pair][block][par] = cls_r == 2'(CLASS_ECHO) && int'(pair_r) == pair &&
               int'(block_r) == block && int'(par_r) == par;
-          if (echo_sel[pair][block][par]) rdata_nxt |= i_echo_coef[pair][block][par];
         end
         for (int other = 0; other < OTHER_PAIRS; other++) begin
           for (int block = 0; block < NEXT_BLOCKS; block++) begin
             next_sel[OTHER_PAIRS*pair+other][block][par] = cls_r == 2'(CLASS_NEXT) &&
                 int'(pair_r) == pair && int'(path_r) == other && int'(block_r) == block &&
                 int'(par_r) == par;
-            if (next_sel[OTHER_PAIRS*pair+other][block][par]) begin
-              rdata_nxt |= i_next_coef[OTHER_PAIRS*pair+other][block][par];
-            end
           end
         end
         for (int block = 0; block < FFE_BLOCKS; block++) begin
           ffe_sel[pair][block][par] = cls_r == 2'(CLASS_FFE) && int'(pair_r) == pair &&
               int'(block_r) == block && int'(par_r) == par;
-          if (ffe_sel[pair][block][par]) rdata_nxt |= i_ffe_coef[pair][block][par];
         end
         dfe_sel[pair][par] = cls_r == 2'(CLASS_DFE) && int'(pair_r) == pair && int'(par_r) == par;
-        if (dfe_sel[pair][par]) rdata_nxt |= i_dfe_coef[pair][par];
       end
     end
   end
 
-  // the lanes hold the value read in E until the end of E+1
+  // Read in two registered steps, one select per class in E+1 and the class
+  // select in E+2, because one select over every lane does not fit a cycle.
+  // The lanes hold the value read in E until the end of E+1.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ACC_SLOT1 && i_en) begin
+      class_rdata_r[CLASS_ECHO] <= (int'(block_r) < ECHO_BLOCKS) ?
+          i_echo_coef[pair_r][ECHO_BLOCK_W'(block_r)][par_r] : '0;
+      class_rdata_r[CLASS_NEXT] <= (int'(block_r) < NEXT_BLOCKS) ?
+          i_next_coef[next_path][NEXT_BLOCK_W'(block_r)][par_r] : '0;
+      class_rdata_r[CLASS_FFE]  <= (int'(block_r) < FFE_BLOCKS) ?
+          i_ffe_coef[pair_r][block_r[0]][par_r] : '0;
+      class_rdata_r[CLASS_DFE]  <= i_dfe_coef[pair_r][par_r];
+    end
+  end
+
+  assign rdata_nxt = class_rdata_r[cls_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rdata_r <= '0;
-    else if (state_r == ACC_SLOT1 && i_en && !we_r) rdata_r <= rdata_nxt;
+    else if (state_r == ACC_SLOT2 && i_en && !we_r) rdata_r <= rdata_nxt;
   end
 
   assign wr_hit = state_r == ACC_SLOT1 && we_r && i_run;
