@@ -1,0 +1,20 @@
+// =============================================================================
+// apd_env_pkg.sv : top-level testbench classes
+// =============================================================================
+
+package apd_env_pkg;
+  import apd_pkg::*;
+
+  `include "apd_env_defs.svh"
+  `include "apd_rng.svh"
+  `include "apd_prbs.svh"
+  `include "apd_channel.svh"
+  `include "apd_afe.svh"
+  `include "apd_partner.svh"
+  `include "apd_apb_driver.svh"
+  `include "apd_regmap.svh"
+  `include "apd_scoreboard.svh"
+  `include "apd_measure.svh"
+  `include "apd_env.svh"
+  `include "apd_test.svh"
+endpackage

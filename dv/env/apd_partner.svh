@@ -1,0 +1,102 @@
+// =============================================================================
+// apd_partner.svh : far-end transmitter and local transmitter
+// =============================================================================
+
+typedef enum int {TX_OFF, TX_PAM2, TX_DATA} tx_mode_e;
+
+// =============================================================================
+// Link partner: PAM2 training, then THP-precoded PAM16
+// =============================================================================
+class apd_partner;
+  localparam int LOG_SIZE = 65536;
+  localparam int LOG_MASK = LOG_SIZE - 1;
+
+  apd_rng   rng;
+  apd_prbs  prbs;
+  tx_mode_e mode;
+  int       thp_taps   [NUM_PAIRS][DFE_TAPS];
+  longint   data_start;                     // first THP symbol time
+  protected real    sent     [NUM_PAIRS][DFE_TAPS];
+  protected int     data_log [NUM_PAIRS][LOG_SIZE];
+  protected longint data_log_time [LOG_SIZE];
+
+  function new(apd_rng rng, apd_prbs prbs);
+    this.rng  = rng;
+    this.prbs = prbs;
+    mode       = TX_OFF;
+    data_start = -1;
+    foreach (thp_taps[p, k]) thp_taps[p][k] = 0;
+    foreach (sent[p, k]) sent[p][k] = 0.0;
+    foreach (data_log_time[i]) data_log_time[i] = -1;
+  endfunction
+
+  // DFE taps as read from the DFE_TAP registers, LSB 2^-11 of the cursor
+  function void set_thp(int pair, int taps [DFE_TAPS]);
+    for (int k = 0; k < DFE_TAPS; k++) thp_taps[pair][k] = taps[k];
+  endfunction
+
+  static function real modulo(real value);
+    return value - THP_MODULO * $floor((value + THP_MODULO / 2.0) / THP_MODULO);
+  endfunction
+
+  // symbols of one cycle; time is the symbol time of lane 0
+  function void next(longint time_now, output real tx [NUM_PAIRS][LANES]);
+    for (int l = 0; l < LANES; l++) begin
+      longint t;
+      t = time_now + l;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        real value;
+        case (mode)
+          TX_PAM2: value = PAM2_UNITS * prbs.level(t + PRBS_LANE_STEP * p);
+          TX_DATA: begin
+            int  symbol;
+            real feedback;
+            symbol   = 2 * rng.range(0, PAM16_MAX) - PAM16_MAX;
+            feedback = 0.0;
+            for (int k = 0; k < DFE_TAPS; k++)
+              feedback += real'(thp_taps[p][k]) / DFE_TAP_SCALE * sent[p][k];
+            value = modulo(real'(symbol) - feedback);
+            data_log[p][t & LOG_MASK] = symbol;
+            data_log_time[t & LOG_MASK] = t;
+          end
+          default: value = 0.0;
+        endcase
+        for (int k = DFE_TAPS - 1; k > 0; k--) sent[p][k] = sent[p][k-1];
+        sent[p][0] = value;
+        tx[p][l]   = value;
+      end
+    end
+  endfunction
+
+  // data symbol sent at time t on pair p, or a value outside PAM16 when unknown
+  function int data_symbol(int pair, longint t);
+    if (t < 0 || data_log_time[t & LOG_MASK] != t) return 99;
+    return data_log[pair][t & LOG_MASK];
+  endfunction
+endclass
+
+// =============================================================================
+// Local transmitter: the DAC words the block sees
+// =============================================================================
+class apd_near_tx;
+  apd_rng   rng;
+  apd_prbs  prbs;
+  tx_mode_e mode;
+
+  function new(apd_rng rng, apd_prbs prbs);
+    this.rng  = rng;
+    this.prbs = prbs;
+    mode = TX_OFF;
+  endfunction
+
+  function void next(longint time_now, output int dac [NUM_PAIRS][LANES]);
+    for (int l = 0; l < LANES; l++)
+      for (int p = 0; p < NUM_PAIRS; p++)
+        case (mode)
+          TX_PAM2: dac[p][l] = PAM2_UNITS * DAC_CODES_PER_UNIT
+                               * prbs.level(time_now + l + PRBS_NEAR_OFFSET + PRBS_LANE_STEP * p);
+          TX_DATA: dac[p][l] = rng.range(-DAC_DATA_PEAK, DAC_DATA_PEAK - 1);
+          default: dac[p][l] = 0;
+        endcase
+  endfunction
+endclass
