@@ -149,6 +149,17 @@ module tb;
     return rng.range(model.stored_min(tap), model.stored_max(tap));
   endfunction
 
+  // The bank keeps only the stored width of a tap, so random bits are placed
+  // above it in some lane words and must not reach the read port or the filter.
+  function automatic lms_coef_t lane_word(apd_ffir_model model, input int tap, input longint value);
+    lms_coef_t word;
+    word = lms_coef_t'(value);
+    if (rng.chance(25))
+      for (int index = model.stored_w(tap); index < LMS_COEF_W; index++)
+        word[index] = rng.chance(50);
+    return word;
+  endfunction
+
   // ===========================================================================
   // Checks
   // ===========================================================================
@@ -321,7 +332,8 @@ module tb;
           if (rng.chance(wr_percent)) begin
             value = pick_coef(echo_model[pair], 16 * block + 2 * phase + par);
             echo_wr_en[pair][block][par] = 1'b1;
-            echo_wr_coef[pair][block][par] = lms_coef_t'(value);
+            echo_wr_coef[pair][block][par] =
+                lane_word(echo_model[pair], 16 * block + 2 * phase + par, value);
             echo_model[pair].write(block, par, phase, value);
             writes++;
           end
@@ -331,7 +343,8 @@ module tb;
           if (rng.chance(wr_percent)) begin
             value = pick_coef(next_model[path], 16 * block + 2 * phase + par);
             next_wr_en[path][block][par] = 1'b1;
-            next_wr_coef[path][block][par] = lms_coef_t'(value);
+            next_wr_coef[path][block][par] =
+                lane_word(next_model[path], 16 * block + 2 * phase + par, value);
             next_model[path].write(block, par, phase, value);
             writes++;
           end
