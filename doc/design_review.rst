@@ -78,8 +78,8 @@ S2    serious   Moving the lag origin at the filter inputs      the whole-symbol
                 leaves stale partial sums in the transposed     sum output, filter inputs stay at fixed lags    65 on the master in data mode               select not built
                 chains, so a step at the half-UI point
                 corrupts up to 192 symbols
-S3    serious   Rounding every update to the coefficient LSB    every coefficient is stored 4 bits finer than   LMS unit test (dither drift), accuracy      fixed
-                adds a random walk that costs about 1.9 dB      its filter LSB and rounded with dither there    target test against the real-valued model
+S3    serious   Rounding every update to the coefficient LSB    every coefficient is stored 4 bits finer than   LMS unit test (dither drift), accuracy      fixed, accuracy
+                adds a random walk that costs about 1.9 dB      its filter LSB and rounded with dither there    target test against the real-valued model   figure pending
 S4    serious   A restored set carries a phase count that no    the saved set holds the PI code and its wrap    test plan case: retrain 10G to 5G with PI   rule only,
                 longer matches the ADC phase                    count, and the AFE is returned to it before     code moved between save and restore         save store
                                                                 adaptation                                                                                  not built

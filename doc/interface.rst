@@ -13,8 +13,8 @@ Top Level
 =========
 
 The top-level module is apd_top. It has one clock and one synchronous
-active-low reset, which also resets the APB port. Section numbers of the
-functional specification are written as "spec 7.2".
+active-low reset, which also resets the APB port. Section numbers refer to the
+functional specification.
 
 Parameters
 ----------
@@ -63,7 +63,7 @@ lane l of pair p.
 
 The integration must give an AFE loop latency of at least L_AFE = 24 symbols
 from the cycle a DAC word is presented to the first ADC word that can carry
-its echo (spec 5.5). The symbol strobe is a registered output; the AFE
+its echo (Section 5.5). The symbol strobe is a registered output; the AFE
 presents its words in the strobed cycle.
 
 Registers
@@ -78,9 +78,19 @@ states. Read data is taken in the setup cycle of the access (PSEL high,
 PENABLE low), so a live value such as GAINn, OFFSETn, STATE or SYMBOL_COUNT is
 the value held in that cycle. A write takes effect in the clock after the
 access completes. Setting CTRL.SOFT_RST stops o_soft_valid from that clock,
-and the datapath reset follows one clock later. PSTRB masks the bytes of a write to a read-write register. An access
-to an unmapped address, a write to a read-only register, and the COEF_DATA
-cases of spec 7.6 end with PSLVERR and have no effect. PPROT is not checked.
+and the datapath reset follows one clock later.
+
+PSTRB masks the bytes of a write to a read-write register and of a W1C clear
+of STATUS. CMD.GO and SCHED_CTRL.ARMED sit in byte 3. COEF_DATA ignores PSTRB.
+An access to an unmapped or misaligned address, a write to a read-only
+register, and the COEF_DATA cases of Section 7.6 of the functional
+specification end with PSLVERR and have no effect. PPROT is not checked.
+
+The soft reset clears STATUS and the clip counters and holds them at zero
+while SOFT_RST is set. It keeps CMD and SCHED_CTRL, so a pending command or
+schedule is taken at the first frame boundary after the flush. A command or
+schedule that names the current state enters it again and restarts its dwell
+and AGC frame counts.
 
 Map
 ---
@@ -114,7 +124,7 @@ Offset  Name            Access  Fields (reset value)
 0x0A0   GAIN0..3        RO      13:0 current gain per pair at 0x0A0 + 4 p
 0x0B0   OFFSET0..3      RO      15:0 current offset per pair, sign-extended
 0x0C0   COEF_ADDR       RW      18:16 CLASS, 13:12 PAIR, 11:10 PATH, 9:0 TAP (0)
-0x0C4   COEF_DATA       RW      stored coefficient, sign-extended (spec 7.6)
+0x0C4   COEF_DATA       RW      stored coefficient, sign-extended (Section 7.6)
 0x100   DFE_TAP         RO      64 registers at 0x100 + 4 (16 p + k - 1), k = 1 to 16,
                                 filter value b_k sign-extended
 ======  ==============  ======  ===========================================================

@@ -131,8 +131,8 @@ datapath_reset().
    previous enabled cycle: o_soft_valid always, o_soft and o_hard when valid.
    In a cycle that does not follow an enabled cycle, and from the second
    cycle of a hard reset on, o_soft_valid must be low.
-2. A read completing in the cycle is compared with read_reg() taken before
-   the model steps, because it returns the registers held in the cycle.
+2. A read is compared with read_reg() taken in its setup cycle, before the
+   model steps, because the block returns the registers held in that cycle.
 3. A COEF_DATA access whose access phase begins in the cycle is given to
    coef_access() before the step.
 4. The model steps.
@@ -311,6 +311,30 @@ Link monitor           MSE and SNR margin readout against apd_real_model, skew o
                        programmed from it
 Save store, retrain    state 6 and 7 commands, restore of a saved set, retrain time
 =====================  ===========================================================================
+
+Second Review Cases
+-------------------
+
+The cases of the second design review that concern units not built yet are
+planned as the tests below. Their rules are in the functional specification,
+Section 11.
+
+======  ======================================================================================
+Case    Planned test
+======  ======================================================================================
+S1      master whose PI code settles half a UI from the crosstalk-training phase, echo
+        residual after the reference-phase walk against the real-valued model without
+        interpolator
+S2      master in data mode at phase count 64, one-code step to 65, no symbol error and no
+        replica burst across the whole-symbol change, repeated with phase jitter at 64/65
+S4      fast retrain from 10G to 5G after the PI code has moved by half a UI and wrapped
+        since the 5G save, replica aligned before adaptation restarts
+S5      training with the old 64-symbol lane delay on the near-end transmitter, showing the
+        echo and NEXT taps of a pair converge to their sum only; the normal training pattern
+        of Section 2.3 already keeps every lane 4,095 symbols apart
+S6      slave with the partner 100 ppm fast and an AFE with a finite elastic buffer, no
+        overflow over 200,000 symbols
+======  ======================================================================================
 
 Readings of the Specification
 =============================

@@ -2,7 +2,10 @@
 # =============================================================================
 # run_mutants.py : apply each mutant to a copy and run its test
 # =============================================================================
-"""Runs the rows of dv/mutants/mutants.tsv whose unit tests pass unmutated.
+"""Runs every row of dv/mutants/mutants.tsv against its unit tests.
+
+CI runs the unit tests on the unmutated tree before this script, so a kill
+here always stands against a passing baseline.
 
 Each mutant is applied to a copy of the tree under build/mutants/<id>/ and
 its test is run there. A mutant is killed only when its test builds and then

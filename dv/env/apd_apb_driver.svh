@@ -77,6 +77,11 @@ class apd_apb_driver;
     return phase != PHASE_IDLE || queue.size() != 0;
   endfunction
 
+  // the cycle now ending is the setup phase of a transfer
+  function bit in_setup();
+    return phase == PHASE_SETUP;
+  endfunction
+
   // the access phase begins in the cycle now ending
   function bit access_begins();
     return phase == PHASE_ACCESS && wait_count == 0;

@@ -199,6 +199,9 @@ class apd_env;
         sb.model.coef_access(apb.current.write, coef_addr_reg, int'(apb.current.wdata));
         coef_txn = apb.current;
       end
+      // plain reads return the registers held in their setup cycle
+      if (apb.in_setup() && !apb.current.write)
+        apb.current.model_rdata = sb.model.read_reg(apb.current.addr);
       finished = apb.sample(cycle, out_pready, out_prdata, out_pslverr);
       if (finished != null && finished.addr != REG_COEF_DATA) check_plain_access(finished);
 
@@ -321,7 +324,6 @@ class apd_env;
     if (txn.expect_err >= 0)
       sb.check_error(cycle, txn.addr, txn.write, txn.err, txn.expect_err[0]);
     if (!txn.write && !txn.err) begin
-      txn.model_rdata = sb.model.read_reg(txn.addr);
       sb.check_register(cycle, txn.addr, txn.rdata, txn.model_rdata);
     end
   endfunction
