@@ -83,8 +83,8 @@ that produced it.
 | Canceller area per built tap (768 echo and 1,152 NEXT taps, LMS share and history store included), ASAP7 | under 1,800 NAND2-eq | 1,668.3 NAND2-eq | `make synth` |
 | Whole block area, ASAP7 cells and SRAM macros | none | 228,095 um2 (3.91 M NAND2-eq) | `make synth` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +367.7 ps (LMS engine), every module positive | `make synth` |
-| Mutants killed (deliberate one-line faults, each on a copy) | 30 of 30, at most two waived | 30 of 30, none waived, 29 min 32 s on a loaded host | `make mutants` |
-| CI time on 8 cores | about 30 minutes | see below | `.ci/run` |
+| Mutants killed (deliberate one-line faults, each on a copy) | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
+| CI time on 8 cores, clean clone | about 30 minutes | 2,036 s (34 min), of which the mutants take about 17 min | `.ci/run` |
 
 ## Known Issues
 
