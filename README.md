@@ -84,7 +84,7 @@ that produced it.
 | Whole block area, ASAP7 cells and SRAM macros | none | 228,095 um2 (3.91 M NAND2-eq) | `make synth` |
 | Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +367.7 ps (LMS engine), every module positive | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
-| CI time on 8 cores, clean clone | about 30 minutes | 2,036 s (34 min), of which the mutants take about 17 min | `.ci/run` |
+| CI time on 8 cores, clean clone | about 30 minutes | 2,036 s (34 min), of which the mutants take about 13 min | `.ci/run` |
 
 ## Known Issues
 
@@ -108,3 +108,4 @@ Failing tests in the list are reported by `make test` without failing it.
 | Dither fields of one pair come from one LFSR state | the LMS unit test accepts a drift within 25 percent of the exact value |
 | Yosys elaboration in CI runs at the reduced size | full size was run once and found no problem in 3 min 43 s |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
+| CI takes 34 min on 8 cores, above the 10-minute aim | the full-size build for the targets and the 30 mutant builds dominate, and a 2-core machine will take about three times as long |
