@@ -20,7 +20,7 @@ module apd_lfsr #(
   always_comb begin
     state_nxt = state_r;
     if (!i_run) state_nxt = SEED;
-    else if (i_en) state_nxt = (state_r >> 1) ^ (state_r[0] ? LFSR_TAPS : '0);
+    else if (i_en) state_nxt = lfsr_advance(state_r);
   end
 
   always_ff @(posedge i_clk) begin

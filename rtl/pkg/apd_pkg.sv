@@ -29,6 +29,46 @@ package apd_pkg;
   localparam int DFE_TAPS       = 16;
 
   // ===========================================================================
+  // Floating echo windows and placer
+  // ===========================================================================
+  localparam int WIN_ENGINES       = 5;
+  localparam int WIN_ACTIVE        = 4;
+  localparam int WIN_TAPS          = 24;
+  localparam int WIN_BLOCKS        = 2;
+  localparam int WIN_COEF_W        = 13;
+  localparam int WIN_LAG_W         = 10;
+  localparam int WIN_LAG_MAX       = 1000;
+  localparam int WIN_IDX_W         = 3;
+  localparam int WIN_SETTLE_FRAMES = 4;
+  localparam int WIN_SHADOW_RESET  = 4;
+  localparam logic [WIN_LAG_W-1:0] WIN_LAG_RESET[WIN_ENGINES] = '{
+      10'd192, 10'd216, 10'd240, 10'd264, 10'd288};
+  localparam int SHADOW_FFE_TAPS   = 8;
+  localparam int PLACER_BINS       = 64;
+  localparam int PLACER_BIN_W      = 6;
+  localparam int PLACER_KEPT       = 4;
+  localparam int PLACER_ENERGY_W   = 24;
+  localparam int PLACER_MAG_W      = 16;
+  // the decimated regressor chain reaches the last window tap at lag 1,023
+  localparam int REGR_BLOCKS_FULL  = 64;
+
+  typedef enum logic [1:0] {
+    WIN_OP_NONE  = 2'd0,
+    WIN_OP_COPY  = 2'd1,
+    WIN_OP_CLEAR = 2'd2
+  } win_op_e;
+
+  // ===========================================================================
+  // FEXT canceller
+  // ===========================================================================
+  localparam int FEXT_TAPS   = 16;
+  localparam int FEXT_COEF_W = 12;
+  localparam int FEXT_FRAC   = 12;
+  localparam int FEXT_DEC_W  = 8;
+  localparam int FEXT_LINE   = 40;
+  localparam int FEXT_DROP   = 4;
+
+  // ===========================================================================
   // Port words
   // ===========================================================================
   localparam int ADC_W          = 10;
@@ -107,14 +147,17 @@ package apd_pkg;
   localparam logic [LFSR_W-1:0] LFSR_TAPS = 32'h8020_0003;
   localparam logic [LFSR_W-1:0] LFSR_SEED [NUM_PAIRS] = '{
       32'h0000_ACE1, 32'h1234_5678, 32'h9E37_79B9, 32'h7F4A_7C15};
-  localparam int LFSR_LANE_STEP = 7;
+  localparam int LFSR_LANE_STEP = 8;
+  localparam int LFSR_STEPS     = 8;
 
   // lane numbering inside one pair, fixed at the full-size positions
   localparam int LANE_BASE_ECHO = 0;
   localparam int LANE_BASE_NEXT = 2 * ECHO_BLOCKS_FULL;
   localparam int LANE_BASE_FFE  = LANE_BASE_NEXT + 2 * OTHER_PAIRS * NEXT_BLOCKS_FULL;
   localparam int LANE_BASE_DFE  = LANE_BASE_FFE + 2 * FFE_BLOCKS;
-  localparam int LANES_PER_PAIR = LANE_BASE_DFE + 2;
+  localparam int LANE_BASE_WIN  = LANE_BASE_DFE + 2;
+  localparam int LANE_BASE_FEXT = LANE_BASE_WIN + 4 * 5;
+  localparam int LANES_PER_PAIR = LANE_BASE_FEXT + 2 * 3;
 
   // read to write-back delay of a lane: read in cycle E, written at the end of E+2
   localparam int LMS_WR_LAT     = 2;
@@ -207,16 +250,24 @@ package apd_pkg;
 
   function automatic int next_coef_w(input int block);
     case (block)
-      0:       return 13;
+      0:       return 14;
       1:       return 12;
       2:       return 11;
       default: return 10;
     endcase
   endfunction
 
-  // is_next selects the NEXT grading, otherwise the dense echo grading
-  function automatic int canc_coef_w(input bit is_next, input int tap);
-    return is_next ? next_coef_w(tap / BLOCK_TAPS) : echo_coef_w(tap / BLOCK_TAPS);
+  // filter kinds of the canceller grading
+  localparam int KIND_ECHO   = 0;
+  localparam int KIND_NEXT   = 1;
+  localparam int KIND_WINDOW = 2;
+
+  function automatic int canc_coef_w(input int kind, input int tap);
+    case (kind)
+      KIND_NEXT:   return next_coef_w(tap / BLOCK_TAPS);
+      KIND_WINDOW: return WIN_COEF_W;
+      default:     return echo_coef_w(tap / BLOCK_TAPS);
+    endcase
   endfunction
 
   function automatic int clog2_int(input longint value);
@@ -238,14 +289,15 @@ package apd_pkg;
 
   // width of the transposed partial sum leaving sub-filter tap index idx
   // (idx counts sub-filter taps, 0 at the head; polyphase tap 2*idx+sub)
-  function automatic int canc_psum_w(input bit is_next, input int num_taps, input int sub,
+  // for the filter kind given
+  function automatic int canc_psum_w(input int kind, input int num_taps, input int sub,
                                      input int idx);
     longint total;
     int     coef_w;
     total = 0;
     for (int k = idx; k < num_taps / 2; k++) begin
-      if (sub == 2) coef_w = canc_coef_w(is_next, 2 * k);
-      else          coef_w = canc_coef_w(is_next, 2 * k + sub);
+      if (sub == 2) coef_w = canc_coef_w(kind, 2 * k);
+      else          coef_w = canc_coef_w(kind, 2 * k + sub);
       total += canc_prod_bound(coef_w, sub);
     end
     return clog2_int(total + 1) + 1;
@@ -261,6 +313,26 @@ package apd_pkg;
     if (level > 7) return 4'sd7;
     if (level < -7) return -4'sd7;
     return level[REGQ_W-1:0];
+  endfunction
+
+  // dither register of the next enabled cycle: LFSR_STEPS Galois steps
+  function automatic logic [LFSR_W-1:0] lfsr_advance(input logic [LFSR_W-1:0] state);
+    logic [LFSR_W-1:0] next;
+    next = state;
+    for (int step = 0; step < LFSR_STEPS; step++) begin
+      next = (next >> 1) ^ (next[0] ? LFSR_TAPS : '0);
+    end
+    return next;
+  endfunction
+
+  // dither field of LMS lane k: the state rotated right by 8k, low byte
+  function automatic logic [DITHER_W-1:0] dither_field(input logic [LFSR_W-1:0] state,
+                                                       input int lane);
+    logic [DITHER_W-1:0] field;
+    for (int bit_index = 0; bit_index < DITHER_W; bit_index++) begin
+      field[bit_index] = state[(LFSR_LANE_STEP*lane+bit_index)%LFSR_W];
+    end
+    return field;
   endfunction
 
   // error quantizer: round half up at bit shift, saturate to ERRQ_W bits
