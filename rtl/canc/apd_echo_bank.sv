@@ -19,9 +19,10 @@ module apd_echo_bank
     input  lms_coef_t [NUM_PAIRS-1:0][ECHO_TAPS/BLOCK_TAPS-1:0][     LANES-1:0] i_lms_wr_coef
 );
 
+  // every lane of a dense filter reads and writes at the shared phase
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_pair
     apd_ffir #(
-        .IS_NEXT (1'b0),
+        .KIND    (KIND_ECHO),
         .NUM_TAPS(ECHO_TAPS)
     ) u_ffir (
         .i_clk         (i_clk),
@@ -29,8 +30,8 @@ module apd_echo_bank
         .i_en          (i_en),
         .i_x           (i_x[pair]),
         .o_y           (o_y[pair]),
-        .i_lms_rd_phase(i_lms_rd_phase),
-        .i_lms_wr_phase(i_lms_wr_phase),
+        .i_lms_rd_index({(2 * ECHO_TAPS / BLOCK_TAPS) {i_lms_rd_phase}}),
+        .i_lms_wr_index({(2 * ECHO_TAPS / BLOCK_TAPS) {i_lms_wr_phase}}),
         .o_lms_rd_coef (o_lms_rd_coef[pair]),
         .i_lms_wr_en   (i_lms_wr_en[pair]),
         .i_lms_wr_coef (i_lms_wr_coef[pair])

@@ -5,47 +5,48 @@
 module apd_ffir
   import apd_pkg::*;
 #(
-    parameter bit IS_NEXT  = 1'b0,
+    parameter int KIND     = KIND_ECHO,
     parameter int NUM_TAPS = 192
 ) (
-    input  logic                                                i_clk,
-    input  logic                                                i_rst_n,
-    input  logic                                                i_en,
-    input  dac_t      [                    1:0]                 i_x,
-    output logic      [                    1:0][FFIR_OUT_W-1:0] o_y,
-    input  logic      [            PHASE_W-1:0]                 i_lms_rd_phase,
-    input  logic      [            PHASE_W-1:0]                 i_lms_wr_phase,
-    output lms_coef_t [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] o_lms_rd_coef,
-    input  logic      [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] i_lms_wr_en,
-    input  lms_coef_t [NUM_TAPS/BLOCK_TAPS-1:0][           1:0] i_lms_wr_coef
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+    input dac_t [1:0] i_x,
+    output logic [1:0][FFIR_OUT_W-1:0] o_y,
+    input logic [(NUM_TAPS+BLOCK_TAPS-1)/BLOCK_TAPS-1:0][1:0][PHASE_W-1:0] i_lms_rd_index,
+    input logic [(NUM_TAPS+BLOCK_TAPS-1)/BLOCK_TAPS-1:0][1:0][PHASE_W-1:0] i_lms_wr_index,
+    output lms_coef_t [(NUM_TAPS+BLOCK_TAPS-1)/BLOCK_TAPS-1:0][1:0] o_lms_rd_coef,
+    input logic [(NUM_TAPS+BLOCK_TAPS-1)/BLOCK_TAPS-1:0][1:0] i_lms_wr_en,
+    input lms_coef_t [(NUM_TAPS+BLOCK_TAPS-1)/BLOCK_TAPS-1:0][1:0] i_lms_wr_coef
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
   localparam int SUB_TAPS = NUM_TAPS / 2;
-  localparam int NUM_BLOCKS = NUM_TAPS / BLOCK_TAPS;
+  // a short last block (24 window taps) has lanes without a tap for the high indexes
+  localparam int NUM_BLOCKS = (NUM_TAPS + BLOCK_TAPS - 1) / BLOCK_TAPS;
   localparam int NUM_SUBS = 3;
   localparam int SUB_A = 0;
   localparam int SUB_B = 1;
   localparam int SUB_C = 2;
 
   // widest filter coefficient, and H0+H1 one bit more
-  localparam int COEF_MAX_W = canc_coef_w(IS_NEXT, 0);
+  localparam int COEF_MAX_W = canc_coef_w(KIND, 0);
   localparam int HSUM_MAX_W = COEF_MAX_W + 1;
 
   // broadcast input: x, or x0+x1 for C
   localparam int IN_MAX_W = DAC_W + 1;
 
-  localparam int PSUM_MAX_W = canc_psum_w(IS_NEXT, NUM_TAPS, SUB_C, 0);
+  localparam int PSUM_MAX_W = canc_psum_w(KIND, NUM_TAPS, SUB_C, 0);
 
   // Y1 = C - A - B is bounded by the sum of all three sub-filter bounds
   function automatic int out_bound_w();
     longint total;
     total = 0;
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      total += canc_prod_bound(canc_coef_w(IS_NEXT, tap), tap % 2);
-      if (tap % 2 == 0) total += canc_prod_bound(canc_coef_w(IS_NEXT, tap), SUB_C);
+      total += canc_prod_bound(canc_coef_w(KIND, tap), tap % 2);
+      if (tap % 2 == 0) total += canc_prod_bound(canc_coef_w(KIND, tap), SUB_C);
     end
     return clog2_int(total + 1) + 1;
   endfunction
@@ -91,7 +92,7 @@ module apd_ffir
   logic signed [COEF_MAX_W-1:0] coef  [NUM_TAPS];
 
   for (genvar tap = 0; tap < NUM_TAPS; tap++) begin : g_coef
-    localparam int STORED_W = canc_coef_w(IS_NEXT, tap) + COEF_XFRAC;
+    localparam int STORED_W = canc_coef_w(KIND, tap) + COEF_XFRAC;
     localparam int BLOCK = tap / BLOCK_TAPS;
     localparam logic [PHASE_W-1:0] PHASE = PHASE_W'((tap % BLOCK_TAPS) / 2);
     localparam int PAR = tap % 2;
@@ -99,7 +100,7 @@ module apd_ffir
     logic signed [STORED_W-1:0] coef_r;
     logic                       write;
 
-    assign write = i_lms_wr_en[BLOCK][PAR] && (i_lms_wr_phase == PHASE);
+    assign write = i_lms_wr_en[BLOCK][PAR] && (i_lms_wr_index[BLOCK][PAR] == PHASE);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -113,11 +114,17 @@ module apd_ffir
     assign coef[tap]   = COEF_MAX_W'(coef_r >>> COEF_XFRAC);
   end
 
-  // lane read select
+  // lane read select; an index past the last tap reads zero
   always_comb begin
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int par = 0; par < 2; par++) begin
-        o_lms_rd_coef[block][par] = stored[BLOCK_TAPS*block+2*int'(i_lms_rd_phase)+par];
+        o_lms_rd_coef[block][par] = '0;
+        for (int index = 0; index < FRAME_CYCLES; index++) begin
+          if (BLOCK_TAPS * block + 2 * index + par < NUM_TAPS &&
+              i_lms_rd_index[block][par] == PHASE_W'(index)) begin
+            o_lms_rd_coef[block][par] = stored[BLOCK_TAPS*block+2*index+par];
+          end
+        end
       end
     end
   end
@@ -128,7 +135,7 @@ module apd_ffir
   logic signed [HSUM_MAX_W-1:0] sub_coef[NUM_SUBS][SUB_TAPS];
 
   for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_hsum
-    localparam int COEF_W = canc_coef_w(IS_NEXT, 2 * idx);
+    localparam int COEF_W = canc_coef_w(KIND, 2 * idx);
 
     logic signed [COEF_W:0] hsum_r;
 
@@ -189,11 +196,11 @@ module apd_ffir
     assign psum[sub][SUB_TAPS] = '0;
 
     for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_tap
-      localparam int COEF_W = canc_coef_w(IS_NEXT, 2 * idx) + ((sub == SUB_C) ? 1 : 0);
+      localparam int COEF_W = canc_coef_w(KIND, 2 * idx) + ((sub == SUB_C) ? 1 : 0);
       localparam int DIGITS = (COEF_W + 1) / 2;
-      localparam int PSUM_W = canc_psum_w(IS_NEXT, NUM_TAPS, sub, idx);
+      localparam int PSUM_W = canc_psum_w(KIND, NUM_TAPS, sub, idx);
       localparam int PSUM_IN_W = (idx == SUB_TAPS - 1) ? 0 : canc_psum_w(
-          IS_NEXT, NUM_TAPS, sub, idx + 1
+          KIND, NUM_TAPS, sub, idx + 1
       );
       localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(MULT_W, DIGITS, PSUM_IN_W));
 
@@ -263,7 +270,7 @@ module apd_ffir
   // ===========================================================================
   // Post-add: Y0 = A + z^-1 B, Y1 = C - A - B
   // ===========================================================================
-  localparam int HEAD_B_W = canc_psum_w(IS_NEXT, NUM_TAPS, SUB_B, 0);
+  localparam int HEAD_B_W = canc_psum_w(KIND, NUM_TAPS, SUB_B, 0);
 
   logic signed [  HEAD_B_W-1:0]                 head_b_dly_r;
   logic signed [FFIR_OUT_W-1:0]                 y0_nxt;
@@ -293,8 +300,8 @@ module apd_ffir
   // Assertions
   // ===========================================================================
   initial begin
-    assert (NUM_TAPS % BLOCK_TAPS == 0 && NUM_TAPS > 0)
-    else $fatal(1, "NUM_TAPS must be a positive multiple of BLOCK_TAPS");
+    assert (NUM_TAPS % 2 == 0 && NUM_TAPS > 0 && (KIND == KIND_WINDOW || NUM_TAPS % BLOCK_TAPS == 0))
+    else $fatal(1, "NUM_TAPS must be even, and a multiple of BLOCK_TAPS for echo and NEXT");
     assert (out_bound_w() <= FFIR_OUT_W)
     else $fatal(1, "fast-FIR output width too narrow for Y1");
   end
@@ -307,16 +314,32 @@ module apd_ffir
   assert property (p_write_enabled)
   else $error("coefficient write outside an enabled cycle");
 
+  // a lane of the short block has no tap past the last one
+  logic [NUM_BLOCKS-1:0][1:0] missing_write;
+
+  always_comb begin
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int par = 0; par < 2; par++) begin
+        missing_write[block][par] = i_lms_wr_en[block][par] &&
+            BLOCK_TAPS * block + 2 * int'(i_lms_wr_index[block][par]) + par >= NUM_TAPS;
+      end
+    end
+  end
+
+  a_write_tap_exists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) missing_write == '0)
+  else $error("lane write to a tap past the last one");
+
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_en, i_lms_wr_en, i_lms_rd_phase}
+      {i_en, i_lms_wr_en, i_lms_rd_index}
   ))
   else $error("unknown control input");
 
-  a_write_phase_known :
+  a_write_index_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_lms_wr_en |-> !$isunknown(
-      i_lms_wr_phase
+      i_lms_wr_index
   ))
-  else $error("unknown write phase");
+  else $error("unknown write index");
 
 endmodule

@@ -20,13 +20,14 @@ module apd_next_bank
 );
 
   // path OTHER_PAIRS*victim + j carries the j-th other pair in ascending order
+  // every lane of a dense filter reads and writes at the shared phase
   for (genvar victim = 0; victim < NUM_PAIRS; victim++) begin : g_victim
     for (genvar j = 0; j < OTHER_PAIRS; j++) begin : g_path
       localparam int PATH = OTHER_PAIRS * victim + j;
       localparam int DISTURBER = (j < victim) ? j : j + 1;
 
       apd_ffir #(
-          .IS_NEXT (1'b1),
+          .KIND    (KIND_NEXT),
           .NUM_TAPS(NEXT_TAPS)
       ) u_ffir (
           .i_clk         (i_clk),
@@ -34,8 +35,8 @@ module apd_next_bank
           .i_en          (i_en),
           .i_x           (i_x[DISTURBER]),
           .o_y           (o_y[PATH]),
-          .i_lms_rd_phase(i_lms_rd_phase),
-          .i_lms_wr_phase(i_lms_wr_phase),
+          .i_lms_rd_index({(2 * NEXT_TAPS / BLOCK_TAPS) {i_lms_rd_phase}}),
+          .i_lms_wr_index({(2 * NEXT_TAPS / BLOCK_TAPS) {i_lms_wr_phase}}),
           .o_lms_rd_coef (o_lms_rd_coef[PATH]),
           .i_lms_wr_en   (i_lms_wr_en[PATH]),
           .i_lms_wr_coef (i_lms_wr_coef[PATH])

@@ -1,5 +1,5 @@
 // =============================================================================
-// apd_replica.sv : echo and NEXT replica sum and its delay stages
+// apd_replica.sv : echo, NEXT and window replica sum and delays
 // =============================================================================
 
 module apd_replica
@@ -9,11 +9,12 @@ module apd_replica
     input  logic                                             i_en,
     input  logic [ NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_echo,
     input  logic [NEXT_PATHS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_next,
+    input  logic [ NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_win,
     output res_t [ NUM_PAIRS-1:0][LANES-1:0]                 o_replica
 );
 
-  // echo plus three NEXT paths
-  localparam int SUM_W = FFIR_OUT_W + 2;
+  // echo, three NEXT paths and the window sum
+  localparam int SUM_W = FFIR_OUT_W + 3;
   localparam logic signed [SUM_W-1:0] RES_HI = SUM_W'(2 ** (RES_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] RES_LO = -SUM_W'(2 ** (RES_W - 1));
 
@@ -33,7 +34,7 @@ module apd_replica
     logic signed [SUM_W-1:0] total;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        total = SUM_W'($signed(i_echo[pair][lane]));
+        total = SUM_W'($signed(i_echo[pair][lane])) + SUM_W'($signed(i_win[pair][lane]));
         for (int j = 0; j < OTHER_PAIRS; j++) begin
           total += SUM_W'($signed(i_next[OTHER_PAIRS*pair+j][lane]));
         end

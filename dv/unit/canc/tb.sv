@@ -47,10 +47,12 @@ module tb;
   lms_coef_t [NEXT_PATHS-1:0][NEXT_BLOCKS-1:0][     LANES-1:0] next_wr_coef;
 
   res_t      [ NUM_PAIRS-1:0][      LANES-1:0]                 replica;
+  logic      [ NUM_PAIRS-1:0][      LANES-1:0][FFIR_OUT_W-1:0] win_y;
 
   // replica driven directly, for the saturation corners
   logic      [ NUM_PAIRS-1:0][      LANES-1:0][FFIR_OUT_W-1:0] sat_echo;
   logic      [NEXT_PATHS-1:0][      LANES-1:0][FFIR_OUT_W-1:0] sat_next;
+  logic      [ NUM_PAIRS-1:0][      LANES-1:0][FFIR_OUT_W-1:0] sat_win;
   res_t      [ NUM_PAIRS-1:0][      LANES-1:0]                 sat_replica;
 
   apd_echo_bank #(
@@ -88,6 +90,7 @@ module tb;
       .i_en     (en),
       .i_echo   (echo_y),
       .i_next   (next_y),
+      .i_win    (win_y),
       .o_replica(replica)
   );
 
@@ -96,6 +99,7 @@ module tb;
       .i_en     (en),
       .i_echo   (sat_echo),
       .i_next   (sat_next),
+      .i_win    (sat_win),
       .o_replica(sat_replica)
   );
 
@@ -156,7 +160,7 @@ module tb;
     word = lms_coef_t'(value);
     if (rng.chance(25))
       for (int index = model.stored_w(tap); index < LMS_COEF_W; index++)
-        word[index] = rng.chance(50);
+      word[index] = rng.chance(50);
     return word;
   endfunction
 
@@ -223,10 +227,10 @@ module tb;
     longint total;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        total = out_value(echo_y[pair][lane]);
+        total = out_value(echo_y[pair][lane]) + out_value(win_y[pair][lane]);
         for (int j = 0; j < OTHER_PAIRS; j++) total += out_value(next_y[OTHER_PAIRS*pair+j][lane]);
         bank_sum.push_back(sat_res(total));
-        total = out_value(sat_echo[pair][lane]);
+        total = out_value(sat_echo[pair][lane]) + out_value(sat_win[pair][lane]);
         for (int j = 0; j < OTHER_PAIRS; j++)
         total += out_value(sat_next[OTHER_PAIRS*pair+j][lane]);
         if (total > RES_HI) sat_high++;
@@ -321,6 +325,13 @@ module tb;
         sat_next[path][lane] = FFIR_OUT_W'(pick_out());
       end
     end
+    // window sums: any word for the saturation corners, the engine bound otherwise
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        sat_win[pair][lane] = FFIR_OUT_W'(pick_out());
+        win_y[pair][lane]   = FFIR_OUT_W'(zero_x ? 0 : rng.range(-590976, 590976));
+      end
+    end
     push_replica_inputs();
 
     // lane writes at one shared phase
@@ -356,8 +367,8 @@ module tb;
   // ===========================================================================
   initial begin
     rng = new(64'($urandom()) ^ 64'h0C0F_FEE5);
-    foreach (echo_model[pair]) echo_model[pair] = new(1'b0, ECHO_TAPS);
-    foreach (next_model[path]) next_model[path] = new(1'b1, NEXT_TAPS);
+    foreach (echo_model[pair]) echo_model[pair] = new(KIND_ECHO, ECHO_TAPS);
+    foreach (next_model[path]) next_model[path] = new(KIND_NEXT, NEXT_TAPS);
     checking     = 1'b0;
     enabled      = 0;
     outputs      = 0;
@@ -376,6 +387,8 @@ module tb;
     next_wr_coef = '0;
     sat_echo     = '0;
     sat_next     = '0;
+    sat_win      = '0;
+    win_y        = '0;
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

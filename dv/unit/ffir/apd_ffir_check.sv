@@ -6,7 +6,7 @@ module apd_ffir_check
   import apd_pkg::*;
   import apd_ffir_model_pkg::*;
 #(
-    parameter bit IS_NEXT  = 1'b0,
+    parameter int KIND     = KIND_ECHO,
     parameter int NUM_TAPS = 32,
     parameter int SALT     = 1,
     parameter int RUN_LEN  = 1000
@@ -17,7 +17,7 @@ module apd_ffir_check
 
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int NUM_BLOCKS = NUM_TAPS / BLOCK_TAPS;
+  localparam int NUM_BLOCKS = (NUM_TAPS + BLOCK_TAPS - 1) / BLOCK_TAPS;
   localparam int SUB_TAPS = NUM_TAPS / 2;
   localparam int FILL = SUB_TAPS + 6;
 
@@ -41,18 +41,18 @@ module apd_ffir_check
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic                                       rst_n;
-  logic                                       en;
-  dac_t      [           1:0]                 x;
-  logic      [           1:0][FFIR_OUT_W-1:0] y;
-  logic      [   PHASE_W-1:0]                 rd_phase;
-  logic      [   PHASE_W-1:0]                 wr_phase;
-  lms_coef_t [NUM_BLOCKS-1:0][           1:0] rd_coef;
-  logic      [NUM_BLOCKS-1:0][           1:0] wr_en;
-  lms_coef_t [NUM_BLOCKS-1:0][           1:0] wr_coef;
+  logic                                                    rst_n;
+  logic                                                    en;
+  dac_t      [           1:0]                              x;
+  logic      [           1:0][FFIR_OUT_W-1:0]              y;
+  logic      [NUM_BLOCKS-1:0][           1:0][PHASE_W-1:0] rd_index;
+  logic      [NUM_BLOCKS-1:0][           1:0][PHASE_W-1:0] wr_index;
+  lms_coef_t [NUM_BLOCKS-1:0][           1:0]              rd_coef;
+  logic      [NUM_BLOCKS-1:0][           1:0]              wr_en;
+  lms_coef_t [NUM_BLOCKS-1:0][           1:0]              wr_coef;
 
   apd_ffir #(
-      .IS_NEXT (IS_NEXT),
+      .KIND    (KIND),
       .NUM_TAPS(NUM_TAPS)
   ) u_dut (
       .i_clk         (i_clk),
@@ -60,8 +60,8 @@ module apd_ffir_check
       .i_en          (en),
       .i_x           (x),
       .o_y           (y),
-      .i_lms_rd_phase(rd_phase),
-      .i_lms_wr_phase(wr_phase),
+      .i_lms_rd_index(rd_index),
+      .i_lms_wr_index(wr_index),
       .o_lms_rd_coef (rd_coef),
       .i_lms_wr_en   (wr_en),
       .i_lms_wr_coef (wr_coef)
@@ -90,7 +90,11 @@ module apd_ffir_check
   longint        lane1_max_off;
 
   function automatic string name();
-    return $sformatf("ffir[%s %0d]", IS_NEXT ? "next" : "echo", NUM_TAPS);
+    return $sformatf(
+        "ffir[%s %0d]",
+        KIND == KIND_NEXT ? "next" : KIND == KIND_WINDOW ? "window" : "echo",
+        NUM_TAPS
+    );
   endfunction
 
   function automatic longint pick_x(input int lane);
@@ -121,13 +125,16 @@ module apd_ffir_check
   // ===========================================================================
   // Checks
   // ===========================================================================
-  task automatic check_reads(input int phase);
+  // every lane reads at its own index
+  task automatic check_reads();
     longint got;
     longint want;
+    int     phase;
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int par = 0; par < 2; par++) begin
-        got  = longint'(rd_coef[block][par]);
-        want = model.read(block, par, phase);
+        phase = int'(rd_index[block][par]);
+        got   = longint'(rd_coef[block][par]);
+        want  = model.read(block, par, phase);
         if (got !== want)
           $fatal(
               1,
@@ -148,9 +155,9 @@ module apd_ffir_check
   // every phase of every lane, within the low half of one clock
   task automatic sweep_reads();
     for (int phase = 0; phase < 8; phase++) begin
-      rd_phase = PHASE_W'(phase);
+      rd_index = {(2 * NUM_BLOCKS) {PHASE_W'(phase)}};
       #0.5;
-      check_reads(phase);
+      check_reads();
     end
   endtask
 
@@ -203,16 +210,22 @@ module apd_ffir_check
     y_prev[1] = longint'($signed(y[1]));
     prev_disabled = !en;
 
-    phase    = rng.below(8);
-    rd_phase = PHASE_W'(phase);
+    // one shared index as the dense banks drive it, or one per lane
+    phase = rng.below(8);
+    for (int block = 0; block < NUM_BLOCKS; block++) begin
+      for (int par = 0; par < 2; par++) begin
+        rd_index[block][par] = PHASE_W'(rng.chance(50) ? phase : rng.below(8));
+      end
+    end
     #0.5;
-    check_reads(phase);
+    check_reads();
 
     if (!en) begin
       // ignored while disabled
-      x[0]     = dac_t'(rng.range(-512, 511));
-      x[1]     = dac_t'(rng.range(-512, 511));
-      wr_phase = PHASE_W'(rng.below(8));
+      x[0] = dac_t'(rng.range(-512, 511));
+      x[1] = dac_t'(rng.range(-512, 511));
+      for (int block = 0; block < NUM_BLOCKS; block++)
+      for (int par = 0; par < 2; par++) wr_index[block][par] = PHASE_W'(rng.below(8));
       return;
     end
 
@@ -222,21 +235,22 @@ module apd_ffir_check
     x[1] = dac_t'(x1);
     model.step(x0, x1);
 
+    phase = rng.below(8);
     if (wr_sweep) begin
-      wr_phase = PHASE_W'(sweep_phase);
+      phase = sweep_phase;
       sweep_phase = (sweep_phase + 1) % 8;
-    end else begin
-      wr_phase = PHASE_W'(rng.below(8));
     end
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int par = 0; par < 2; par++) begin
+        wr_index[block][par] = PHASE_W'((wr_sweep || rng.chance(50)) ? phase : rng.below(8));
         wr_coef[block][par] = lms_coef_t'(rng.range(-(1 << 19), (1 << 19) - 1));
-        if (wr_sweep || rng.chance(wr_percent)) begin
-          tap = 16 * block + 2 * int'(wr_phase) + par;
+        tap = 16 * block + 2 * int'(wr_index[block][par]) + par;
+        // a lane of a short block has no tap past the last one
+        if (tap < NUM_TAPS && (wr_sweep || rng.chance(wr_percent))) begin
           value = pick_coef(tap);
           wr_en[block][par] = 1'b1;
           wr_coef[block][par] = lms_coef_t'(value);
-          model.write(block, par, int'(wr_phase), value);
+          model.write(block, par, int'(wr_index[block][par]), value);
           last_write = model.cycle;
           writes++;
         end
@@ -304,7 +318,7 @@ module apd_ffir_check
   initial begin
     o_done        = 1'b0;
     rng           = new(64'($urandom()) ^ (64'(SALT) << 32) ^ 64'(NUM_TAPS));
-    model         = new(IS_NEXT, NUM_TAPS);
+    model         = new(KIND, NUM_TAPS);
     checked       = 0;
     writes        = 0;
     reads         = 0;
@@ -317,14 +331,14 @@ module apd_ffir_check
     x             = '0;
     wr_en         = '0;
     wr_coef       = '0;
-    rd_phase      = '0;
-    wr_phase      = '0;
+    rd_index      = '0;
+    wr_index      = '0;
     en_percent    = 100;
     checking      = 1'b0;
     prev_disabled = 1'b0;
 
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
-      if (model.filter_w(tap) != canc_coef_w(IS_NEXT, tap))
+      if (model.filter_w(tap) != canc_coef_w(KIND, tap))
         $fatal(1, "%s: package width of tap %0d differs from the datasheet table", name(), tap);
     end
 

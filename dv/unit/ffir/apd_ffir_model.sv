@@ -46,7 +46,7 @@ package apd_ffir_model_pkg;
 
     int     num_taps;
     int     sub_taps;
-    bit     is_next;
+    int     kind;
     int     depth;
 
     // stored coefficients now, and the filter coefficients held per enabled cycle
@@ -56,8 +56,9 @@ package apd_ffir_model_pkg;
     longint x_odd    [];
     longint cycle;
 
-    function new(input bit is_next_in, input int num_taps_in);
-      is_next  = is_next_in;
+    // kind 0 dense echo, 1 NEXT, 2 window
+    function new(input int kind_in, input int num_taps_in);
+      kind     = kind_in;
       num_taps = num_taps_in;
       sub_taps = num_taps / 2;
       depth    = sub_taps + 8;
@@ -84,9 +85,10 @@ package apd_ffir_model_pkg;
     function int filter_w(input int tap);
       int block;
       block = tap / 16;
-      if (is_next) begin
+      if (kind == 2) return 13;
+      if (kind == 1) begin
         case (block)
-          0: return 13;
+          0: return 14;
           1: return 12;
           2: return 11;
           default: return 10;
@@ -236,6 +238,7 @@ package apd_ffir_model_pkg;
     endfunction
 
     function longint read(input int block, input int par, input int phase);
+      if (16 * block + 2 * phase + par >= num_taps) return 0;
       return stored[16*block+2*phase+par];
     endfunction
   endclass

@@ -4,9 +4,11 @@
 
 module tb;
 
+  import apd_pkg::*;
+
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int NUM_CHECKS = 6;
+  localparam int NUM_CHECKS = 7;
 
   logic                  clk;
   logic [NUM_CHECKS-1:0] done;
@@ -16,7 +18,7 @@ module tb;
 
   // reduced sizes
   apd_ffir_check #(
-      .IS_NEXT (1'b0),
+      .KIND    (KIND_ECHO),
       .NUM_TAPS(16),
       .SALT    (1),
       .RUN_LEN (3000)
@@ -26,7 +28,7 @@ module tb;
   );
 
   apd_ffir_check #(
-      .IS_NEXT (1'b0),
+      .KIND    (KIND_ECHO),
       .NUM_TAPS(32),
       .SALT    (2),
       .RUN_LEN (3000)
@@ -36,7 +38,7 @@ module tb;
   );
 
   apd_ffir_check #(
-      .IS_NEXT (1'b1),
+      .KIND    (KIND_NEXT),
       .NUM_TAPS(16),
       .SALT    (3),
       .RUN_LEN (3000)
@@ -46,7 +48,7 @@ module tb;
   );
 
   apd_ffir_check #(
-      .IS_NEXT (1'b1),
+      .KIND    (KIND_NEXT),
       .NUM_TAPS(32),
       .SALT    (4),
       .RUN_LEN (3000)
@@ -57,7 +59,7 @@ module tb;
 
   // full sizes
   apd_ffir_check #(
-      .IS_NEXT (1'b0),
+      .KIND    (KIND_ECHO),
       .NUM_TAPS(192),
       .SALT    (5),
       .RUN_LEN (2000)
@@ -67,13 +69,24 @@ module tb;
   );
 
   apd_ffir_check #(
-      .IS_NEXT (1'b1),
+      .KIND    (KIND_NEXT),
       .NUM_TAPS(96),
       .SALT    (6),
       .RUN_LEN (2000)
   ) u_next_96 (
       .i_clk (clk),
       .o_done(done[5])
+  );
+
+  // window engine: one and a half blocks
+  apd_ffir_check #(
+      .KIND    (KIND_WINDOW),
+      .NUM_TAPS(WIN_TAPS),
+      .SALT    (7),
+      .RUN_LEN (3000)
+  ) u_window_24 (
+      .i_clk (clk),
+      .o_done(done[6])
   );
 
   initial begin

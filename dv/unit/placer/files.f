@@ -1,0 +1,4 @@
+rtl/pkg/apd_pkg.sv
+rtl/win/apd_placer.sv
+dv/unit/placer/placer_model_pkg.sv
+dv/unit/placer/tb.sv

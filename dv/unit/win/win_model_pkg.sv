@@ -1,0 +1,89 @@
+// =============================================================================
+// win_model_pkg.sv : reference arithmetic of the echo windows
+// =============================================================================
+
+package win_model_pkg;
+
+  // ===========================================================================
+  // Seeded random source (xorshift64)
+  // ===========================================================================
+  class win_rng;
+    longint unsigned state;
+
+    function new(input longint unsigned seed);
+      state = (seed == 0) ? 64'h2545_F491_4F6C_DD1D : seed;
+      repeat (4) void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state;
+    endfunction
+
+    function int below(input int n);
+      return int'(next() % longint'(n));
+    endfunction
+
+    function longint range(input longint lo, input longint hi);
+      return lo + longint'(next() % longint'(hi - lo + 1));
+    endfunction
+
+    function bit chance(input int percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Datasheet arithmetic
+  // ===========================================================================
+  function automatic longint sat(input longint value, input int width);
+    longint hi;
+    longint lo;
+    hi = (longint'(1) <<< (width - 1)) - 1;
+    lo = -(longint'(1) <<< (width - 1));
+    if (value > hi) return hi;
+    if (value < lo) return lo;
+    return value;
+  endfunction
+
+  // P(c, x): radix-4 Booth rows of c, each rounded half up at column 10
+  function automatic longint tap_product(input longint c, input longint x);
+    longint total;
+    longint digit;
+    longint check;
+    total = 0;
+    check = 0;
+    for (int j = 0; j < 9; j++) begin
+      digit = -2 * ((c >>> (2 * j + 1)) & 1) + ((c >>> (2 * j)) & 1);
+      if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
+      check += digit * (longint'(1) <<< (2 * j));
+      total += ((digit * x * (longint'(1) <<< (2 * j))) + 512) >>> 10;
+    end
+    if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
+    return total;
+  endfunction
+
+  // lane rotation of window lane (b, tp) at lag L and canceller LMS phase p
+  function automatic int lane_index(input int lag, input int p, input int tp);
+    int h;
+    int r;
+    h = lag / 2;
+    r = lag % 2;
+    return ((p - h - (tp & r)) % 8 + 8) % 8;
+  endfunction
+
+  function automatic int lane_parity(input int lag, input int tp);
+    return (tp + lag % 2) % 2;
+  endfunction
+
+  // e_s = sat8(e_q - sat8((t Gq + 2^9) >>> 10)), t = sum fq_k Dq[n + 4 - k]
+  function automatic longint shadow_w(input longint fq[8], input longint dq[8], input longint gq);
+    longint t;
+    t = 0;
+    for (int k = 0; k < 8; k++) t += fq[k] * dq[k];
+    return sat((t * gq + 512) >>> 10, 8);
+  endfunction
+
+endpackage
