@@ -3,29 +3,35 @@
 // =============================================================================
 
 module apd_slicer_pair (
-    input  logic                                                                i_clk,
-    input  logic                                                                i_rst_n,
-    input  logic                                                                i_en,
-    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_phi,
-    input  logic                                                                i_on,
-    input  logic                                                                i_pam16,
-    input  apd_pkg::eq_t       [                  1:0]                          i_y,
-    input  logic               [apd_pkg::DESKEW_W-1:0]                          i_deskew,
-    input  logic               [                  7:0]                          i_soft_scale,
-    output apd_pkg::soft_t     [                  1:0]                          o_soft,
-    output apd_pkg::hard_t     [                  1:0]                          o_hard,
-    output logic               [                  1:0]                          o_on,
-    output apd_pkg::errq_t     [                  1:0]                          o_tent_err,
-    output logic               [                  1:0]                          o_tent_err_valid,
-    output apd_pkg::errq_t     [                  1:0]                          o_canc_err,
-    output logic               [                  1:0]                          o_canc_err_valid,
-    output apd_pkg::regq_t     [                  1:0]                          o_dfe_regr,
-    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_lms_rd_phase,
-    input  logic               [ apd_pkg::PHASE_W-1:0]                          i_lms_wr_phase,
-    output apd_pkg::lms_coef_t [                  1:0]                          o_lms_rd_coef,
-    input  logic               [                  1:0]                          i_lms_wr_en,
-    input  apd_pkg::lms_coef_t [                  1:0]                          i_lms_wr_coef,
-    output logic               [apd_pkg::DFE_TAPS-1:0][apd_pkg::DFE_COEF_W-1:0] o_dfe_taps
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+    input logic [apd_pkg::PHASE_W-1:0] i_phi,
+    input logic i_on,
+    input logic i_pam16,
+    input apd_pkg::eq_t [1:0] i_y,
+    input logic [apd_pkg::DESKEW_W-1:0] i_deskew,
+    input logic [7:0] i_soft_scale,
+    output apd_pkg::soft_t [1:0] o_soft,
+    output apd_pkg::hard_t [1:0] o_hard,
+    output logic [1:0] o_on,
+    output apd_pkg::errq_t [1:0] o_tent_err,
+    output logic [1:0] o_tent_err_valid,
+    output apd_pkg::errq_t [1:0] o_canc_err,
+    output logic [1:0] o_canc_err_valid,
+    output logic [1:0][apd_pkg::FEXT_DEC_W-1:0] o_fext_dec,
+    output logic o_fext_pam16,
+    output logic [apd_pkg::DESKEW_W-1:0] o_deskew,
+    input logic [1:0][apd_pkg::FEXT_COEF_W+apd_pkg::FEXT_DEC_W+1:0] i_fext,
+    output apd_pkg::errq_t [1:0] o_fext_err,
+    output logic [1:0] o_fext_err_valid,
+    output apd_pkg::regq_t [1:0] o_dfe_regr,
+    input logic [apd_pkg::PHASE_W-1:0] i_lms_rd_phase,
+    input logic [apd_pkg::PHASE_W-1:0] i_lms_wr_phase,
+    output apd_pkg::lms_coef_t [1:0] o_lms_rd_coef,
+    input logic [1:0] i_lms_wr_en,
+    input apd_pkg::lms_coef_t [1:0] i_lms_wr_coef,
+    output logic [apd_pkg::DFE_TAPS-1:0][apd_pkg::DFE_COEF_W-1:0] o_dfe_taps
 );
 
   import apd_pkg::*;
@@ -50,13 +56,18 @@ module apd_slicer_pair (
   localparam int SCALE_W = 8;
   localparam int PROD_W = EQ_W + SCALE_W + 1;
   localparam int SOFT_FULL_W = PROD_W - SOFT_SHIFT;
+  localparam int FEXT_W = FEXT_COEF_W + FEXT_DEC_W + 2;
+  localparam int FEXT_DIFF_W = FEXT_W + 1;
 
   localparam logic signed [SOFT_FULL_W-1:0] SOFT_MAX = (1 <<< (SOFT_W - 1)) - 1;
   localparam logic signed [SOFT_FULL_W-1:0] SOFT_MIN = -(1 <<< (SOFT_W - 1));
+  localparam logic signed [FEXT_DIFF_W-1:0] EQ_HIGH = (1 <<< (EQ_W - 1)) - 1;
+  localparam logic signed [FEXT_DIFF_W-1:0] EQ_LOW = -(1 <<< (EQ_W - 1));
 
   typedef logic [DESKEW_W-1:0] deskew_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SOFT_FULL_W-1:0] soft_full_t;
+  typedef logic signed [FEXT_DIFF_W-1:0] fext_diff_t;
 
   // error of a symbol: PAM2 against +-8 units, PAM16 against its odd level
   function automatic logic signed [31:0] slicer_error(input eq_t value, input logic dec,
@@ -105,6 +116,15 @@ module apd_slicer_pair (
       o_tent_err_valid[lane] = tent_on[lane];
     end
   end
+
+  // unfolded level 2 (u >>> 9) + 1 for the FEXT decision lines
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      o_fext_dec[lane] = {tent_u[lane][EQ_W-1:LEVEL_SHIFT], 1'b1};
+    end
+  end
+
+  assign o_fext_pam16 = tent_pam16[1];
 
   // ===========================================================================
   // Deskew line
@@ -192,16 +212,22 @@ module apd_slicer_pair (
     end
   end
 
+  assign o_deskew = deskew_r;
+
   // ===========================================================================
   // FEXT stages
   // ===========================================================================
-  // The FEXT bank is not built, so u passes unchanged. The training decision
-  // is carried beside it because the final slicer must keep the tentative one.
+  // Look-ahead, product and subtraction. The bank forms its products from the
+  // look-ahead cycle and hands F over in the product register cycle, where it
+  // is subtracted. The training decision is carried beside u because the
+  // final slicer must keep the tentative one.
   eq_t [FEXT_STAGES-1:0][1:0] fext_u_r;
   logic [FEXT_STAGES-1:0][1:0] fext_dec_r;
   logic [FEXT_STAGES-1:0][1:0] fext_on_r;
   logic [FEXT_STAGES-1:0][1:0] fext_pam16_r;
   logic [1:0] dsk_dec;
+  fext_diff_t [1:0] fext_diff;
+  eq_t [1:0] fext_sub;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -209,9 +235,19 @@ module apd_slicer_pair (
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      fext_diff[lane] = fext_diff_t'($signed(fext_u_r[1][lane])) -
+          fext_diff_t'($signed(i_fext[lane]));
+      if (fext_diff[lane] > EQ_HIGH) fext_sub[lane] = EQ_HIGH[EQ_W-1:0];
+      else if (fext_diff[lane] < EQ_LOW) fext_sub[lane] = EQ_LOW[EQ_W-1:0];
+      else fext_sub[lane] = fext_diff[lane][EQ_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      fext_u_r   <= {fext_u_r[FEXT_STAGES-2:0], dsk_u};
+      fext_u_r   <= {fext_sub, fext_u_r[0], dsk_u};
       fext_dec_r <= {fext_dec_r[FEXT_STAGES-2:0], dsk_dec};
     end
   end
@@ -317,6 +353,10 @@ module apd_slicer_pair (
     end
   end
 
+  // the FEXT lanes take the final register on aligned timing
+  assign o_fext_err       = canc_err_r[0];
+  assign o_fext_err_valid = canc_vld_r[0];
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -334,6 +374,10 @@ module apd_slicer_pair (
   a_tent_lanes_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       tent_on[0] == tent_on[1] && tent_pam16[0] == tent_pam16[1]);
+
+  if (FEXT_STAGES != 3) begin : g_bad_stages
+    $error("the FEXT subtraction sits in the third FEXT stage");
+  end
 
   a_final_pam16_is_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fin_pam16 & ~o_on) == '0);

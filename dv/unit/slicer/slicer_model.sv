@@ -22,6 +22,12 @@ package slicer_model_pkg;
     return clamp(value, -32768, 32767);
   endfunction
 
+  function automatic longint sat16_long(input longint value);
+    if (value < -32768) return -32768;
+    if (value > 32767) return 32767;
+    return value;
+  endfunction
+
   // error code: round half up at 2^2, 8-bit saturation
   function automatic int err_code(input int error);
     return clamp(floor_div(error + 2, 4), -128, 127);
@@ -58,17 +64,19 @@ package slicer_model_pkg;
     int error;
   } final_t;
 
-  function automatic final_t final_slice(input int u, input bit pam16, input int scale);
+  // u' = sat16(u - F) is sliced; a training decision stays the tentative one of u
+  function automatic final_t final_slice(input int u, input longint fext, input bit pam16,
+                                         input int scale);
     final_t result;
     int     value;
+    value = int'(sat16_long(longint'(u) - fext));
     if (pam16) begin
-      value        = fold(u);
+      value        = fold(value);
       result.hard  = floor_div(value, 512) + 8;
       result.error = value - 256 * pam16_level(value);
     end else begin
-      value        = u;
       result.hard  = (u >= 0) ? 1 : 0;
-      result.error = u - (u >= 0 ? 2048 : -2048);
+      result.error = value - (u >= 0 ? 2048 : -2048);
     end
     result.soft_value = clamp(floor_div(value * scale + 2048, 4096), -128, 127);
     return result;

@@ -20,6 +20,7 @@ module tb;
   localparam int MAX_SYMBOLS = LANES * MAX_CYCLES;
   localparam int DESKEW_LIMIT = 16;
   localparam int STEADY_CYCLES = 12;
+  localparam int FEXT_OUT_W = FEXT_COEF_W + FEXT_DEC_W + 2;
 
   // reference index of ADC symbol 0; the symbols decided in the flush come first
   localparam int SYMBOL_BASE = LANES * (FLUSH + 7);
@@ -51,6 +52,12 @@ module tb;
   logic         [        3:0][         1:0]                 lms_wr_en;
   lms_coef_t    [        3:0][         1:0]                 lms_wr_coef;
   logic         [        3:0][        15:0][DFE_COEF_W-1:0] dfe_taps;
+  logic         [        3:0][         1:0][FEXT_DEC_W-1:0] fext_dec;
+  logic         [        3:0]                               fext_pam16;
+  logic         [        3:0][DESKEW_W-1:0]                 dsk_held;
+  logic         [        3:0][         1:0][FEXT_OUT_W-1:0] fext;
+  errq_t        [        3:0][         1:0]                 fext_err;
+  logic         [        3:0][         1:0]                 fext_err_valid;
 
   apd_slicer u_dut (
       .i_clk           (clk),
@@ -70,6 +77,12 @@ module tb;
       .o_tent_err_valid(tent_err_valid),
       .o_canc_err      (canc_err),
       .o_canc_err_valid(canc_err_valid),
+      .o_fext_dec      (fext_dec),
+      .o_fext_pam16    (fext_pam16),
+      .o_deskew        (dsk_held),
+      .i_fext          (fext),
+      .o_fext_err      (fext_err),
+      .o_fext_err_valid(fext_err_valid),
       .o_dfe_regr      (dfe_regr),
       .i_lms_rd_phase  (lms_rd_phase),
       .i_lms_wr_phase  (lms_wr_phase),
@@ -203,18 +216,19 @@ module tb;
   // q counts enabled cycles from the first one of the flush, so the enabled
   // cycle number of the specification is E = q - FLUSH. Symbol arrays are
   // indexed by n + SYMBOL_BASE for ADC symbol n.
-  int m_u               [         NP] [   MAX_SYMBOLS];
-  bit m_on              [MAX_SYMBOLS];
-  bit m_pam16           [MAX_SYMBOLS];
-  int m_deskew          [         NP] [    MAX_CYCLES];
-  int deskew_now        [         NP];
-  int tap_now           [         NP] [      DFE_TAPS];
-  int tap_prev          [         NP] [      DFE_TAPS];
+  int m_u                 [         NP] [   MAX_SYMBOLS];
+  bit m_on                [MAX_SYMBOLS];
+  bit m_pam16             [MAX_SYMBOLS];
+  int m_deskew            [         NP] [    MAX_CYCLES];
+  int m_fext              [         NP] [         LANES] [MAX_CYCLES];
+  int deskew_now          [         NP];
+  int tap_now             [         NP] [      DFE_TAPS];
+  int tap_prev            [         NP] [      DFE_TAPS];
   int q;
   bit in_reset;
   bit seen_reset;
-  int exp_soft          [         NP] [         LANES];
-  int exp_hard          [         NP] [         LANES];
+  int exp_soft            [         NP] [         LANES];
+  int exp_hard            [         NP] [         LANES];
   bit exp_valid;
   bit exp_defined;
 
@@ -225,22 +239,25 @@ module tb;
   // coverage
   int errors;
   int checks;
-  int cov_deskew        [         NP] [DESKEW_LIMIT+1];
+  int cov_deskew          [         NP] [DESKEW_LIMIT+1];
   int cov_over_limit;
   int cov_sat_hi;
   int cov_sat_lo;
   int cov_round_tie;
-  bit cov_scale         [        256];
+  bit cov_scale           [        256];
   int cov_u_sat;
   int cov_u_zero;
   int cov_fold_lossless;
-  bit cov_fold_value    [       8192];
+  bit cov_fold_value      [       8192];
   int cov_fold_wrapped;
   int cov_state_change;
   int cov_tap_writes;
   int cov_canc_steady;
-  int cov_regr          [          2] [             2];
+  int cov_regr            [          2] [             2];
   int cov_valid_pulses;
+  int cov_fext_sat;
+  int cov_fext_nonzero;
+  int cov_fext_err_checks;
 
   function automatic int sym(input int n);
     return n + SYMBOL_BASE;
@@ -263,6 +280,24 @@ module tb;
 
   function automatic int decision(input int p, input int s);
     return get_u(p, s) >= 0 ? 1 : -1;
+  endfunction
+
+  // F presented in enabled cycle q, subtracted from the symbol in the product register
+  function automatic int fext_at(input int p, input int lane, input int cycle);
+    if (cycle < 0) return 0;
+    return m_fext[p][lane][cycle];
+  endfunction
+
+  function automatic int fext_word();
+    int pick;
+    pick = $urandom_range(0, 9);
+    case (pick)
+      0, 1: return 0;
+      2: return $urandom_range(0, 1) != 0 ? (1 << 21) - 1 : -(1 << 21);
+      3: return $urandom_range(0, 131071) - 65536;
+      4: return $signed(22'($urandom()));
+      default: return $urandom_range(0, 4095) - 2048;
+    endcase
   endfunction
 
   function automatic int deskew_at(input int p, input int cycle);
@@ -346,7 +381,7 @@ module tb;
         p = lane_map[slot];
         d = deskew_at(p, q - 3);
         s = sym(LANES * (q + 1 - FLUSH - 12) + lane - d);
-        fin = final_slice(get_u(p, s), get_pam16(s), soft_scale);
+        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 1), get_pam16(s), soft_scale);
         exp_soft[slot][lane] = fin.soft_value;
         exp_hard[slot][lane] = fin.hard;
         exp_valid |= get_on(s);
@@ -354,7 +389,19 @@ module tb;
           if (fin.soft_value == 127 && get_on(s)) cov_sat_hi++;
           if (fin.soft_value == -128 && get_on(s)) cov_sat_lo++;
           if (get_on(s)) cov_scale[soft_scale] = 1'b1;
-          if (get_pam16(s)) begin
+          if (get_on(s) && fext_at(p, lane, q - 1) != 0) begin
+            cov_fext_nonzero++;
+            if (sat16_long(
+                    longint'(get_u(p, s)) - fext_at(p, lane, q - 1)
+                ) != longint'(get_u(
+                    p, s
+                )) - fext_at(
+                    p, lane, q - 1
+                )) begin
+              cov_fext_sat++;
+            end
+          end
+          if (get_pam16(s) && fext_at(p, lane, q - 1) == 0) begin
             int v;
             v = fold(get_u(p, s));
             if (((v * soft_scale) % 4096 + 4096) % 4096 == 2048) cov_round_tie++;
@@ -367,6 +414,10 @@ module tb;
       end
     end
     exp_defined = (q >= FLUSH);
+
+    for (int p = 0; p < pair_count; p++) begin
+      for (int lane = 0; lane < LANES; lane++) m_fext[p][lane][q] = $signed(fext[p][lane]);
+    end
 
     // deskew register
     for (int p = 0; p < pair_count; p++) begin
@@ -474,9 +525,20 @@ module tb;
           end
           cov_canc_steady++;
         end
-        fin = final_slice(get_u(p, s), get_pam16(s), 0);
+        fin = final_slice(get_u(p, s), fext_at(p, read_lane, q - 2 - back), get_pam16(s), 0);
         expect_eq("canc_err", p, lane, canc_err[p][lane], err_code(fin.error));
         expect_eq("canc_err_valid", p, lane, canc_err_valid[p][lane], get_on(s));
+
+        // FEXT exports: tentative level and mode, held deskew, final register error
+        s = sym(LANES * (cycle - 8) + lane);
+        expect_eq("fext_dec", p, lane, $signed(fext_dec[p][lane]), pam16_level(get_u(p, s)));
+        if (lane == 1) expect_eq("fext_pam16", p, 0, fext_pam16[p], get_pam16(s));
+        if (lane == 1) expect_eq("deskew held", p, 0, dsk_held[p], deskew_now[p]);
+        s   = sym(LANES * (cycle - 12) + lane - deskew_at(p, q - 4));
+        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 2), get_pam16(s), 0);
+        expect_eq("fext_err", p, lane, fext_err[p][lane], err_code(fin.error));
+        expect_eq("fext_err_valid", p, lane, fext_err_valid[p][lane], get_on(s));
+        cov_fext_err_checks++;
       end
 
       // regressors: d[16F] of tentative LMS frame F, and d[16F - 16] for tap 16
@@ -570,6 +632,12 @@ module tb;
       endcase
     end
 
+    for (int p = 0; p < pair_count; p++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        fext[p][lane] = (seg_kind == SEG_SWEEP) ? '0 : FEXT_OUT_W'(fext_word());
+      end
+    end
+
     lms_rd_phase = PHASE_W'($urandom());
     lms_wr_phase = PHASE_W'($urandom());
     for (int p = 0; p < pair_count; p++) begin
@@ -621,6 +689,7 @@ module tb;
     lane_map   = 8'hE4;
     soft_scale = 8'd64;
     state      = ST_SILENT;
+    fext       = '0;
     #1;
 
     // reference self-check: the fold keeps every in-range value and the
@@ -666,13 +735,16 @@ module tb;
     if (cov_sat_hi == 0 || cov_sat_lo == 0 || cov_round_tie == 0 || cov_u_sat == 0 ||
         cov_fold_lossless < 8192 || cov_u_zero == 0 || cov_fold_wrapped == 0 || cov_over_limit == 0 ||
         cov_state_change == 0 || cov_canc_steady == 0 || cov_regr[1][0] == 0 ||
-        cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0) begin
+        cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0 ||
+        cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0) begin
       errors++;
       $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
                cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
                cov_over_limit);
       $display("FAIL coverage: states %0d canc %0d regr %0d %0d %0d %0d", cov_state_change,
                cov_canc_steady, cov_regr[0][0], cov_regr[0][1], cov_regr[1][0], cov_regr[1][1]);
+      $display("FAIL coverage: FEXT nonzero %0d saturated %0d error checks %0d", cov_fext_nonzero,
+               cov_fext_sat, cov_fext_err_checks);
     end
 
     $display("coverage: soft sat +%0d -%0d, ties %0d, u saturated %0d, fold in/out %0d/%0d",
@@ -681,6 +753,8 @@ module tb;
              cov_over_limit, cov_state_change, cov_tap_writes);
     $display("coverage: settled canceller errors %0d, valid pulses %0d, DFE ties %0d",
              cov_canc_steady, cov_valid_pulses, cov_u_zero);
+    $display("coverage: FEXT subtractions %0d, of which saturated %0d", cov_fext_nonzero,
+             cov_fext_sat);
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches in %0d checks", errors, checks);
     $display("PASS slicer: %0d checks, seed %0d", checks, seed);
