@@ -5,6 +5,10 @@ rtl/canc/apd_ffir.sv
 rtl/canc/apd_echo_bank.sv
 rtl/canc/apd_next_bank.sv
 rtl/canc/apd_replica.sv
+rtl/fext/apd_fext_bank.sv
+rtl/win/apd_shadow_err.sv
+rtl/win/apd_window_pair.sv
+rtl/win/apd_placer.sv
 rtl/rx/apd_rx_front.sv
 rtl/rx/apd_ffe.sv
 rtl/rx/apd_rx_pair.sv
@@ -13,9 +17,18 @@ rtl/slicer/apd_slicer_pair.sv
 rtl/slicer/apd_slicer.sv
 rtl/lms/apd_lfsr.sv
 rtl/lms/apd_lms_lane.sv
+rtl/lms/apd_lms_win.sv
+rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
 rtl/lms/apd_lms_engine.sv
 rtl/regs/apd_cadence.sv
 rtl/regs/apd_sequencer.sv
+rtl/regs/apd_regs_win.sv
+rtl/regs/apd_regs_mon.sv
 rtl/regs/apd_regfile.sv
+rtl/mon/apd_mon_log2.sv
+rtl/mon/apd_mon_mse.sv
+rtl/mon/apd_mon_corr.sv
+rtl/mon/apd_mon_detect.sv
+rtl/mon/apd_link_monitor.sv
 rtl/top/apd_top.sv

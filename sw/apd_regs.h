@@ -191,4 +191,159 @@
 #define APD_DFE_TAP_OFFSET(pair, tap)  (0x100u + 4u * (16u * (uint32_t)(pair) + (uint32_t)(tap) - 1u))
 #define APD_DFE_TAPS                   16u
 
+/* =============================================================================
+ * Window placer
+ * ============================================================================= */
+#define APD_PLACER_CTRL_OFFSET                0x200u
+#define APD_PLACER_CTRL_RESET                 0x40082000u
+#define APD_PLACER_CTRL_ENABLE_SHIFT          0u
+#define APD_PLACER_CTRL_ENABLE_MASK           0x00000001u
+#define APD_PLACER_CTRL_DWELL_SHIFT           8u
+#define APD_PLACER_CTRL_DWELL_MASK            0x0000FF00u
+#define APD_PLACER_CTRL_SWEEP_DWELL_SHIFT     16u
+#define APD_PLACER_CTRL_SWEEP_DWELL_MASK      0x00FF0000u
+#define APD_PLACER_CTRL_SHADOW_DWELL_SHIFT    24u
+#define APD_PLACER_CTRL_SHADOW_DWELL_MASK     0xFF000000u
+
+#define APD_PLACER_THRESH_OFFSET              0x204u
+#define APD_PLACER_THRESH_RESET               0x00001000u
+#define APD_PLACER_THRESH_ENERGY_SHIFT        0u
+#define APD_PLACER_THRESH_ENERGY_MASK         0x00FFFFFFu
+
+#define APD_PLACER_KEEP_OFFSET                0x208u
+#define APD_PLACER_KEEP_RESET                 0x00000100u
+#define APD_PLACER_KEEP_MAGNITUDE_SHIFT       0u
+#define APD_PLACER_KEEP_MAGNITUDE_MASK        0x0000FFFFu
+
+#define APD_PLACER_MISC_OFFSET                0x20Cu
+#define APD_PLACER_MISC_RESET                 0x00000206u
+#define APD_PLACER_MISC_SHIFT_SHIFT           0u
+#define APD_PLACER_MISC_SHIFT_MASK            0x0000000Fu
+#define APD_PLACER_MISC_HOLD_SHIFT            8u
+#define APD_PLACER_MISC_HOLD_MASK             0x00000F00u
+
+/* kept bins of the last pass; ENERGY saturates at 2^24 - 1 */
+#define APD_PLACER_BIN_OFFSET(pair, kept)     (0x260u + 0x40u * (uint32_t)(pair) + 4u * (uint32_t)(kept))
+#define APD_PLACER_BIN_BIN_SHIFT              0u
+#define APD_PLACER_BIN_BIN_MASK               0x0000003Fu
+#define APD_PLACER_BIN_ENERGY_SHIFT           8u
+#define APD_PLACER_BIN_ENERGY_MASK            0xFFFFFF00u
+#define APD_PLACER_KEPT                       4u
+
+/* =============================================================================
+ * Floating echo windows
+ * ============================================================================= */
+#define APD_WIN_CMD_OFFSET                    0x210u
+#define APD_WIN_CMD_RESET                     0x00000000u
+#define APD_WIN_CMD_DST_SHIFT                 0u
+#define APD_WIN_CMD_DST_MASK                  0x00000007u
+#define APD_WIN_CMD_SRC_SHIFT                 4u
+#define APD_WIN_CMD_SRC_MASK                  0x00000070u
+#define APD_WIN_CMD_PAIR_SHIFT                8u
+#define APD_WIN_CMD_PAIR_MASK                 0x00000300u
+#define APD_WIN_CMD_OP_SHIFT                  12u
+#define APD_WIN_CMD_OP_MASK                   0x00003000u
+#define APD_WIN_CMD_GO_SHIFT                  31u
+#define APD_WIN_CMD_GO_MASK                   0x80000000u
+
+#define APD_WIN_OP_COPY                       1u
+#define APD_WIN_OP_CLEAR                      2u
+
+/* reads return the lag in use, a write requests a manual placement */
+#define APD_WIN_LAG_OFFSET(pair, engine)      (0x240u + 0x40u * (uint32_t)(pair) + 4u * (uint32_t)(engine))
+#define APD_WIN_LAG_RESET(engine)             (192u + 24u * (uint32_t)(engine))
+#define APD_WIN_LAG_LAG_SHIFT                 0u
+#define APD_WIN_LAG_LAG_MASK                  0x000003FFu
+#define APD_WIN_LAG_MAX                       1000u
+
+#define APD_WIN_CTRL_OFFSET(pair)             (0x254u + 0x40u * (uint32_t)(pair))
+#define APD_WIN_CTRL_LOCK_SHIFT               0u
+#define APD_WIN_CTRL_LOCK_MASK                0x0000001Fu
+#define APD_WIN_CTRL_SHADOW_SHIFT             8u
+#define APD_WIN_CTRL_SHADOW_MASK              0x00000700u
+#define APD_WIN_CTRL_SETTLING_SHIFT           16u
+#define APD_WIN_CTRL_SETTLING_MASK            0x001F0000u
+#define APD_WIN_CTRL_MOVE_BUSY_SHIFT          24u
+#define APD_WIN_CTRL_MOVE_BUSY_MASK           0x01000000u
+#define APD_WIN_CTRL_VICTIM_SHIFT             28u
+#define APD_WIN_CTRL_VICTIM_MASK              0x70000000u
+
+#define APD_WIN_STATUS_OFFSET(pair)           (0x258u + 0x40u * (uint32_t)(pair))
+#define APD_WIN_STATUS_RESET                  0x00000000u
+#define APD_WIN_STATUS_CMD_ERR_SHIFT          0u
+#define APD_WIN_STATUS_CMD_ERR_MASK           0x00000001u
+#define APD_WIN_STATUS_MOVE_CANCEL_SHIFT      1u
+#define APD_WIN_STATUS_MOVE_CANCEL_MASK       0x00000002u
+#define APD_WIN_STATUS_MOVE_COUNT_SHIFT       16u
+#define APD_WIN_STATUS_MOVE_COUNT_MASK        0xFFFF0000u
+
+#define APD_WIN_ENGINES                       5u
+#define APD_WIN_TAPS                          24u
+
+/* COEF_ADDR TAP of tap k of engine w for the window class */
+#define APD_COEF_WIN_TAP(engine, tap)         (32u * (uint32_t)(engine) + (uint32_t)(tap))
+
+/* =============================================================================
+ * FEXT canceller
+ * ============================================================================= */
+#define APD_FEXT_CTRL_OFFSET                  0x214u
+#define APD_FEXT_CTRL_RESET                   0x00000100u
+#define APD_FEXT_CTRL_DWELL_SHIFT             0u
+#define APD_FEXT_CTRL_DWELL_MASK              0x0000FFFFu
+
+#define APD_FEXT_TAPS                         16u
+
+/* =============================================================================
+ * Link monitor
+ * ============================================================================= */
+/* a write that strobes byte 1 with DETECT set restarts the detection */
+#define APD_MON_CTRL_OFFSET                   0x220u
+#define APD_MON_CTRL_RESET                    0x0040A20Au
+#define APD_MON_CTRL_MSE_W_SHIFT              0u
+#define APD_MON_CTRL_MSE_W_MASK               0x0000001Fu
+#define APD_MON_CTRL_AUTO_SHIFT               8u
+#define APD_MON_CTRL_AUTO_MASK                0x00000100u
+#define APD_MON_CTRL_DETECT_SHIFT             9u
+#define APD_MON_CTRL_DETECT_MASK              0x00000200u
+#define APD_MON_CTRL_DET_W_SHIFT              12u
+#define APD_MON_CTRL_DET_W_MASK               0x0000F000u
+#define APD_MON_CTRL_DET_START_SHIFT          16u
+#define APD_MON_CTRL_DET_START_MASK           0xFFFF0000u
+
+/* reference MSE of the margin, LSB 2^-16 unit^2 */
+#define APD_MON_REF_OFFSET                    0x224u
+#define APD_MON_REF_RESET                     0x00002B6Bu
+#define APD_MON_REF_MSE_SHIFT                 0u
+#define APD_MON_REF_MSE_MASK                  0x000FFFFFu
+
+#define APD_MON_STATUS_OFFSET                 0x228u
+#define APD_MON_STATUS_RESET                  0x00000000u
+#define APD_MON_STATUS_DONE_SHIFT             0u
+#define APD_MON_STATUS_DONE_MASK              0x00000001u
+#define APD_MON_STATUS_SKEW_ERR_SHIFT         1u
+#define APD_MON_STATUS_SKEW_ERR_MASK          0x00000002u
+#define APD_MON_STATUS_LANE_ERR_SHIFT         2u
+#define APD_MON_STATUS_LANE_ERR_MASK          0x00000004u
+#define APD_MON_STATUS_APPLIED_SHIFT          3u
+#define APD_MON_STATUS_APPLIED_MASK           0x00000008u
+#define APD_MON_STATUS_BUSY_SHIFT             4u
+#define APD_MON_STATUS_BUSY_MASK              0x00000010u
+
+/* partner lane found on pair p */
+#define APD_MON_LANES_OFFSET                  0x22Cu
+#define APD_MON_LANES_RESET                   0x00000000u
+#define APD_MON_LANES_SHIFT(pair)             (2u * (uint32_t)(pair))
+#define APD_MON_LANES_MASK(pair)              (0x3u << APD_MON_LANES_SHIFT(pair))
+
+/* deskew found for pair p, in the DESKEW layout */
+#define APD_MON_SKEW_OFFSET                   0x230u
+#define APD_MON_SKEW_RESET                    0x00000000u
+#define APD_MON_SKEW_SHIFT(pair)              (8u * (uint32_t)(pair))
+#define APD_MON_SKEW_MASK(pair)               (0x1Fu << APD_MON_SKEW_SHIFT(pair))
+
+/* MSE in 2^-16 unit^2, margin in 1/8 dB sign-extended */
+#define APD_MON_MSE_OFFSET(pair)              (0x340u + 8u * (uint32_t)(pair))
+#define APD_MON_MSE_MASK                      0x000FFFFFu
+#define APD_MON_MARGIN_OFFSET(pair)           (0x344u + 8u * (uint32_t)(pair))
+
 #endif /* APD_REGS_H */

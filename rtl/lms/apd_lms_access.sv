@@ -6,30 +6,38 @@ module apd_lms_access #(
     parameter int ECHO_TAPS = 192,
     parameter int NEXT_TAPS = 96
 ) (
-    input  logic                                                              i_clk,
-    input  logic                                                              i_rst_n,
-    input  logic                                                              i_en,
-    input  logic                                                              i_run,
-    input  logic                [apd_pkg::PHASE_W-1:0]                        i_canc_rd_phase,
-    input  logic                [apd_pkg::PHASE_W-1:0]                        i_tent_rd_phase,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_en,
+    input logic i_run,
+    input logic [apd_pkg::PHASE_W-1:0] i_canc_rd_phase,
+    input logic [apd_pkg::PHASE_W-1:0] i_tent_rd_phase,
     // request
-    input  logic                                                              i_acc_req,
-    input  apd_pkg::coef_addr_t                                               i_acc_addr,
-    input  logic                                                              i_acc_we,
-    input  apd_pkg::lms_coef_t                                                i_acc_wdata,
-    output logic                                                              o_acc_done,
-    output logic                                                              o_acc_err,
-    output apd_pkg::lms_coef_t                                                o_acc_rdata,
+    input logic i_acc_req,
+    input apd_pkg::coef_addr_t i_acc_addr,
+    input logic i_acc_we,
+    input apd_pkg::lms_coef_t i_acc_wdata,
+    output logic o_acc_done,
+    output logic o_acc_err,
+    output apd_pkg::lms_coef_t o_acc_rdata,
     // lanes
-    input  apd_pkg::lms_coef_t  [                 3:0][ECHO_TAPS/16-1:0][1:0] i_echo_coef,
-    input  apd_pkg::lms_coef_t  [                11:0][NEXT_TAPS/16-1:0][1:0] i_next_coef,
-    input  apd_pkg::lms_coef_t  [                 3:0][             1:0][1:0] i_ffe_coef,
-    input  apd_pkg::lms_coef_t  [                 3:0][             1:0]      i_dfe_coef,
-    output logic                [                 3:0][ECHO_TAPS/16-1:0][1:0] o_echo_wr,
-    output logic                [                11:0][NEXT_TAPS/16-1:0][1:0] o_next_wr,
-    output logic                [                 3:0][             1:0][1:0] o_ffe_wr,
-    output logic                [                 3:0][             1:0]      o_dfe_wr,
-    output apd_pkg::lms_coef_t                                                o_wdata
+    input apd_pkg::lms_coef_t [3:0][ECHO_TAPS/16-1:0][1:0] i_echo_coef,
+    input apd_pkg::lms_coef_t [11:0][NEXT_TAPS/16-1:0][1:0] i_next_coef,
+    input apd_pkg::lms_coef_t [3:0][1:0][1:0] i_ffe_coef,
+    input apd_pkg::lms_coef_t [3:0][1:0] i_dfe_coef,
+    // window lanes in cycle E
+    input apd_pkg::lms_coef_t [3:0][4:0][1:0][1:0] i_win_coef,
+    input logic [3:0][4:0][1:0][1:0] i_win_slot,
+    input logic [3:0][4:0][1:0][1:0][2:0] i_win_rd_index,
+    // FEXT lanes in cycle E
+    input apd_pkg::lms_coef_t [3:0][2:0][1:0] i_fext_coef,
+    output logic [3:0][ECHO_TAPS/16-1:0][1:0] o_echo_wr,
+    output logic [11:0][NEXT_TAPS/16-1:0][1:0] o_next_wr,
+    output logic [3:0][1:0][1:0] o_ffe_wr,
+    output logic [3:0][1:0] o_dfe_wr,
+    output logic [3:0][4:0][1:0][1:0] o_win_wr,
+    output logic [3:0][2:0][1:0] o_fext_wr,
+    output apd_pkg::lms_coef_t o_wdata
 );
   import apd_pkg::*;
 
@@ -40,19 +48,27 @@ module apd_lms_access #(
   localparam int NEXT_BLOCK_W = (NEXT_BLOCKS > 1) ? $clog2(NEXT_BLOCKS) : 1;
   localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
   localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
+  localparam int WIN_COEF_STORED_W = WIN_COEF_W + COEF_XFRAC;
+  localparam int FEXT_COEF_STORED_W = FEXT_COEF_W + COEF_XFRAC;
+  // window taps: TAP = 32 w + k
+  localparam int WIN_TAP_W = 5;
 
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  logic                    addr_ok;
-  logic      [BLOCK_W-1:0] tap_block;
-  logic      [BLOCK_W-1:0] req_block;
-  int                      stored_w;
-  lms_coef_t               limit_max;
-  lms_coef_t               limit_min;
-  lms_coef_t               wdata_sat;
+  logic                                 addr_ok;
+  logic      [             BLOCK_W-1:0] tap_block;
+  logic      [             BLOCK_W-1:0] req_block;
+  logic      [COEF_TAP_W-WIN_TAP_W-1:0] tap_engine;
+  logic      [           WIN_TAP_W-1:0] tap_window;
+  int                                   stored_w;
+  lms_coef_t                            limit_max;
+  lms_coef_t                            limit_min;
+  lms_coef_t                            wdata_sat;
 
-  assign tap_block = i_acc_addr.tap[COEF_TAP_W-1:4];
+  assign tap_block  = i_acc_addr.tap[COEF_TAP_W-1:4];
+  assign tap_engine = i_acc_addr.tap[COEF_TAP_W-1:WIN_TAP_W];
+  assign tap_window = i_acc_addr.tap[WIN_TAP_W-1:0];
 
   always_comb begin
     addr_ok  = 1'b0;
@@ -74,12 +90,26 @@ module apd_lms_access #(
         addr_ok  = i_acc_addr.tap != '0 && int'(i_acc_addr.tap) <= DFE_TAPS;
         stored_w = DFE_COEF_STORED_W;
       end
+      CLASS_WINDOW: begin
+        addr_ok  = int'(tap_engine) < WIN_ENGINES && int'(tap_window) < WIN_TAPS;
+        stored_w = WIN_COEF_STORED_W;
+      end
+      CLASS_FEXT: begin
+        addr_ok  = int'(i_acc_addr.tap) < FEXT_TAPS && i_acc_addr.path != 2'd3;
+        stored_w = FEXT_COEF_STORED_W;
+      end
       default: ;
     endcase
   end
 
-  // DFE tap 16 sits at phase 0 of block 0
-  assign req_block = (i_acc_addr.cls == CLASS_DFE) ? '0 : tap_block;
+  // DFE tap 16 sits at phase 0 of block 0, and window tap k in block k / 16
+  always_comb begin
+    unique case (i_acc_addr.cls)
+      CLASS_DFE:    req_block = '0;
+      CLASS_WINDOW: req_block = BLOCK_W'(tap_window[WIN_TAP_W-1]);
+      default:      req_block = tap_block;
+    endcase
+  end
 
   // written value saturated to the stored width of the tap
   assign limit_max = (LMS_COEF_W'(1) <<< (stored_w - 1)) - LMS_COEF_W'(1);
@@ -98,33 +128,47 @@ module apd_lms_access #(
     ACC_SLOT2
   } acc_state_e;
 
-  acc_state_e               state_r;
-  acc_state_e               state_nxt;
-  logic                     done_r;
-  logic                     done_nxt;
-  logic                     err_r;
-  logic                     err_nxt;
-  logic                     accept;
-  logic                     slot_hit;
+  acc_state_e                 state_r;
+  acc_state_e                 state_nxt;
+  logic                       done_r;
+  logic                       done_nxt;
+  logic                       err_r;
+  logic                       err_nxt;
+  logic                       accept;
+  logic                       slot_hit;
 
-  logic       [        1:0] cls_r;
-  logic       [        1:0] pair_r;
-  logic       [        1:0] path_r;
-  logic       [BLOCK_W-1:0] block_r;
-  logic       [PHASE_W-1:0] phase_r;
-  logic                     par_r;
-  logic                     we_r;
-  lms_coef_t                wdata_r;
-  lms_coef_t                rdata_r;
-  lms_coef_t                rdata_nxt;
-  lms_coef_t    [      3:0] class_rdata_r;
-  logic         [      3:0] next_path;
+  logic       [          2:0] cls_r;
+  logic       [WIN_IDX_W-1:0] engine_r;
+  logic       [          1:0] pair_r;
+  logic       [          1:0] path_r;
+  logic       [  BLOCK_W-1:0] block_r;
+  logic       [  PHASE_W-1:0] phase_r;
+  logic                       par_r;
+  logic                       we_r;
+  lms_coef_t                  wdata_r;
+  lms_coef_t                  rdata_r;
+  lms_coef_t                  rdata_nxt;
+  lms_coef_t  [          3:0] class_rdata_r;
+  lms_coef_t                  win_rdata_r;
+  lms_coef_t                  fext_rdata_r;
+  logic                       win_hit;
+  logic       [          3:0] next_path;
 
   assign next_path = 4'(OTHER_PAIRS) * 4'(pair_r) + 4'(path_r);
 
   // the done cycle still sees the old request high
-  assign accept   = state_r == ACC_IDLE && i_acc_req && !done_r && i_run;
-  assign slot_hit = phase_r == (cls_r[1] ? i_tent_rd_phase : i_canc_rd_phase);
+  assign accept = state_r == ACC_IDLE && i_acc_req && !done_r && i_run;
+  // a window lane names the tap it reads in each slot
+  assign win_hit = i_win_slot[pair_r][engine_r][block_r[0]][par_r] &&
+      i_win_rd_index[pair_r][engine_r][block_r[0]][par_r] == phase_r;
+
+  always_comb begin
+    unique case (cls_r)
+      3'(CLASS_ECHO), 3'(CLASS_NEXT), 3'(CLASS_FEXT): slot_hit = phase_r == i_canc_rd_phase;
+      3'(CLASS_FFE), 3'(CLASS_DFE):                   slot_hit = phase_r == i_tent_rd_phase;
+      default:                                        slot_hit = win_hit;
+    endcase
+  end
 
   always_comb begin
     state_nxt = state_r;
@@ -170,7 +214,8 @@ module apd_lms_access #(
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      cls_r   <= i_acc_addr.cls[1:0];
+      cls_r   <= i_acc_addr.cls;
+      engine_r <= i_acc_addr.tap[WIN_TAP_W+WIN_IDX_W-1:WIN_TAP_W];
       pair_r  <= i_acc_addr.pair;
       path_r  <= i_acc_addr.path;
       block_r <= req_block;
@@ -184,38 +229,65 @@ module apd_lms_access #(
   // ===========================================================================
   // Lane select, read capture and write strobes
   // ===========================================================================
-  logic [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_sel;
-  logic [11:0][NEXT_BLOCKS-1:0][1:0] next_sel;
-  logic [ 3:0][            1:0][1:0] ffe_sel;
-  logic [ 3:0][            1:0]      dfe_sel;
-  logic                              wr_hit;
+  logic [ 3:0][ECHO_BLOCKS-1:0][1:0]      echo_sel;
+  logic [11:0][NEXT_BLOCKS-1:0][1:0]      next_sel;
+  logic [ 3:0][            1:0][1:0]      ffe_sel;
+  logic [ 3:0][            1:0]           dfe_sel;
+  logic [ 3:0][            4:0][1:0][1:0] win_sel;
+  logic [ 3:0][            2:0][1:0]      fext_sel;
+  logic                                   wr_hit;
 
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int par = 0; par < LANES; par++) begin
         for (int block = 0; block < ECHO_BLOCKS; block++) begin
-          echo_sel[pair][block][par] = cls_r == 2'(CLASS_ECHO) && int'(pair_r) == pair &&
+          echo_sel[pair][block][par] = cls_r == 3'(CLASS_ECHO) && int'(pair_r) == pair &&
               int'(block_r) == block && int'(par_r) == par;
         end
         for (int other = 0; other < OTHER_PAIRS; other++) begin
           for (int block = 0; block < NEXT_BLOCKS; block++) begin
-            next_sel[OTHER_PAIRS*pair+other][block][par] = cls_r == 2'(CLASS_NEXT) &&
+            next_sel[OTHER_PAIRS*pair+other][block][par] = cls_r == 3'(CLASS_NEXT) &&
                 int'(pair_r) == pair && int'(path_r) == other && int'(block_r) == block &&
                 int'(par_r) == par;
           end
         end
         for (int block = 0; block < FFE_BLOCKS; block++) begin
-          ffe_sel[pair][block][par] = cls_r == 2'(CLASS_FFE) && int'(pair_r) == pair &&
+          ffe_sel[pair][block][par] = cls_r == 3'(CLASS_FFE) && int'(pair_r) == pair &&
               int'(block_r) == block && int'(par_r) == par;
         end
-        dfe_sel[pair][par] = cls_r == 2'(CLASS_DFE) && int'(pair_r) == pair && int'(par_r) == par;
+        dfe_sel[pair][par] = cls_r == 3'(CLASS_DFE) && int'(pair_r) == pair && int'(par_r) == par;
+        for (int other = 0; other < OTHER_PAIRS; other++) begin
+          fext_sel[pair][other][par] = cls_r == 3'(CLASS_FEXT) && int'(pair_r) == pair &&
+              int'(path_r) == other && int'(par_r) == par;
+        end
+        for (int engine = 0; engine < WIN_ENGINES; engine++) begin
+          for (int block = 0; block < WIN_BLOCKS; block++) begin
+            win_sel[pair][engine][block][par] = cls_r == 3'(CLASS_WINDOW) &&
+                int'(pair_r) == pair && int'(engine_r) == engine && int'(block_r) == block &&
+                int'(par_r) == par;
+          end
+        end
       end
     end
   end
 
   // Read in two registered steps, one select per class in E+1 and the class
   // select in E+2, because one select over every lane does not fit a cycle.
-  // The lanes hold the value read in E until the end of E+1.
+  // The lanes hold the value read in E until the end of E+1. A window lane
+  // holds a forced value there instead, so the window read is taken in E.
+  always_ff @(posedge i_clk) begin
+    if (state_r == ACC_SEEK && i_en && slot_hit && cls_r == 3'(CLASS_WINDOW)) begin
+      win_rdata_r <= i_win_coef[pair_r][engine_r][block_r[0]][par_r];
+    end
+  end
+
+  // a FEXT lane writes zero outside the data state, so its read is taken in E too
+  always_ff @(posedge i_clk) begin
+    if (state_r == ACC_SEEK && i_en && slot_hit && path_r != 2'd3) begin
+      fext_rdata_r <= i_fext_coef[pair_r][path_r][par_r];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == ACC_SLOT1 && i_en) begin
       class_rdata_r[CLASS_ECHO] <= (int'(block_r) < ECHO_BLOCKS) ?
@@ -224,11 +296,17 @@ module apd_lms_access #(
           i_next_coef[next_path][NEXT_BLOCK_W'(block_r)][par_r] : '0;
       class_rdata_r[CLASS_FFE]  <= (int'(block_r) < FFE_BLOCKS) ?
           i_ffe_coef[pair_r][block_r[0]][par_r] : '0;
-      class_rdata_r[CLASS_DFE]  <= i_dfe_coef[pair_r][par_r];
+      class_rdata_r[CLASS_DFE] <= i_dfe_coef[pair_r][par_r];
     end
   end
 
-  assign rdata_nxt = class_rdata_r[cls_r];
+  always_comb begin
+    unique case (cls_r)
+      3'(CLASS_WINDOW): rdata_nxt = win_rdata_r;
+      3'(CLASS_FEXT):   rdata_nxt = fext_rdata_r;
+      default:          rdata_nxt = class_rdata_r[cls_r[1:0]];
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rdata_r <= '0;
@@ -241,6 +319,8 @@ module apd_lms_access #(
   assign o_next_wr = wr_hit ? next_sel : '0;
   assign o_ffe_wr = wr_hit ? ffe_sel : '0;
   assign o_dfe_wr = wr_hit ? dfe_sel : '0;
+  assign o_win_wr = wr_hit ? win_sel : '0;
+  assign o_fext_wr = wr_hit ? fext_sel : '0;
   assign o_wdata = wdata_r;
 
   assign o_acc_done = done_r;
@@ -258,14 +338,14 @@ module apd_lms_access #(
 
   a_one_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {echo_sel, next_sel, ffe_sel, dfe_sel}
+      {echo_sel, next_sel, ffe_sel, dfe_sel, win_sel, fext_sel}
   ));
 
   a_lane_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {ACC_SEEK, ACC_SLOT1, ACC_SLOT2} |->
       $onehot(
-      {echo_sel, next_sel, ffe_sel, dfe_sel}
+      {echo_sel, next_sel, ffe_sel, dfe_sel, win_sel, fext_sel}
   ));
 
   a_idle_without_run :

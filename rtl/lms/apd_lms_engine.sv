@@ -5,7 +5,7 @@
 module apd_lms_engine #(
     parameter int ECHO_TAPS   = 192,
     parameter int NEXT_TAPS   = 96,
-    parameter int REGR_BLOCKS = 64
+    parameter int REGR_BLOCKS = apd_pkg::REGR_BLOCKS_FULL
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,6 +47,31 @@ module apd_lms_engine #(
     input apd_pkg::lms_coef_t [3:0][1:0] i_dfe_rd_coef,
     output logic [3:0][1:0] o_dfe_wr_en,
     output apd_pkg::lms_coef_t [3:0][1:0] o_dfe_wr_coef,
+    // window lanes, cycle E
+    input apd_pkg::lms_coef_t [3:0][4:0][1:0][1:0] i_win_rd_coef,
+    input logic [3:0][4:0][1:0][1:0] i_win_slot,
+    input logic [3:0][4:0][1:0][1:0][2:0] i_win_rd_index,
+    input logic [3:0][4:0][1:0] i_win_err_par,
+    input logic [3:0][4:0][1:0][1:0][5:0] i_win_regr_block,
+    input logic [3:0][4:0] i_win_upd_en,
+    input logic [3:0][4:0] i_win_shadow,
+    input logic [3:0][4:0][1:0][1:0] i_win_force,
+    input apd_pkg::lms_coef_t [3:0][4:0][1:0][1:0] i_win_force_data,
+    input apd_pkg::errq_t [3:0][1:0] i_shadow_err,
+    output logic [3:0][4:0][1:0][1:0] o_win_wr_en,
+    output apd_pkg::lms_coef_t [3:0][4:0][1:0][1:0] o_win_wr_coef,
+    // the window lanes' active error in cycle E, for the placer
+    output apd_pkg::errq_t [3:0][1:0] o_win_err,
+    output logic [3:0][1:0] o_win_err_ok,
+    // FEXT lanes: aligned final error and the bank's regressors, cycle E
+    input apd_pkg::errq_t [3:0][1:0] i_fext_err,
+    input logic [3:0][1:0] i_fext_err_valid,
+    input apd_pkg::regq_t [3:0][2:0] i_fext_regr,
+    input logic [15:0] i_fext_dwell,
+    input logic i_state_entry,
+    input apd_pkg::lms_coef_t [3:0][2:0][1:0] i_fext_rd_coef,
+    output logic [3:0][2:0][1:0] o_fext_wr_en,
+    output apd_pkg::lms_coef_t [3:0][2:0][1:0] o_fext_wr_coef,
     // access channel
     input logic i_acc_req,
     input apd_pkg::coef_addr_t i_acc_addr,
@@ -67,15 +92,6 @@ module apd_lms_engine #(
   localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
   localparam int FFE_LAST_PHASE = (FFE_TAPS - BLOCK_TAPS) / LANES - 1;
 
-  // lane numbering of one pair sets the dither field of the lane
-  function automatic logic [DITHER_W-1:0] dither_field(input logic [LFSR_W-1:0] state,
-                                                       input int lane);
-    logic [DITHER_W-1:0] field;
-    for (int bit_index = 0; bit_index < DITHER_W; bit_index++) begin
-      field[bit_index] = state[(LFSR_LANE_STEP*lane+bit_index)%LFSR_W];
-    end
-    return field;
-  endfunction
 
   // ===========================================================================
   // Phases
@@ -157,25 +173,28 @@ module apd_lms_engine #(
   // ===========================================================================
   // Read cycle E: shared error, regressor, dither and enable registers
   // ===========================================================================
-  logic                       adapt_ok;
-  errq_t [3:0][          1:0] canc_err_nxt;
-  logic  [3:0][          1:0] canc_ok;
-  logic  [3:0][          1:0] tent_ok;
-  errq_t [3:0][          1:0] canc_err_r;
-  errq_t [3:0][          1:0] tent_err_r;
-  logic  [3:0][          1:0] echo_upd_r;
-  logic  [3:0][          1:0] next_upd_r;
-  logic  [3:0][          1:0] ffe_upd_r;
-  logic  [3:0][          1:0] dfe_upd_r;
-  regq_t [3:0][REGR_USED-1:0] hist_regr_r;
-  regq_t [3:0][          1:0] ffe_regr_r;
-  regq_t [3:0][          1:0] dfe_regr_r;
-  logic  [3:0][   LFSR_W-1:0] lfsr_state;
-  logic  [3:0][   LFSR_W-1:0] dither_r;
-  logic  [3:0][  SHIFT_W-1:0] mu_r;
-  logic  [3:0][  SHIFT_W-1:0] leak_r;
+  logic                                  adapt_ok;
+  errq_t [           3:0][          1:0] canc_err_nxt;
+  logic  [           3:0][          1:0] canc_ok;
+  logic  [           3:0][          1:0] tent_ok;
+  errq_t [           3:0][          1:0] canc_err_r;
+  errq_t [           3:0][          1:0] tent_err_r;
+  logic  [           3:0][          1:0] echo_upd_r;
+  logic  [           3:0][          1:0] next_upd_r;
+  logic  [           3:0][          1:0] ffe_upd_r;
+  logic  [           3:0][          1:0] dfe_upd_r;
+  regq_t [           3:0][REGR_USED-1:0] hist_regr_r;
+  regq_t [           3:0][          1:0] ffe_regr_r;
+  regq_t [           3:0][          1:0] dfe_regr_r;
+  logic  [           3:0][   LFSR_W-1:0] lfsr_state;
+  logic  [           3:0][   LFSR_W-1:0] dither_r;
+  logic  [CLASS_WINDOW:0][  SHIFT_W-1:0] mu_r;
+  logic  [CLASS_WINDOW:0][  SHIFT_W-1:0] leak_r;
+  logic  [   SHIFT_W-1:0]                mu_shadow_r;
 
   assign adapt_ok = i_run & ~i_freeze;
+  assign o_win_err = canc_err_nxt;
+  assign o_win_err_ok = canc_ok;
 
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
@@ -219,7 +238,10 @@ module apd_lms_engine #(
       mu_r[CLASS_FFE]  <= ffe_track ? i_step_cfg[CLASS_FFE].mu_track :
                                       i_step_cfg[CLASS_FFE].mu_train;
       mu_r[CLASS_DFE] <= i_step_cfg[CLASS_DFE].mu_train;
-      for (int cls = 0; cls < 4; cls++) leak_r[cls] <= i_step_cfg[cls].leak;
+      mu_r[CLASS_WINDOW] <= canc_track ? i_step_cfg[CLASS_WINDOW].mu_track :
+                                         i_step_cfg[CLASS_WINDOW].mu_train;
+      mu_shadow_r <= i_step_cfg[CLASS_WINDOW].mu_train;
+      for (int cls = 0; cls <= CLASS_WINDOW; cls++) leak_r[cls] <= i_step_cfg[cls].leak;
     end
   end
 
@@ -241,15 +263,17 @@ module apd_lms_engine #(
   // ===========================================================================
   // Access channel
   // ===========================================================================
-  lms_coef_t [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_coef;
-  lms_coef_t [11:0][NEXT_BLOCKS-1:0][1:0] next_coef;
-  lms_coef_t [ 3:0][            1:0][1:0] ffe_coef;
-  lms_coef_t [ 3:0][            1:0]      dfe_coef;
-  logic      [ 3:0][ECHO_BLOCKS-1:0][1:0] echo_acc_wr;
-  logic      [11:0][NEXT_BLOCKS-1:0][1:0] next_acc_wr;
-  logic      [ 3:0][            1:0][1:0] ffe_acc_wr;
-  logic      [ 3:0][            1:0]      dfe_acc_wr;
-  lms_coef_t                              acc_wdata;
+  lms_coef_t [ 3:0][ECHO_BLOCKS-1:0][1:0]      echo_coef;
+  lms_coef_t [11:0][NEXT_BLOCKS-1:0][1:0]      next_coef;
+  lms_coef_t [ 3:0][            1:0][1:0]      ffe_coef;
+  lms_coef_t [ 3:0][            1:0]           dfe_coef;
+  logic      [ 3:0][ECHO_BLOCKS-1:0][1:0]      echo_acc_wr;
+  logic      [11:0][NEXT_BLOCKS-1:0][1:0]      next_acc_wr;
+  logic      [ 3:0][            1:0][1:0]      ffe_acc_wr;
+  logic      [ 3:0][            1:0]           dfe_acc_wr;
+  logic      [ 3:0][            4:0][1:0][1:0] win_acc_wr;
+  logic      [ 3:0][            2:0][1:0]      fext_acc_wr;
+  lms_coef_t                                   acc_wdata;
 
   apd_lms_access #(
       .ECHO_TAPS(ECHO_TAPS),
@@ -272,10 +296,16 @@ module apd_lms_engine #(
       .i_next_coef    (next_coef),
       .i_ffe_coef     (ffe_coef),
       .i_dfe_coef     (dfe_coef),
+      .i_win_coef     (i_win_rd_coef),
+      .i_win_slot     (i_win_slot),
+      .i_win_rd_index (i_win_rd_index),
+      .i_fext_coef    (i_fext_rd_coef),
       .o_echo_wr      (echo_acc_wr),
       .o_next_wr      (next_acc_wr),
       .o_ffe_wr       (ffe_acc_wr),
       .o_dfe_wr       (dfe_acc_wr),
+      .o_win_wr       (win_acc_wr),
+      .o_fext_wr      (fext_acc_wr),
       .o_wdata        (acc_wdata)
   );
 
@@ -287,6 +317,8 @@ module apd_lms_engine #(
   logic [11:0][NEXT_BLOCKS-1:0][1:0] next_sat;
   logic [ 3:0][            1:0][1:0] ffe_sat;
   logic [ 3:0][            1:0]      dfe_sat;
+  logic [ 3:0]                       win_sat;
+  logic                              fext_sat;
 
   // writes land only in enabled cycles outside reset and flush
   assign wr_gate = i_en & i_run & i_rst_n;
@@ -300,23 +332,25 @@ module apd_lms_engine #(
             .COEF_W(echo_coef_w(block) + COEF_XFRAC),
             .NEGATE(1'b0)
         ) u_lane (
-            .i_clk      (i_clk),
-            .i_rst_n    (i_rst_n),
-            .i_en       (i_en),
-            .i_wr_gate  (wr_gate),
-            .i_rd_coef  (i_echo_rd_coef[pair][block][par]),
-            .i_upd      (echo_upd_r[pair][par]),
-            .i_err      (canc_err_r[pair][par]),
-            .i_regr     (hist_regr_r[pair][block]),
-            .i_dither   (dither_field(dither_r[pair], LANE_BASE_ECHO + LANES * block + par)),
-            .i_mu       (mu_r[CLASS_ECHO]),
-            .i_leak     (leak_r[CLASS_ECHO]),
-            .i_acc_wr   (echo_acc_wr[pair][block][par]),
-            .i_acc_wdata(acc_wdata),
-            .o_coef     (echo_coef[pair][block][par]),
-            .o_wr_en    (o_echo_wr_en[pair][block][par]),
-            .o_wr_coef  (o_echo_wr_coef[pair][block][par]),
-            .o_sat      (echo_sat[pair][block][par])
+            .i_clk       (i_clk),
+            .i_rst_n     (i_rst_n),
+            .i_en        (i_en),
+            .i_wr_gate   (wr_gate),
+            .i_rd_coef   (i_echo_rd_coef[pair][block][par]),
+            .i_upd       (echo_upd_r[pair][par]),
+            .i_err       (canc_err_r[pair][par]),
+            .i_regr      (hist_regr_r[pair][block]),
+            .i_dither    (dither_field(dither_r[pair], LANE_BASE_ECHO + LANES * block + par)),
+            .i_mu        (mu_r[CLASS_ECHO]),
+            .i_leak      (leak_r[CLASS_ECHO]),
+            .i_acc_wr    (echo_acc_wr[pair][block][par]),
+            .i_acc_wdata (acc_wdata),
+            .i_force     (1'b0),
+            .i_force_coef('0),
+            .o_coef      (echo_coef[pair][block][par]),
+            .o_wr_en     (o_echo_wr_en[pair][block][par]),
+            .o_wr_coef   (o_echo_wr_coef[pair][block][par]),
+            .o_sat       (echo_sat[pair][block][par])
         );
       end
 
@@ -344,6 +378,8 @@ module apd_lms_engine #(
               .i_leak(leak_r[CLASS_NEXT]),
               .i_acc_wr(next_acc_wr[PATH][block][par]),
               .i_acc_wdata(acc_wdata),
+              .i_force(1'b0),
+              .i_force_coef('0),
               .o_coef(next_coef[PATH][block][par]),
               .o_wr_en(o_next_wr_en[PATH][block][par]),
               .o_wr_coef(o_next_wr_coef[PATH][block][par]),
@@ -364,23 +400,25 @@ module apd_lms_engine #(
             .COEF_W(FFE_COEF_STORED_W),
             .NEGATE(1'b1)
         ) u_lane (
-            .i_clk      (i_clk),
-            .i_rst_n    (i_rst_n),
-            .i_en       (i_en),
-            .i_wr_gate  (wr_gate),
-            .i_rd_coef  (i_ffe_rd_coef[pair][block][par]),
-            .i_upd      (upd),
-            .i_err      (tent_err_r[pair][par]),
-            .i_regr     (ffe_regr_r[pair][block]),
-            .i_dither   (dither_field(dither_r[pair], LANE_BASE_FFE + LANES * block + par)),
-            .i_mu       (mu_r[CLASS_FFE]),
-            .i_leak     (leak_r[CLASS_FFE]),
-            .i_acc_wr   (ffe_acc_wr[pair][block][par]),
-            .i_acc_wdata(acc_wdata),
-            .o_coef     (ffe_coef[pair][block][par]),
-            .o_wr_en    (o_ffe_wr_en[pair][block][par]),
-            .o_wr_coef  (o_ffe_wr_coef[pair][block][par]),
-            .o_sat      (ffe_sat[pair][block][par])
+            .i_clk       (i_clk),
+            .i_rst_n     (i_rst_n),
+            .i_en        (i_en),
+            .i_wr_gate   (wr_gate),
+            .i_rd_coef   (i_ffe_rd_coef[pair][block][par]),
+            .i_upd       (upd),
+            .i_err       (tent_err_r[pair][par]),
+            .i_regr      (ffe_regr_r[pair][block]),
+            .i_dither    (dither_field(dither_r[pair], LANE_BASE_FFE + LANES * block + par)),
+            .i_mu        (mu_r[CLASS_FFE]),
+            .i_leak      (leak_r[CLASS_FFE]),
+            .i_acc_wr    (ffe_acc_wr[pair][block][par]),
+            .i_acc_wdata (acc_wdata),
+            .i_force     (1'b0),
+            .i_force_coef('0),
+            .o_coef      (ffe_coef[pair][block][par]),
+            .o_wr_en     (o_ffe_wr_en[pair][block][par]),
+            .o_wr_coef   (o_ffe_wr_coef[pair][block][par]),
+            .o_sat       (ffe_sat[pair][block][par])
         );
       end
 
@@ -389,26 +427,87 @@ module apd_lms_engine #(
           .COEF_W(DFE_COEF_STORED_W),
           .NEGATE(1'b0)
       ) u_dfe_lane (
-          .i_clk      (i_clk),
-          .i_rst_n    (i_rst_n),
-          .i_en       (i_en),
-          .i_wr_gate  (wr_gate),
-          .i_rd_coef  (i_dfe_rd_coef[pair][par]),
-          .i_upd      (dfe_upd_r[pair][par]),
-          .i_err      (tent_err_r[pair][par]),
-          .i_regr     (dfe_regr_r[pair][par]),
-          .i_dither   (dither_field(dither_r[pair], LANE_BASE_DFE + par)),
-          .i_mu       (mu_r[CLASS_DFE]),
-          .i_leak     (leak_r[CLASS_DFE]),
-          .i_acc_wr   (dfe_acc_wr[pair][par]),
-          .i_acc_wdata(acc_wdata),
-          .o_coef     (dfe_coef[pair][par]),
-          .o_wr_en    (o_dfe_wr_en[pair][par]),
-          .o_wr_coef  (o_dfe_wr_coef[pair][par]),
-          .o_sat      (dfe_sat[pair][par])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_wr_gate   (wr_gate),
+          .i_rd_coef   (i_dfe_rd_coef[pair][par]),
+          .i_upd       (dfe_upd_r[pair][par]),
+          .i_err       (tent_err_r[pair][par]),
+          .i_regr      (dfe_regr_r[pair][par]),
+          .i_dither    (dither_field(dither_r[pair], LANE_BASE_DFE + par)),
+          .i_mu        (mu_r[CLASS_DFE]),
+          .i_leak      (leak_r[CLASS_DFE]),
+          .i_acc_wr    (dfe_acc_wr[pair][par]),
+          .i_acc_wdata (acc_wdata),
+          .i_force     (1'b0),
+          .i_force_coef('0),
+          .o_coef      (dfe_coef[pair][par]),
+          .o_wr_en     (o_dfe_wr_en[pair][par]),
+          .o_wr_coef   (o_dfe_wr_coef[pair][par]),
+          .o_sat       (dfe_sat[pair][par])
       );
     end
+
+    // floating echo windows adapt in the dense echo's states, the shadow only
+    // while the cancellers track
+    apd_lms_win u_win (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_en        (i_en),
+        .i_wr_gate   (wr_gate),
+        .i_win_on    (echo_on),
+        .i_shadow_on (canc_track),
+        .i_err_ok    (canc_ok[pair]),
+        .i_shadow_err(i_shadow_err[pair]),
+        .i_regr      (i_hist_regr[pair]),
+        .i_rd_coef   (i_win_rd_coef[pair]),
+        .i_slot      (i_win_slot[pair]),
+        .i_err_par   (i_win_err_par[pair]),
+        .i_regr_block(i_win_regr_block[pair]),
+        .i_upd_en    (i_win_upd_en[pair]),
+        .i_shadow    (i_win_shadow[pair]),
+        .i_force     (i_win_force[pair]),
+        .i_force_coef(i_win_force_data[pair]),
+        .i_canc_err  (canc_err_r[pair]),
+        .i_lfsr_state(dither_r[pair]),
+        .i_mu_active (mu_r[CLASS_WINDOW]),
+        .i_mu_shadow (mu_shadow_r),
+        .i_leak      (leak_r[CLASS_WINDOW]),
+        .i_acc_wr    (win_acc_wr[pair]),
+        .i_acc_wdata (acc_wdata),
+        .o_wr_en     (o_win_wr_en[pair]),
+        .o_wr_coef   (o_win_wr_coef[pair]),
+        .o_sat       (win_sat[pair])
+    );
   end
+
+  // ===========================================================================
+  // FEXT lanes
+  // ===========================================================================
+  apd_lms_fext u_fext (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_en         (i_en),
+      .i_wr_gate    (wr_gate),
+      .i_phi        (i_phi),
+      .i_state      (i_state),
+      .i_state_entry(i_state_entry),
+      .i_adapt_ok   (adapt_ok),
+      .i_clip_active(i_clip_active),
+      .i_err        (i_fext_err),
+      .i_err_valid  (i_fext_err_valid),
+      .i_regr       (i_fext_regr),
+      .i_step_cfg   (i_step_cfg[CLASS_FEXT]),
+      .i_dwell      (i_fext_dwell),
+      .i_rd_coef    (i_fext_rd_coef),
+      .i_lfsr_state (dither_r),
+      .i_acc_wr     (fext_acc_wr),
+      .i_acc_wdata  (acc_wdata),
+      .o_wr_en      (o_fext_wr_en),
+      .o_wr_coef    (o_fext_wr_coef),
+      .o_sat        (fext_sat)
+  );
 
   // ===========================================================================
   // Saturation events
@@ -417,11 +516,13 @@ module apd_lms_engine #(
   logic [NUM_CLASSES-1:0] sat_r;
 
   always_comb begin
-    sat_nxt             = '0;
-    sat_nxt[CLASS_ECHO] = |echo_sat;
-    sat_nxt[CLASS_NEXT] = |next_sat;
-    sat_nxt[CLASS_FFE]  = |ffe_sat;
-    sat_nxt[CLASS_DFE]  = |dfe_sat;
+    sat_nxt               = '0;
+    sat_nxt[CLASS_ECHO]   = |echo_sat;
+    sat_nxt[CLASS_NEXT]   = |next_sat;
+    sat_nxt[CLASS_FFE]    = |ffe_sat;
+    sat_nxt[CLASS_DFE]    = |dfe_sat;
+    sat_nxt[CLASS_WINDOW] = |win_sat;
+    sat_nxt[CLASS_FEXT]   = fext_sat;
   end
 
   always_ff @(posedge i_clk) begin
@@ -442,13 +543,14 @@ module apd_lms_engine #(
   begin : g_bad_next
     $error("apd_lms_engine: NEXT_TAPS must be a multiple of 16 from 16 to 96");
   end
-  if (REGR_BLOCKS < REGR_USED) begin : g_bad_regr
-    $error("apd_lms_engine: REGR_BLOCKS is shorter than the canceller");
+  if (REGR_BLOCKS != REGR_BLOCKS_FULL) begin : g_bad_regr
+    $error("apd_lms_engine: the window lanes need the full regressor chain");
   end
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |{o_echo_wr_en, o_next_wr_en, o_ffe_wr_en, o_dfe_wr_en} |-> i_en && i_run);
+      |{o_echo_wr_en, o_next_wr_en, o_ffe_wr_en, o_dfe_wr_en, o_win_wr_en, o_fext_wr_en} |->
+      i_en && i_run);
 
   logic ffe_short_wr;
 
@@ -460,8 +562,4 @@ module apd_lms_engine #(
   a_ffe_short_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ffe_short_wr |-> int'(o_tent_wr_phase) <= FFE_LAST_PHASE);
-
-  a_sat_built_classes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sat_event[NUM_CLASSES-1:CLASS_DFE+1] == '0);
 endmodule

@@ -4,7 +4,8 @@
 
 module apd_lms_lane #(
     parameter int COEF_W = 20,
-    parameter bit NEGATE = 1'b0
+    parameter bit NEGATE = 1'b0,
+    parameter bit FORCE  = 1'b0
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
@@ -22,6 +23,11 @@ module apd_lms_lane #(
     input  logic               [ apd_pkg::SHIFT_W-1:0] i_leak,
     input  logic                                       i_acc_wr,
     input  apd_pkg::lms_coef_t                         i_acc_wdata,
+    // forced write of cycle E, used with FORCE only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                       i_force,
+    input  apd_pkg::lms_coef_t                         i_force_coef,
+    /* verilator lint_on UNUSEDSIGNAL */
     output apd_pkg::lms_coef_t                         o_coef,
     output logic                                       o_wr_en,
     output apd_pkg::lms_coef_t                         o_wr_coef,
@@ -45,12 +51,41 @@ module apd_lms_lane #(
   localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
 
   // ===========================================================================
-  // Read cycle E: stored coefficient
+  // Read cycle E: stored coefficient, or the forced value in its place
   // ===========================================================================
+  logic signed [COEF_W-1:0] coef_nxt;
   logic signed [COEF_W-1:0] coef_r;
+  logic                     force_r;
+
+  // The forced value shares the coefficient register because a forced slot
+  // discards the update. o_coef then holds the forced value, so an access read
+  // of such a lane takes the stored value in cycle E.
+  if (FORCE) begin : g_force
+    localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
+    logic [HIGH_W-1:0] force_high;
+    logic              force_fits;
+
+    assign force_high = i_force_coef[LMS_COEF_W-1:COEF_W-1];
+    assign force_fits = force_high == '0 || force_high == '1;
+
+    always_comb begin
+      if (!i_force) coef_nxt = i_rd_coef[COEF_W-1:0];
+      else if (force_fits) coef_nxt = i_force_coef[COEF_W-1:0];
+      else if (i_force_coef[LMS_COEF_W-1]) coef_nxt = COEF_MIN;
+      else coef_nxt = COEF_MAX;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) force_r <= 1'b0;
+      else if (i_en) force_r <= i_force;
+    end
+  end else begin : g_no_force
+    assign coef_nxt = i_rd_coef[COEF_W-1:0];
+    assign force_r  = 1'b0;
+  end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) coef_r <= i_rd_coef[COEF_W-1:0];
+    if (i_en) coef_r <= coef_nxt;
   end
 
   assign o_coef = LMS_COEF_W'(coef_r);
@@ -89,9 +124,14 @@ module apd_lms_lane #(
   assign coef_dither = {coef_r, i_dither};
   assign sum = SUM_W'(coef_dither) + SUM_W'(step) - SUM_W'(leak);
 
-  // an access write takes the slot and is already inside the stored range
-  assign new_nxt = i_acc_wr ? NEW_W'($signed(i_acc_wdata[COEF_W-1:0])) : sum[SUM_W-1:DITHER_W];
-  assign wr_nxt = i_upd | i_acc_wr;
+  // an access write takes the slot over a forced write; both are inside the stored range
+  always_comb begin
+    if (i_acc_wr) new_nxt = NEW_W'($signed(i_acc_wdata[COEF_W-1:0]));
+    else if (force_r) new_nxt = NEW_W'(coef_r);
+    else new_nxt = sum[SUM_W-1:DITHER_W];
+  end
+
+  assign wr_nxt = i_upd | i_acc_wr | force_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) new_r <= new_nxt;
@@ -134,4 +174,8 @@ module apd_lms_lane #(
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_en);
+
+  a_forced_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && force_r |->
+      new_nxt[NEW_W-1] == new_nxt[NEW_W-2]);
 endmodule

@@ -5,66 +5,116 @@
 module apd_regfile
   import apd_pkg::*;
 (
-    input  logic                                                          i_clk,
-    input  logic                                                          i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // APB
-    input  logic                                                          i_psel,
-    input  logic                                                          i_penable,
-    input  logic                                                          i_pwrite,
-    input  logic         [  APB_ADDR_W-1:0]                               i_paddr,
-    input  logic         [  APB_DATA_W-1:0]                               i_pwdata,
-    input  logic         [APB_DATA_W/8-1:0]                               i_pstrb,
+    input logic i_psel,
+    input logic i_penable,
+    input logic i_pwrite,
+    input logic [APB_ADDR_W-1:0] i_paddr,
+    input logic [APB_DATA_W-1:0] i_pwdata,
+    input logic [APB_DATA_W/8-1:0] i_pstrb,
     // PPROT is not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [             2:0]                               i_pprot,
+    input logic [2:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         [  APB_DATA_W-1:0]                               o_prdata,
-    output logic                                                          o_pready,
-    output logic                                                          o_pslverr,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic o_pready,
+    output logic o_pslverr,
     // configuration
-    output logic                                                          o_soft_rst,
-    output logic                                                          o_freeze,
-    output logic         [             1:0]                               o_mode_req,
-    output logic                                                          o_master,
-    output logic                                                          o_cmd_go,
-    output logic         [             2:0]                               o_cmd_target,
-    output logic                                                          o_sched_armed,
-    output logic         [             2:0]                               o_sched_target,
-    output logic         [            31:0]                               o_sched_symbol,
-    output logic         [       ST_DATA:0][        15:0]                 o_dwell,
-    output step_cfg_t    [ NUM_CLASSES-1:0]                               o_step_cfg,
-    output gain_t                                                         o_gain_init,
-    output logic         [     SHIFT_W-1:0]                               o_agc_shift,
-    output logic         [            15:0]                               o_agc_dwell,
-    output logic         [             3:0]                               o_offset_shift,
-    output logic         [            15:0]                               o_clip_window,
-    output logic         [             7:0]                               o_soft_scale,
-    output logic         [        PI_W-1:0]                               o_pi_code,
-    output logic         [   NUM_PAIRS-1:0][DESKEW_W-1:0]                 o_deskew,
-    output logic         [   NUM_PAIRS-1:0][         1:0]                 o_lane_map,
+    output logic o_soft_rst,
+    output logic o_freeze,
+    output logic [1:0] o_mode_req,
+    output logic o_master,
+    output logic o_cmd_go,
+    output logic [2:0] o_cmd_target,
+    output logic o_sched_armed,
+    output logic [2:0] o_sched_target,
+    output logic [31:0] o_sched_symbol,
+    output logic [ST_DATA:0][15:0] o_dwell,
+    output step_cfg_t [NUM_CLASSES-1:0] o_step_cfg,
+    output gain_t o_gain_init,
+    output logic [SHIFT_W-1:0] o_agc_shift,
+    output logic [15:0] o_agc_dwell,
+    output logic [3:0] o_offset_shift,
+    output logic [15:0] o_clip_window,
+    output logic [7:0] o_soft_scale,
+    output logic [PI_W-1:0] o_pi_code,
+    output logic [NUM_PAIRS-1:0][DESKEW_W-1:0] o_deskew,
+    output logic [NUM_PAIRS-1:0][1:0] o_lane_map,
     // sequencer handshake
-    input  logic                                                          i_cmd_taken,
-    input  logic                                                          i_sched_taken,
+    input logic i_cmd_taken,
+    input logic i_sched_taken,
     // status
-    input  train_state_e                                                  i_state,
-    input  logic         [             1:0]                               i_mode_active,
-    input  logic                                                          i_flush,
-    input  logic                                                          i_run,
-    input  logic         [            31:0]                               i_symbol_count,
-    input  logic         [   NUM_PAIRS-1:0]                               i_clip_event,
-    input  logic         [ NUM_CLASSES-1:0]                               i_sat_event,
-    input  logic                                                          i_cmd_err,
-    input  gain_t        [   NUM_PAIRS-1:0]                               i_gain,
-    input  offset_t      [   NUM_PAIRS-1:0]                               i_offset,
-    input  logic         [   NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] i_dfe_taps,
+    input train_state_e i_state,
+    input logic [1:0] i_mode_active,
+    input logic i_flush,
+    input logic i_run,
+    input logic [31:0] i_symbol_count,
+    input logic [NUM_PAIRS-1:0] i_clip_event,
+    input logic [NUM_CLASSES-1:0] i_sat_event,
+    input logic i_cmd_err,
+    input gain_t [NUM_PAIRS-1:0] i_gain,
+    input offset_t [NUM_PAIRS-1:0] i_offset,
+    input logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] i_dfe_taps,
     // coefficient access channel
-    output logic                                                          o_acc_req,
-    output coef_addr_t                                                    o_acc_addr,
-    output logic                                                          o_acc_we,
-    output lms_coef_t                                                     o_acc_wdata,
-    input  logic                                                          i_acc_done,
-    input  logic                                                          i_acc_err,
-    input  lms_coef_t                                                     i_acc_rdata
+    output logic o_acc_req,
+    output coef_addr_t o_acc_addr,
+    output logic o_acc_we,
+    output lms_coef_t o_acc_wdata,
+    input logic i_acc_done,
+    input logic i_acc_err,
+    input lms_coef_t i_acc_rdata,
+    // floating windows and placer
+    output logic o_placer_enable,
+    output logic [7:0] o_placer_dwell,
+    output logic [7:0] o_placer_sweep_dwell,
+    output logic [7:0] o_placer_shadow_dwell,
+    output logic [PLACER_ENERGY_W-1:0] o_placer_thresh,
+    output logic [PLACER_MAG_W-1:0] o_placer_keep,
+    output logic [3:0] o_placer_shift,
+    output logic [3:0] o_placer_hold,
+    output logic [15:0] o_fext_dwell,
+    output logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0] o_win_lock,
+    output logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0] o_win_manual_req,
+    output logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] o_win_manual_lag,
+    input logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0] i_win_manual_taken,
+    output logic o_win_cmd_req,
+    output logic [1:0] o_win_cmd_pair,
+    output win_op_e o_win_cmd_op,
+    output logic [WIN_IDX_W-1:0] o_win_cmd_src,
+    output logic [WIN_IDX_W-1:0] o_win_cmd_dst,
+    input logic [NUM_PAIRS-1:0] i_win_cmd_taken,
+    input logic [NUM_PAIRS-1:0] i_win_cmd_err,
+    input logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] i_win_lag,
+    input logic [NUM_PAIRS-1:0][WIN_IDX_W-1:0] i_win_shadow,
+    input logic [NUM_PAIRS-1:0][WIN_IDX_W-1:0] i_win_victim,
+    input logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0] i_win_settling,
+    input logic [NUM_PAIRS-1:0] i_win_move_busy,
+    input logic [NUM_PAIRS-1:0] i_win_move_done,
+    input logic [NUM_PAIRS-1:0] i_win_move_cancelled,
+    input logic [NUM_PAIRS-1:0][PLACER_KEPT-1:0][PLACER_BIN_W-1:0] i_placer_bin,
+    input logic [NUM_PAIRS-1:0][PLACER_KEPT-1:0][PLACER_ENERGY_W-1:0] i_placer_energy,
+    // link monitor
+    output logic [4:0] o_mon_mse_w,
+    output logic o_mon_auto,
+    output logic o_mon_detect,
+    output logic o_mon_detect_restart,
+    output logic [3:0] o_mon_det_w,
+    output logic [15:0] o_mon_det_start,
+    output logic [19:0] o_mon_ref,
+    input logic [NUM_PAIRS-1:0][19:0] i_mon_mse,
+    input logic [NUM_PAIRS-1:0][11:0] i_mon_margin,
+    input logic i_mon_done,
+    input logic i_mon_skew_err,
+    input logic i_mon_lane_err,
+    input logic i_mon_applied,
+    input logic i_mon_busy,
+    input logic [NUM_PAIRS-1:0][1:0] i_mon_lanes,
+    input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_skew,
+    input logic i_mon_apply,
+    input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_apply_deskew,
+    input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map
 );
 
   // ===========================================================================
@@ -227,6 +277,12 @@ module apd_regfile
   logic               mapped;
   logic               read_only;
   logic               is_coef_data;
+  logic [       31:0] win_read_word;
+  logic               win_mapped;
+  logic               win_read_only;
+  logic [       31:0] mon_read_word;
+  logic               mon_mapped;
+  logic               mon_read_only;
 
   assign index     = i_paddr[APB_ADDR_W-1:2];
   assign aligned   = (i_paddr[1:0] == 2'd0);
@@ -287,7 +343,11 @@ module apd_regfile
         read_word = 32'(signed'(i_dfe_taps[dfe_index[5:4]][dfe_index[3:0]]));
         read_only = 1'b1;
       end
-      default:          mapped = 1'b0;
+      default: begin
+        read_word = win_read_word | mon_read_word;
+        mapped    = aligned & (win_mapped | mon_mapped);
+        read_only = win_read_only | mon_read_only;
+      end
     endcase
   end
 
@@ -311,9 +371,9 @@ module apd_regfile
   assign setup = i_psel & ~i_penable;
   assign access = i_psel & i_penable;
 
-  // classes 4 and 5 are not built yet and 6, 7 are not defined, so they are
-  // refused here without a request to the engine
-  assign coef_reject = soft_rst_r | ~i_run | (coef_addr_r.cls >= CLASS_WINDOW);
+  // classes 6 and 7 are not defined, so they are refused here without a
+  // request to the engine
+  assign coef_reject = soft_rst_r | ~i_run | (coef_addr_r.cls > CLASS_FEXT);
   assign acc_abort = soft_rst_r | ~i_run;
 
   // read data and the error response are decoded in the setup phase
@@ -484,7 +544,89 @@ module apd_regfile
         default:          ;
       endcase
     end
+
+    // the monitor's found values replace a write in the same cycle
+    if (i_mon_apply) begin
+      deskew_nxt   = i_mon_apply_deskew;
+      lane_map_nxt = i_mon_apply_lane_map;
+    end
   end
+
+  // ===========================================================================
+  // Window and placer registers
+  // ===========================================================================
+  apd_regs_win u_regs_win (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_soft_rst           (soft_rst_r),
+      .i_index              (index),
+      .i_write              (write_fire),
+      .i_pwdata             (i_pwdata),
+      .i_pstrb              (i_pstrb),
+      .o_read_word          (win_read_word),
+      .o_mapped             (win_mapped),
+      .o_read_only          (win_read_only),
+      .o_placer_enable      (o_placer_enable),
+      .o_placer_dwell       (o_placer_dwell),
+      .o_placer_sweep_dwell (o_placer_sweep_dwell),
+      .o_placer_shadow_dwell(o_placer_shadow_dwell),
+      .o_placer_thresh      (o_placer_thresh),
+      .o_placer_keep        (o_placer_keep),
+      .o_placer_shift       (o_placer_shift),
+      .o_placer_hold        (o_placer_hold),
+      .o_fext_dwell         (o_fext_dwell),
+      .o_win_lock           (o_win_lock),
+      .o_win_manual_req     (o_win_manual_req),
+      .o_win_manual_lag     (o_win_manual_lag),
+      .i_win_manual_taken   (i_win_manual_taken),
+      .o_win_cmd_req        (o_win_cmd_req),
+      .o_win_cmd_pair       (o_win_cmd_pair),
+      .o_win_cmd_op         (o_win_cmd_op),
+      .o_win_cmd_src        (o_win_cmd_src),
+      .o_win_cmd_dst        (o_win_cmd_dst),
+      .i_win_cmd_taken      (i_win_cmd_taken),
+      .i_win_cmd_err        (i_win_cmd_err),
+      .i_win_lag            (i_win_lag),
+      .i_win_shadow         (i_win_shadow),
+      .i_win_victim         (i_win_victim),
+      .i_win_settling       (i_win_settling),
+      .i_win_move_busy      (i_win_move_busy),
+      .i_win_move_done      (i_win_move_done),
+      .i_win_move_cancelled (i_win_move_cancelled),
+      .i_placer_bin         (i_placer_bin),
+      .i_placer_energy      (i_placer_energy)
+  );
+
+  // ===========================================================================
+  // Link monitor registers
+  // ===========================================================================
+  apd_regs_mon u_regs_mon (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_index         (index),
+      .i_write         (write_fire),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .o_read_word     (mon_read_word),
+      .o_mapped        (mon_mapped),
+      .o_read_only     (mon_read_only),
+      .o_mse_w         (o_mon_mse_w),
+      .o_auto          (o_mon_auto),
+      .o_detect        (o_mon_detect),
+      .o_detect_restart(o_mon_detect_restart),
+      .o_det_w         (o_mon_det_w),
+      .o_det_start     (o_mon_det_start),
+      .o_ref           (o_mon_ref),
+      .i_mse           (i_mon_mse),
+      .i_margin        (i_mon_margin),
+      .i_done          (i_mon_done),
+      .i_skew_err      (i_mon_skew_err),
+      .i_lane_err      (i_mon_lane_err),
+      .i_applied       (i_mon_applied),
+      .i_busy          (i_mon_busy),
+      .i_lanes         (i_mon_lanes),
+      .i_skew          (i_mon_skew)
+  );
 
   // ===========================================================================
   // Status and clip counters

@@ -10,6 +10,7 @@ module apd_rx_front (
     input  logic                                    i_flush,
     input  logic                                    i_run,
     input  logic                                    i_freeze,
+    input  logic                                    i_offset_on,
     input  logic                                    i_agc_active,
     input  apd_pkg::adc_t    [                 1:0] i_adc,
     input  apd_pkg::res_t    [                 1:0] i_replica,
@@ -130,7 +131,7 @@ module apd_rx_front (
   logic signed [OFFSET_SUM_W-1:0] offset_sum;
   offset_t                        offset_nxt;
 
-  assign offset_run = i_en && i_run && !i_freeze && !clip_active;
+  assign offset_run = i_en && i_run && i_offset_on && !i_freeze && !clip_active;
 
   // A shift of zero has no half-LSB to add.
   always_comb begin

@@ -31,7 +31,7 @@ module apd_top
 
   localparam int ECHO_BLOCKS = ECHO_TAPS / BLOCK_TAPS;
   localparam int NEXT_BLOCKS = NEXT_TAPS / BLOCK_TAPS;
-  localparam int REGR_BLOCKS = (ECHO_BLOCKS > NEXT_BLOCKS) ? ECHO_BLOCKS : NEXT_BLOCKS;
+  localparam int REGR_BLOCKS = REGR_BLOCKS_FULL;
   localparam int STREAMS = 6;
   localparam int LAG_W = 10;
 
@@ -73,6 +73,7 @@ module apd_top
 
   train_state_e                             state;
   logic                                     agc_active;
+  logic                                     offset_on;
   logic                                     cmd_taken;
   logic                                     sched_taken;
   logic                                     cmd_err;
@@ -84,6 +85,37 @@ module apd_top
   offset_t       [           NUM_PAIRS-1:0] offset;
   logic          [NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] dfe_taps;
 
+  logic                                     placer_enable;
+  logic          [                     7:0] placer_dwell;
+  logic          [                     7:0] placer_sweep_dwell;
+  logic          [                     7:0] placer_shadow_dwell;
+  logic          [       PLACER_ENERGY_W-1:0] placer_thresh;
+  logic          [          PLACER_MAG_W-1:0] placer_keep;
+  logic          [                     3:0] placer_shift;
+  logic          [                     3:0] placer_hold;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_lock;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_manual_req;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] win_manual_lag;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_manual_taken;
+  logic                                     win_cmd_req;
+  logic          [                     1:0] win_cmd_pair;
+  win_op_e                                  win_cmd_op;
+  logic          [             WIN_IDX_W-1:0] win_cmd_src;
+  logic          [             WIN_IDX_W-1:0] win_cmd_dst;
+  logic          [           NUM_PAIRS-1:0] win_cmd_taken;
+  logic          [           NUM_PAIRS-1:0] win_cmd_err;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] win_lag;
+  logic          [NUM_PAIRS-1:0][WIN_IDX_W-1:0] win_shadow;
+  logic          [NUM_PAIRS-1:0][WIN_IDX_W-1:0] win_victim;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_settling;
+  logic          [           NUM_PAIRS-1:0] win_move_busy;
+  logic          [           NUM_PAIRS-1:0] win_move_done;
+  logic          [           NUM_PAIRS-1:0] win_move_cancelled;
+  logic          [NUM_PAIRS-1:0][PLACER_KEPT-1:0][PLACER_BIN_W-1:0] placer_bin;
+  logic          [NUM_PAIRS-1:0][PLACER_KEPT-1:0][PLACER_ENERGY_W-1:0] placer_energy;
+
+  logic          [                    15:0] fext_dwell;
+
   logic                                     acc_req;
   coef_addr_t                               acc_addr;
   logic                                     acc_we;
@@ -91,6 +123,31 @@ module apd_top
   logic                                     acc_done;
   logic                                     acc_err;
   lms_coef_t                                acc_rdata;
+
+
+  // ===========================================================================
+  // Link monitor
+  // ===========================================================================
+  logic [4:0] mon_mse_w;
+  logic mon_auto;
+  logic mon_detect;
+  logic mon_detect_restart;
+  logic [3:0] mon_det_w;
+  logic [15:0] mon_det_start;
+  logic [19:0] mon_ref;
+  logic [NUM_PAIRS-1:0][19:0] mon_mse;
+  logic [NUM_PAIRS-1:0][11:0] mon_margin;
+  logic mon_done;
+  logic mon_skew_err;
+  logic mon_lane_err;
+  logic mon_applied;
+  logic mon_busy;
+  logic [NUM_PAIRS-1:0][1:0] mon_lanes;
+  logic [NUM_PAIRS-1:0][DESKEW_W-1:0] mon_skew;
+  logic mon_apply;
+  logic [NUM_PAIRS-1:0][DESKEW_W-1:0] mon_apply_deskew;
+  logic [NUM_PAIRS-1:0][1:0] mon_apply_lane_map;
+  logic [NUM_PAIRS-1:0][LANES-1:0] mon_dec_bit;
 
   apd_regfile u_regfile (
       .i_clk          (i_clk),
@@ -138,6 +195,54 @@ module apd_top
       .i_gain         (gain),
       .i_offset       (offset),
       .i_dfe_taps     (dfe_taps),
+      .o_placer_enable       (placer_enable),
+      .o_placer_dwell        (placer_dwell),
+      .o_placer_sweep_dwell  (placer_sweep_dwell),
+      .o_placer_shadow_dwell (placer_shadow_dwell),
+      .o_placer_thresh       (placer_thresh),
+      .o_placer_keep         (placer_keep),
+      .o_placer_shift        (placer_shift),
+      .o_placer_hold         (placer_hold),
+      .o_win_lock            (win_lock),
+      .o_win_manual_req      (win_manual_req),
+      .o_win_manual_lag      (win_manual_lag),
+      .i_win_manual_taken    (win_manual_taken),
+      .o_win_cmd_req         (win_cmd_req),
+      .o_win_cmd_pair        (win_cmd_pair),
+      .o_win_cmd_op          (win_cmd_op),
+      .o_win_cmd_src         (win_cmd_src),
+      .o_win_cmd_dst         (win_cmd_dst),
+      .i_win_cmd_taken       (win_cmd_taken),
+      .i_win_cmd_err         (win_cmd_err),
+      .i_win_lag             (win_lag),
+      .i_win_shadow          (win_shadow),
+      .i_win_victim          (win_victim),
+      .i_win_settling        (win_settling),
+      .i_win_move_busy       (win_move_busy),
+      .i_win_move_done       (win_move_done),
+      .i_win_move_cancelled  (win_move_cancelled),
+      .i_placer_bin          (placer_bin),
+      .i_placer_energy       (placer_energy),
+      .o_mon_mse_w           (mon_mse_w),
+      .o_mon_auto            (mon_auto),
+      .o_mon_detect          (mon_detect),
+      .o_mon_detect_restart  (mon_detect_restart),
+      .o_mon_det_w           (mon_det_w),
+      .o_mon_det_start       (mon_det_start),
+      .o_mon_ref             (mon_ref),
+      .i_mon_mse             (mon_mse),
+      .i_mon_margin          (mon_margin),
+      .i_mon_done            (mon_done),
+      .i_mon_skew_err        (mon_skew_err),
+      .i_mon_lane_err        (mon_lane_err),
+      .i_mon_applied         (mon_applied),
+      .i_mon_busy            (mon_busy),
+      .i_mon_lanes           (mon_lanes),
+      .i_mon_skew            (mon_skew),
+      .i_mon_apply           (mon_apply),
+      .i_mon_apply_deskew    (mon_apply_deskew),
+      .i_mon_apply_lane_map  (mon_apply_lane_map),
+      .o_fext_dwell          (fext_dwell),
       .o_acc_req      (acc_req),
       .o_acc_addr     (acc_addr),
       .o_acc_we       (acc_we),
@@ -226,6 +331,8 @@ module apd_top
   logic      [NEXT_PATHS-1:0][NEXT_BLOCKS-1:0][LANES-1:0] next_wr_en;
   lms_coef_t [NEXT_PATHS-1:0][NEXT_BLOCKS-1:0][LANES-1:0] next_wr_coef;
 
+  logic      [NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] win_y;
+
   res_t      [NUM_PAIRS-1:0][LANES-1:0] replica;
 
   apd_echo_bank #(
@@ -263,17 +370,19 @@ module apd_top
       .i_en      (sym_en),
       .i_echo    (echo_y),
       .i_next    (next_y),
+      .i_win     (win_y),
       .o_replica (replica)
   );
 
   // ===========================================================================
   // Transmit history
   // ===========================================================================
-  // The window and placer streams are served but have no consumer yet.
+  // Stream 5 has no consumer; the placer searches the decimated chain.
   regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] hist_regr;
   /* verilator lint_off UNUSEDSIGNAL */
   dac_t  [NUM_PAIRS-1:0][STREAMS-1:0][LANES-1:0] hist_stream;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  [NUM_PAIRS-1:0][STREAMS-1:0][LAG_W-1:0] hist_lag;
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_hist
     apd_hist_store #(
@@ -284,9 +393,146 @@ module apd_top
         .i_en         (sym_en),
         .i_phi        (phi),
         .i_x          (dac_r[pair]),
-        .i_stream_lag ({STREAMS{LAG_W'(0)}}),
+        .i_stream_lag (hist_lag[pair]),
         .o_stream     (hist_stream[pair]),
         .o_regr       (hist_regr[pair])
+    );
+  end
+
+  // ===========================================================================
+  // Floating echo windows and placer
+  // ===========================================================================
+  logic                                       win_acc_pending;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] tent_err;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] tent_err_valid;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] canc_err;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] canc_err_valid;
+  logic      [NUM_PAIRS-1:0][SHADOW_FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_coef;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] shadow_err;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] win_err;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] win_err_ok;
+
+  lms_coef_t [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_rd_coef;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_slot;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0][PHASE_W-1:0]
+      win_rd_index;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][LANES-1:0] win_err_par;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0][PLACER_BIN_W-1:0]
+      win_regr_block;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_upd_en;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_is_shadow;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_force;
+  lms_coef_t [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_force_data;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_wr_en;
+  lms_coef_t [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_wr_coef;
+
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0] place_req;
+  logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] place_lag;
+  logic      [NUM_PAIRS-1:0] place_taken;
+  logic      [NUM_PAIRS-1:0] move_req;
+  logic      [NUM_PAIRS-1:0][WIN_LAG_W-1:0] move_lag;
+  logic      [NUM_PAIRS-1:0][WIN_IDX_W-1:0] move_victim;
+  logic      [NUM_PAIRS-1:0] move_taken;
+  logic      [NUM_PAIRS-1:0] move_cancel;
+
+  // a window swap, copy, clear or placement waits for a pending window access
+  assign win_acc_pending = acc_req && (acc_addr.cls == 3'(CLASS_WINDOW));
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_win
+    assign hist_lag[pair] = {LAG_W'(0), win_lag[pair]};
+
+    apd_window_pair #(
+        .ECHO_TAPS(ECHO_TAPS)
+    ) u_window_pair (
+        .i_clk            (i_clk),
+        .i_rst_n          (dp_rst_n),
+        .i_en             (sym_en),
+        .i_phi            (phi),
+        .i_run            (run),
+        .i_state          (state),
+        .i_stream         (hist_stream[pair][WIN_ENGINES-1:0]),
+        .o_lag            (win_lag[pair]),
+        .o_y              (win_y[pair]),
+        .i_ffe_coef       (ffe_coef[pair]),
+        .i_gain           (gain[pair]),
+        .i_canc_err       (canc_err[pair]),
+        .o_shadow_err     (shadow_err[pair]),
+        .i_lms_rd_phase   (canc_rd_phase),
+        .o_lms_rd_coef    (win_rd_coef[pair]),
+        .o_lms_slot       (win_slot[pair]),
+        .o_lms_rd_index   (win_rd_index[pair]),
+        .o_lms_err_par    (win_err_par[pair]),
+        .o_lms_regr_block (win_regr_block[pair]),
+        .o_lms_upd_en     (win_upd_en[pair]),
+        .o_lms_shadow     (win_is_shadow[pair]),
+        .o_lms_force      (win_force[pair]),
+        .o_lms_force_data (win_force_data[pair]),
+        .i_lms_wr_en      (win_wr_en[pair]),
+        .i_lms_wr_coef    (win_wr_coef[pair]),
+        .i_manual_req     (win_manual_req[pair]),
+        .i_manual_lag     (win_manual_lag[pair]),
+        .o_manual_taken   (win_manual_taken[pair]),
+        .i_cmd_req        (win_cmd_req && (win_cmd_pair == 2'(pair))),
+        .i_cmd_op         (win_cmd_op),
+        .i_cmd_src        (win_cmd_src),
+        .i_cmd_dst        (win_cmd_dst),
+        .o_cmd_taken      (win_cmd_taken[pair]),
+        .o_cmd_err        (win_cmd_err[pair]),
+        .i_acc_pending    (win_acc_pending),
+        .i_shadow_dwell   (placer_shadow_dwell),
+        .i_place_req      (place_req[pair]),
+        .i_place_lag      (place_lag[pair]),
+        .o_place_taken    (place_taken[pair]),
+        .i_move_req       (move_req[pair]),
+        .i_move_lag       (move_lag[pair]),
+        .i_move_victim    (move_victim[pair]),
+        .o_move_taken     (move_taken[pair]),
+        .i_move_cancel    (move_cancel[pair]),
+        .o_shadow         (win_shadow[pair]),
+        .o_victim         (win_victim[pair]),
+        .o_settling       (win_settling[pair]),
+        .o_move_busy      (win_move_busy[pair]),
+        .o_move_done      (win_move_done[pair]),
+        .o_move_cancelled (win_move_cancelled[pair])
+    );
+
+    apd_placer #(
+        .ECHO_TAPS(ECHO_TAPS)
+    ) u_placer (
+        .i_clk          (i_clk),
+        .i_rst_n        (dp_rst_n),
+        .i_en           (sym_en),
+        .i_run          (run),
+        .i_state        (state),
+        .i_lms_rd_phase (canc_rd_phase),
+        .i_enable       (placer_enable),
+        .i_dwell        (placer_dwell),
+        .i_sweep_dwell  (placer_sweep_dwell),
+        .i_thresh       (placer_thresh),
+        .i_keep         (placer_keep),
+        .i_shift        (placer_shift),
+        .i_hold         (placer_hold),
+        .i_lock         (win_lock[pair]),
+        .i_err          (win_err[pair]),
+        .i_err_ok       (win_err_ok[pair]),
+        .i_regr         (hist_regr[pair]),
+        .i_lane_coef    (win_rd_coef[pair]),
+        .i_lane_slot    (win_slot[pair]),
+        .i_lag          (win_lag[pair]),
+        .i_shadow       (win_shadow[pair]),
+        .i_settling     (win_settling[pair]),
+        .i_move_busy    (win_move_busy[pair]),
+        .i_move_done    (win_move_done[pair]),
+        .o_place_req    (place_req[pair]),
+        .o_place_lag    (place_lag[pair]),
+        .i_place_taken  (place_taken[pair]),
+        .o_move_req     (move_req[pair]),
+        .o_move_lag     (move_lag[pair]),
+        .o_move_victim  (move_victim[pair]),
+        .i_move_taken   (move_taken[pair]),
+        .o_move_cancel  (move_cancel[pair]),
+        .o_bin          (placer_bin[pair]),
+        .o_energy       (placer_energy[pair])
     );
   end
 
@@ -300,6 +546,10 @@ module apd_top
   logic      [NUM_PAIRS-1:0][FFE_BLOCKS-1:0][LANES-1:0] ffe_wr_en;
   lms_coef_t [NUM_PAIRS-1:0][FFE_BLOCKS-1:0][LANES-1:0] ffe_wr_coef;
 
+  // The far-end signal reaches the residual from the equalizer state on, so
+  // the offset loop runs only while the partner is silent and holds after.
+  assign offset_on = (state == ST_SILENT) || (state == ST_ECHO) || (state == ST_XTALK);
+
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_rx
     apd_rx_pair u_rx_pair (
         .i_clk          (i_clk),
@@ -309,6 +559,7 @@ module apd_top
         .i_flush        (flush),
         .i_run          (run),
         .i_freeze       (freeze),
+        .i_offset_on    (offset_on),
         .i_agc_active   (agc_active),
         .i_adc          (adc_gated[pair]),
         .i_replica      (replica[pair]),
@@ -323,6 +574,7 @@ module apd_top
         .o_offset       (offset[pair]),
         .o_res_err      (res_err[pair]),
         .o_ffe_regr     (ffe_regr[pair]),
+        .o_ffe_coef     (ffe_coef[pair]),
         .i_lms_rd_phase (tent_rd_phase),
         .i_lms_wr_phase (tent_wr_phase),
         .o_lms_rd_coef  (ffe_rd_coef[pair]),
@@ -334,16 +586,24 @@ module apd_top
   // ===========================================================================
   // Slicer
   // ===========================================================================
-  errq_t     [NUM_PAIRS-1:0][LANES-1:0] tent_err;
-  logic      [NUM_PAIRS-1:0][LANES-1:0] tent_err_valid;
-  errq_t     [NUM_PAIRS-1:0][LANES-1:0] canc_err;
-  logic      [NUM_PAIRS-1:0][LANES-1:0] canc_err_valid;
   regq_t     [NUM_PAIRS-1:0][LANES-1:0] dfe_regr;
   lms_coef_t [NUM_PAIRS-1:0][LANES-1:0] dfe_rd_coef;
   logic      [NUM_PAIRS-1:0][LANES-1:0] dfe_wr_en;
   lms_coef_t [NUM_PAIRS-1:0][LANES-1:0] dfe_wr_coef;
 
   logic slicer_soft_valid;
+
+  logic      [NUM_PAIRS-1:0][LANES-1:0][FEXT_DEC_W-1:0] fext_dec;
+  logic      [NUM_PAIRS-1:0] fext_pam16;
+  logic      [NUM_PAIRS-1:0] fext_clip_r;
+  logic      [NUM_PAIRS-1:0][DESKEW_W-1:0] deskew_held;
+  logic      [NUM_PAIRS-1:0][LANES-1:0][FEXT_COEF_W+FEXT_DEC_W+1:0] fext_y;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] fext_err;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] fext_err_valid;
+  lms_coef_t [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] fext_rd_coef;
+  logic      [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] fext_wr_en;
+  lms_coef_t [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] fext_wr_coef;
+  regq_t     [NUM_PAIRS-1:0][OTHER_PAIRS-1:0] fext_regr;
 
   // Symbols stop at the port in the clock after SOFT_RST is written, one clock
   // before the datapath reset reaches the slicer.
@@ -373,7 +633,84 @@ module apd_top
       .o_lms_rd_coef    (dfe_rd_coef),
       .i_lms_wr_en      (dfe_wr_en),
       .i_lms_wr_coef    (dfe_wr_coef),
-      .o_dfe_taps       (dfe_taps)
+      .o_dfe_taps       (dfe_taps),
+      .o_fext_dec       (fext_dec),
+      .o_fext_pam16     (fext_pam16),
+      .o_deskew         (deskew_held),
+      .i_fext           (fext_y),
+      .o_fext_err       (fext_err),
+      .o_fext_err_valid (fext_err_valid)
+  );
+
+  // ===========================================================================
+  // FEXT canceller
+  // ===========================================================================
+  // The zero rule of a decision line takes the clip window of the cycle in
+  // which the tentative slicer decides, so the flag is registered with the
+  // tentative register that it qualifies.
+  always_ff @(posedge i_clk) begin
+    if (!dp_rst_n) fext_clip_r <= '0;
+    else if (sym_en) fext_clip_r <= clip_active;
+  end
+
+  apd_fext_bank u_fext_bank (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_en           (sym_en),
+      .i_dec          (fext_dec),
+      .i_pam16        (fext_pam16),
+      .i_clip_active  (fext_clip_r),
+      .i_deskew       (deskew_held),
+      .o_fext         (fext_y),
+      .i_lms_rd_phase (canc_rd_phase),
+      .i_lms_wr_phase (canc_wr_phase),
+      .o_lms_rd_coef  (fext_rd_coef),
+      .i_lms_wr_en    (fext_wr_en),
+      .i_lms_wr_coef  (fext_wr_coef),
+      .o_lms_regr     (fext_regr)
+  );
+
+  // ===========================================================================
+  // Link monitor
+  // ===========================================================================
+  // the decision is the sign of the unfolded tentative value
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        mon_dec_bit[p][l] = ~fext_dec[p][l][FEXT_DEC_W-1];
+      end
+    end
+  end
+
+  apd_link_monitor u_link_monitor (
+      .i_clk           (i_clk),
+      .i_rst_n         (dp_rst_n),
+      .i_en            (sym_en),
+      .i_phi           (phi),
+      .i_run           (run),
+      .i_state         (state),
+      .i_dec_bit       (mon_dec_bit),
+      .i_err           (fext_err),
+      .i_err_valid     (fext_err_valid),
+      .i_mse_w         (mon_mse_w),
+      .i_auto          (mon_auto),
+      .i_detect        (mon_detect),
+      .i_detect_restart(mon_detect_restart),
+      .i_det_w         (mon_det_w),
+      .i_det_start     (mon_det_start),
+      .i_ref           (mon_ref),
+      .o_mse           (mon_mse),
+      .o_margin        (mon_margin),
+      .o_done          (mon_done),
+      .o_skew_err      (mon_skew_err),
+      .o_lane_err      (mon_lane_err),
+      .o_applied       (mon_applied),
+      .o_busy          (mon_busy),
+      .o_lanes         (mon_lanes),
+      .o_skew          (mon_skew),
+      .o_apply         (mon_apply),
+      .o_apply_deskew  (mon_apply_deskew),
+      .o_apply_lane_map(mon_apply_lane_map)
   );
 
   // ===========================================================================
@@ -417,6 +754,28 @@ module apd_top
       .i_dfe_rd_coef    (dfe_rd_coef),
       .o_dfe_wr_en      (dfe_wr_en),
       .o_dfe_wr_coef    (dfe_wr_coef),
+      .i_win_rd_coef    (win_rd_coef),
+      .i_win_slot       (win_slot),
+      .i_win_rd_index   (win_rd_index),
+      .i_win_err_par    (win_err_par),
+      .i_win_regr_block (win_regr_block),
+      .i_win_upd_en     (win_upd_en),
+      .i_win_shadow     (win_is_shadow),
+      .i_win_force      (win_force),
+      .i_win_force_data (win_force_data),
+      .i_shadow_err     (shadow_err),
+      .o_win_wr_en      (win_wr_en),
+      .o_win_wr_coef    (win_wr_coef),
+      .o_win_err        (win_err),
+      .o_win_err_ok     (win_err_ok),
+      .i_fext_err       (fext_err),
+      .i_fext_err_valid (fext_err_valid),
+      .i_fext_regr      (fext_regr),
+      .i_fext_dwell     (fext_dwell),
+      .i_state_entry    ((cmd_taken | sched_taken) & ~cmd_err),
+      .i_fext_rd_coef   (fext_rd_coef),
+      .o_fext_wr_en     (fext_wr_en),
+      .o_fext_wr_coef   (fext_wr_coef),
       .i_acc_req        (acc_req),
       .i_acc_addr       (acc_addr),
       .i_acc_we         (acc_we),

@@ -1,6 +1,8 @@
 rtl/pkg/apd_pkg.sv
 rtl/lms/apd_lfsr.sv
 rtl/lms/apd_lms_lane.sv
+rtl/lms/apd_lms_win.sv
+rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
 rtl/lms/apd_lms_engine.sv
 dv/unit/lms/lms_model_pkg.sv

@@ -18,11 +18,12 @@ module lms_env #(
 
   localparam int EB = ECHO_TAPS / 16;
   localparam int NB = NEXT_TAPS / 16;
-  localparam int NUM_LANES = 4 * EB * 2 + 12 * NB * 2 + 4 * 2 * 2 + 4 * 2;
+  localparam int NUM_LANES = 4 * EB * 2 + 12 * NB * 2 + 4 * 2 * 2 + 4 * 2 + 4 * WIN_ENGINES * 4;
   localparam int NEXT_BASE = 4 * ECHO_TAPS;
   localparam int FFE_BASE = NEXT_BASE + 12 * NEXT_TAPS;
   localparam int DFE_BASE = FFE_BASE + 4 * 24;
-  localparam int MEM_SIZE = DFE_BASE + 4 * 16;
+  localparam int WIN_BASE = DFE_BASE + 4 * 16;
+  localparam int MEM_SIZE = WIN_BASE + 4 * WIN_ENGINES * WIN_TAPS;
 
   // ===========================================================================
   // Random source
@@ -47,46 +48,63 @@ module lms_env #(
   // ===========================================================================
   // Design under test
   // ===========================================================================
-  logic                                        rst_n;
-  logic                                        en;
-  logic         [    PHASE_W-1:0]              phi;
-  logic                                        run;
-  train_state_e                                state;
-  logic                                        freeze;
-  logic         [            3:0]              clip;
-  step_cfg_t    [NUM_CLASSES-1:0]              step_cfg;
-  errq_t        [            3:0][   1:0]      res_err;
-  errq_t        [            3:0][   1:0]      canc_err;
-  logic         [            3:0][   1:0]      canc_valid;
-  errq_t        [            3:0][   1:0]      tent_err;
-  logic         [            3:0][   1:0]      tent_valid;
-  regq_t        [            3:0][  63:0]      hist_regr;
-  regq_t        [            3:0][   1:0]      ffe_regr;
-  regq_t        [            3:0][   1:0]      dfe_regr;
-  logic         [    PHASE_W-1:0]              canc_rd_phase;
-  logic         [    PHASE_W-1:0]              canc_wr_phase;
-  logic         [    PHASE_W-1:0]              tent_rd_phase;
-  logic         [    PHASE_W-1:0]              tent_wr_phase;
-  lms_coef_t    [            3:0][EB-1:0][1:0] echo_rd;
-  logic         [            3:0][EB-1:0][1:0] echo_wr_en;
-  lms_coef_t    [            3:0][EB-1:0][1:0] echo_wr;
-  lms_coef_t    [           11:0][NB-1:0][1:0] next_rd;
-  logic         [           11:0][NB-1:0][1:0] next_wr_en;
-  lms_coef_t    [           11:0][NB-1:0][1:0] next_wr;
-  lms_coef_t    [            3:0][   1:0][1:0] ffe_rd;
-  logic         [            3:0][   1:0][1:0] ffe_wr_en;
-  lms_coef_t    [            3:0][   1:0][1:0] ffe_wr;
-  lms_coef_t    [            3:0][   1:0]      dfe_rd;
-  logic         [            3:0][   1:0]      dfe_wr_en;
-  lms_coef_t    [            3:0][   1:0]      dfe_wr;
-  logic                                        acc_req;
-  coef_addr_t                                  acc_addr;
-  logic                                        acc_we;
-  lms_coef_t                                   acc_wdata;
-  logic                                        acc_done;
-  logic                                        acc_err;
-  lms_coef_t                                   acc_rdata;
-  logic         [NUM_CLASSES-1:0]              sat_event;
+  logic                                                  rst_n;
+  logic                                                  en;
+  logic         [    PHASE_W-1:0]                        phi;
+  logic                                                  run;
+  train_state_e                                          state;
+  logic                                                  freeze;
+  logic         [            3:0]                        clip;
+  step_cfg_t    [NUM_CLASSES-1:0]                        step_cfg;
+  errq_t        [            3:0][   1:0]                res_err;
+  errq_t        [            3:0][   1:0]                canc_err;
+  logic         [            3:0][   1:0]                canc_valid;
+  errq_t        [            3:0][   1:0]                tent_err;
+  logic         [            3:0][   1:0]                tent_valid;
+  regq_t        [            3:0][  63:0]                hist_regr;
+  regq_t        [            3:0][   1:0]                ffe_regr;
+  regq_t        [            3:0][   1:0]                dfe_regr;
+  logic         [    PHASE_W-1:0]                        canc_rd_phase;
+  logic         [    PHASE_W-1:0]                        canc_wr_phase;
+  logic         [    PHASE_W-1:0]                        tent_rd_phase;
+  logic         [    PHASE_W-1:0]                        tent_wr_phase;
+  lms_coef_t    [            3:0][EB-1:0][1:0]           echo_rd;
+  logic         [            3:0][EB-1:0][1:0]           echo_wr_en;
+  lms_coef_t    [            3:0][EB-1:0][1:0]           echo_wr;
+  lms_coef_t    [           11:0][NB-1:0][1:0]           next_rd;
+  logic         [           11:0][NB-1:0][1:0]           next_wr_en;
+  lms_coef_t    [           11:0][NB-1:0][1:0]           next_wr;
+  lms_coef_t    [            3:0][   1:0][1:0]           ffe_rd;
+  logic         [            3:0][   1:0][1:0]           ffe_wr_en;
+  lms_coef_t    [            3:0][   1:0][1:0]           ffe_wr;
+  lms_coef_t    [            3:0][   1:0]                dfe_rd;
+  logic         [            3:0][   1:0]                dfe_wr_en;
+  lms_coef_t    [            3:0][   1:0]                dfe_wr;
+  logic                                                  acc_req;
+  coef_addr_t                                            acc_addr;
+  logic                                                  acc_we;
+  lms_coef_t                                             acc_wdata;
+  logic                                                  acc_done;
+  logic                                                  acc_err;
+  lms_coef_t                                             acc_rdata;
+  logic         [NUM_CLASSES-1:0]                        sat_event;
+  lms_coef_t    [            3:0][   4:0][1:0][1:0]      win_rd;
+  logic         [            3:0][   4:0][1:0][1:0]      win_slot_in;
+  logic         [            3:0][   4:0][1:0][1:0][2:0] win_index;
+  logic         [            3:0][   4:0][1:0]           win_par;
+  logic         [            3:0][   4:0][1:0][1:0][5:0] win_block;
+  logic         [            3:0][   4:0]                win_upd_in;
+  logic         [            3:0][   4:0]                win_shadow_in;
+  logic         [            3:0][   4:0][1:0][1:0]      win_force;
+  lms_coef_t    [            3:0][   4:0][1:0][1:0]      win_force_data;
+  errq_t        [            3:0][   1:0]                shadow_err;
+  logic         [            3:0][   4:0][1:0][1:0]      win_wr_en;
+  lms_coef_t    [            3:0][   4:0][1:0][1:0]      win_wr;
+  errq_t        [            3:0][   1:0]                win_err;
+  logic         [            3:0][   1:0]                win_err_ok;
+  // FEXT lanes are checked by the FEXT unit test; here they see a zero error
+  logic         [            3:0][   2:0][1:0]           fext_wr_en;
+  lms_coef_t    [            3:0][   2:0][1:0]           fext_wr;
 
   apd_lms_engine #(
       .ECHO_TAPS  (ECHO_TAPS),
@@ -126,6 +144,28 @@ module lms_env #(
       .i_dfe_rd_coef   (dfe_rd),
       .o_dfe_wr_en     (dfe_wr_en),
       .o_dfe_wr_coef   (dfe_wr),
+      .i_win_rd_coef   (win_rd),
+      .i_win_slot      (win_slot_in),
+      .i_win_rd_index  (win_index),
+      .i_win_err_par   (win_par),
+      .i_win_regr_block(win_block),
+      .i_win_upd_en    (win_upd_in),
+      .i_win_shadow    (win_shadow_in),
+      .i_win_force     (win_force),
+      .i_win_force_data(win_force_data),
+      .i_shadow_err    (shadow_err),
+      .o_win_wr_en     (win_wr_en),
+      .o_win_wr_coef   (win_wr),
+      .o_win_err       (win_err),
+      .o_win_err_ok    (win_err_ok),
+      .i_fext_err      ('0),
+      .i_fext_err_valid('0),
+      .i_fext_regr     ('0),
+      .i_fext_dwell    ('0),
+      .i_state_entry   (1'b0),
+      .i_fext_rd_coef  ('0),
+      .o_fext_wr_en    (fext_wr_en),
+      .o_fext_wr_coef  (fext_wr),
       .i_acc_req       (acc_req),
       .i_acc_addr      (acc_addr),
       .i_acc_we        (acc_we),
@@ -149,6 +189,7 @@ module lms_env #(
       ECHO:    return unit * ECHO_TAPS + tap;
       NEXT:    return NEXT_BASE + unit * NEXT_TAPS + tap;
       FFE:     return FFE_BASE + unit * 24 + tap;
+      WIN:     return WIN_BASE + unit * WIN_TAPS + tap;
       default: return DFE_BASE + unit * 16 + tap - 1;
     endcase
   endfunction
@@ -179,6 +220,151 @@ module lms_env #(
   end
 
   // ===========================================================================
+  // Window pair stand-in: lags, roles, settle flags and forced writes
+  // ===========================================================================
+  int win_lag[4][WIN_ENGINES];
+  int win_shadow[4];
+  bit win_upd[4][WIN_ENGINES];
+  int burst_left[4];
+  int burst_dst[4];
+  int burst_src[4];  // -1 for a clear
+  int rot_next[4];
+  int p_win;  // percent per pair and frame boundary of a control change
+  int p_win_force;  // percent per lane and cycle of a stray forced write
+
+  // engine w of pair p is unit 5p + w
+  function automatic int win_unit(int p, int w);
+    return WIN_ENGINES * p + w;
+  endfunction
+
+  function automatic int win_tap_now(int p, int w, int b, int tp);
+    return slot_tap(WIN, b, win_slot(win_lag[p][w], tp, read_phase(WIN, int'(phi))), tp);
+  endfunction
+
+  // inputs of the coming cycle, after its phase and the last writes are known
+  function automatic void drive_windows();
+    for (int p = 0; p < 4; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        win_upd_in[p][w] = win_upd[p][w];
+        win_shadow_in[p][w] = win_shadow[p] == w;
+        for (int tp = 0; tp < 2; tp++) win_par[p][w][tp] = 1'(win_err_par(win_lag[p][w], tp));
+        for (int b = 0; b < 2; b++) begin
+          for (int tp = 0; tp < 2; tp++) begin
+            int tap;
+            int j;
+            j = win_slot(win_lag[p][w], tp, read_phase(WIN, int'(phi)));
+            tap = slot_tap(WIN, b, j, tp);
+            win_index[p][w][b][tp] = 3'(j);
+            win_slot_in[p][w][b][tp] = tap >= 0;
+            // a lane without a slot sees junk, which it must ignore
+            if (tap >= 0) begin
+              win_rd[p][w][b][tp] = sim_mem[mem_index(WIN, win_unit(p, w), tap)];
+              win_block[p][w][b][tp] = 6'(win_regr_block(win_lag[p][w], tap));
+            end else begin
+              win_rd[p][w][b][tp] = lms_coef_t'(rnd32());
+              win_block[p][w][b][tp] = 6'(rnd32());
+            end
+          end
+        end
+      end
+    end
+    // copy and clear bursts take every lane of the destination, stray forces one lane
+    for (int p = 0; p < 4; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        for (int b = 0; b < 2; b++) begin
+          for (int tp = 0; tp < 2; tp++) begin
+            win_force[p][w][b][tp] = 1'b0;
+            win_force_data[p][w][b][tp] = lms_coef_t'(rnd32());
+            if (burst_left[p] > 0 && burst_dst[p] == w) begin
+              win_force[p][w][b][tp] = 1'b1;
+              if (burst_src[p] < 0) win_force_data[p][w][b][tp] = '0;
+              else if (chance(90)) win_force_data[p][w][b][tp] = win_rd[p][burst_src[p]][b][tp];
+            end else if (chance(p_win_force)) begin
+              win_force[p][w][b][tp] = 1'b1;
+              if (chance(50)) begin
+                win_force_data[p][w][b][tp] =
+                    lms_coef_t'(longint'(rnd(-3, 3)) +
+                                (chance(50) ? 1 : -1) * (64'sd1 <<< (stored_width(WIN, b) - 1)));
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // control changes at a frame boundary
+  function automatic void window_control();
+    for (int p = 0; p < 4; p++) begin
+      if (burst_left[p] > 0) burst_left[p]--;
+      if (!chance(p_win)) continue;
+      case (rnd(
+          0, 9
+      ))
+        0, 1, 2, 3: begin
+          int w;
+          // half the changes step the rotation L mod 16 through every value
+          w = chance(50) ? win_shadow[p] : rnd(0, WIN_ENGINES - 1);
+          if (chance(50)) begin
+            win_lag[p][w] = 16 * (chance(20) ? 62 : rnd(0, 61)) + rot_next[p] % 16;
+            rot_next[p]++;
+          end else win_lag[p][w] = rnd(0, 1000);
+          if (win_lag[p][w] > 1000) win_lag[p][w] = 1000;
+        end
+        4, 5: win_shadow[p] = rnd(0, WIN_ENGINES - 1);
+        6: begin
+          int w;
+          w = rnd(0, WIN_ENGINES - 1);
+          win_upd[p][w] = !win_upd[p][w];
+        end
+        default: begin
+          if (burst_left[p] == 0) begin
+            burst_left[p] = 1;
+            burst_dst[p]  = rnd(0, WIN_ENGINES - 1);
+            burst_src[p]  = chance(30) ? -1 : rnd(0, WIN_ENGINES - 1);
+            if (burst_src[p] >= 0) win_lag[p][burst_dst[p]] = win_lag[p][burst_src[p]];
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  function automatic void quiet_windows();
+    p_win = 0;
+    p_win_force = 0;
+    for (int p = 0; p < 4; p++) begin
+      burst_left[p] = 0;
+      for (int w = 0; w < WIN_ENGINES; w++) win_upd[p][w] = 1'b1;
+    end
+  endfunction
+
+  // the rotation is the schedule of the canceller lanes at absolute lag L + k:
+  // every tap once per frame, with the error of symbol phase (L + k) mod 16
+  function automatic void check_rotation();
+    for (int lag = 0; lag <= 1000; lag++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int tp = 0; tp < 2; tp++) begin
+          int seen[WIN_TAPS];
+          foreach (seen[k]) seen[k] = 0;
+          for (int phase = 0; phase < 8; phase++) begin
+            int tap;
+            tap = slot_tap(WIN, b, win_slot(lag, tp, phase), tp);
+            if (tap < 0) continue;
+            seen[tap]++;
+            if ((lag + tap) % 16 != 2 * phase + win_err_par(lag, tp))
+              fail($sformatf("lag %0d tap %0d in phase %0d off the symbol phase", lag, tap, phase));
+            if (win_regr_block(lag, tap) > 63) fail("regressor block beyond the chain");
+          end
+          for (int k = 0; k < WIN_TAPS; k++) begin
+            if (k / 16 == b && k % 2 == tp && seen[k] != 1)
+              fail($sformatf("lag %0d tap %0d read %0d times in a frame", lag, k, seen[k]));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Lane table and model state
   // ===========================================================================
   typedef struct {
@@ -187,17 +373,21 @@ module lms_env #(
     bit     sat;
     bit     sat_high;
     bit     acc_done;
+    bit     forced;
     int     index;
     int     phase;
     longint value;
     longint old;
     longint raw;
+    int     dither;
   } entry_t;
 
   lane_t                    lanes        [NUM_LANES];
   entry_t                   stage1       [NUM_LANES];
   entry_t                   stage2       [NUM_LANES];
   logic   [           31:0] lfsr         [        4];
+  int                       win_tap_d1   [NUM_LANES];
+  int                       win_tap_d2   [NUM_LANES];
   int                       cycle;
   int                       errors;
 
@@ -232,14 +422,44 @@ module lms_env #(
   int                         acc_clamped;
 
   // saturation coverage per lane width and limit
-  bit        [3:0][20:0][1:0] sat_cover;
+  bit        [4:0][20:0][1:0] sat_cover;
+
+  // window coverage: rotations per role, forced writes and class-4 accesses
+  bit        [1:0][15:0]      rot_cover;
+  int                         win_updates        [2];
+  int                         win_forced;
+  int                         win_force_clamped;
+  int                         win_acc_over_force;
+  int                         win_read_in_force;
+  int                         win_acc_writes;
+  int                         win_acc_reads;
+  int                         win_acc_invalid;
+  int                         win_err_checks;
 
   // rounding statistics of the update writes (in 1/256 LSB)
   longint                     round_sum;
   longint                     round_count;
-  longint                     drift_sum       [4];
-  longint                     exact_sum       [4];
-  longint                     update_count    [4];
+  longint                     drift_sum          [5];
+  longint                     exact_sum          [5];
+  longint                     update_count       [5];
+  real                        frac_var_sum       [5];
+
+  // dither pairs: one tap in successive updates, neighbouring fields in one cycle
+  typedef struct {
+    real count;
+    real sum_x;
+    real sum_y;
+    real sum_xx;
+    real sum_yy;
+    real sum_xy;
+  } pair_stats_t;
+
+  bit                         dither_stats_on;
+  int                         last_dither     [MEM_SIZE];
+  // distinct bytes of the 32-bit dither state (lane k uses byte k mod 4)
+  localparam int DISTINCT_FIELDS = 4;
+  pair_stats_t                tap_stats;
+  pair_stats_t                field_stats;
 
   // pending stand-in writes, applied after the clock edge
   int                         pend_index      [$];
@@ -280,6 +500,23 @@ module lms_env #(
         lanes[n] = '{DFE, p, 0, par, p, 64 + par, 18};
         n++;
       end
+      // window lane (w, b, tp) keeps its tap parity in par
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        for (int b = 0; b < 2; b++) begin
+          for (int tp = 0; tp < 2; tp++) begin
+            lanes[n] = '{
+                WIN,
+                win_unit(p, w),
+                b,
+                tp,
+                p,
+                66 + 4 * w + 2 * b + tp,
+                stored_width(WIN, b)
+            };
+            n++;
+          end
+        end
+      end
     end
     if (n != NUM_LANES) $fatal(1, "lane table size");
   endfunction
@@ -294,6 +531,7 @@ module lms_env #(
       ECHO:    return echo_wr_en[l.unit][l.block][l.par];
       NEXT:    return next_wr_en[l.unit][l.block][l.par];
       FFE:     return ffe_wr_en[l.unit][l.block][l.par];
+      WIN:     return win_wr_en[l.pair][l.unit%WIN_ENGINES][l.block][l.par];
       default: return dfe_wr_en[l.unit][l.par];
     endcase
   endfunction
@@ -305,6 +543,7 @@ module lms_env #(
       ECHO:    return longint'(echo_wr[l.unit][l.block][l.par]);
       NEXT:    return longint'(next_wr[l.unit][l.block][l.par]);
       FFE:     return longint'(ffe_wr[l.unit][l.block][l.par]);
+      WIN:     return longint'(win_wr[l.pair][l.unit%WIN_ENGINES][l.block][l.par]);
       default: return longint'(dfe_wr[l.unit][l.par]);
     endcase
   endfunction
@@ -312,6 +551,22 @@ module lms_env #(
   function automatic int lane_err(int n, output bit valid);
     lane_t l;
     l = lanes[n];
+    if (l.cls == WIN) begin
+      int w;
+      int par;
+      w   = l.unit % WIN_ENGINES;
+      par = win_err_par(win_lag[l.pair][w], l.par);
+      if (win_shadow[l.pair] == w) begin
+        valid = canc_uses_residual(int'(state)) || canc_valid[l.pair][par];
+        return int'(shadow_err[l.pair][par]);
+      end
+      if (canc_uses_residual(int'(state))) begin
+        valid = 1'b1;
+        return int'(res_err[l.pair][par]);
+      end
+      valid = canc_valid[l.pair][par];
+      return int'(canc_err[l.pair][par]);
+    end
     if (l.cls == ECHO || l.cls == NEXT) begin
       if (canc_uses_residual(int'(state))) begin
         valid = 1'b1;
@@ -331,6 +586,13 @@ module lms_env #(
       ECHO:    return int'(hist_regr[l.pair][l.block]);
       NEXT:    return int'(hist_regr[disturber(l.pair, l.unit%3)][l.block]);
       FFE:     return int'(ffe_regr[l.pair][l.block]);
+      WIN: begin
+        int lag;
+        lag = win_lag[l.pair][l.unit%WIN_ENGINES];
+        return int'(hist_regr[l.pair][win_regr_block(
+            lag, win_tap_now(l.pair, l.unit%WIN_ENGINES, l.block, l.par)
+        )]);
+      end
       default: return int'(dfe_regr[l.pair][l.par]);
     endcase
   endfunction
@@ -338,15 +600,72 @@ module lms_env #(
   // ===========================================================================
   // One clock of the model, compared with the outputs of the same clock
   // ===========================================================================
+  // ===========================================================================
+  // Dither statistics
+  // ===========================================================================
+  // variance of the dithered rounding of one update, f (1 - f) for the
+  // fractional part f of the exact increment raw / 256
+  function automatic real frac_variance(longint raw);
+    real f;
+    f = real'(raw - floor_div_pow2(raw, 8) * 256) / 256.0;
+    return f * (1.0 - f);
+  endfunction
+
+  function automatic void add_pair(ref pair_stats_t stats, input int x, input int y);
+    stats.count  += 1.0;
+    stats.sum_x  += real'(x);
+    stats.sum_y  += real'(y);
+    stats.sum_xx += real'(x) * real'(x);
+    stats.sum_yy += real'(y) * real'(y);
+    stats.sum_xy += real'(x) * real'(y);
+  endfunction
+
+  function automatic real correlation(pair_stats_t stats);
+    real cov;
+    real var_x;
+    real var_y;
+    cov   = stats.sum_xy - stats.sum_x * stats.sum_y / stats.count;
+    var_x = stats.sum_xx - stats.sum_x * stats.sum_x / stats.count;
+    var_y = stats.sum_yy - stats.sum_y * stats.sum_y / stats.count;
+    if (var_x <= 0.0 || var_y <= 0.0) return 1.0;
+    return cov / $sqrt(var_x * var_y);
+  endfunction
+
+  function automatic void clear_pair(ref pair_stats_t stats);
+    stats = '{default: 0.0};
+  endfunction
+
+  // dither values of the model, paired per tap over time and per field in one
+  // cycle. Lanes k and k + 4 take the same byte of the state, so only lanes 0
+  // to 4 are paired; every other lane repeats one of those pairs, which would
+  // count one sample many times and shrink the bound below its true width.
+  function automatic void collect_dither(const ref entry_t decided[NUM_LANES]);
+    int field_value[4][LANES_PER_PAIR];
+    foreach (field_value[p, k]) field_value[p][k] = -1;
+    for (int n = 0; n < NUM_LANES; n++) begin
+      if (!decided[n].update) continue;
+      if (lanes[n].lfsr_lane < DISTINCT_FIELDS && last_dither[decided[n].index] >= 0)
+        add_pair(tap_stats, last_dither[decided[n].index], decided[n].dither);
+      last_dither[decided[n].index] = decided[n].dither;
+      field_value[lanes[n].pair][lanes[n].lfsr_lane] = decided[n].dither;
+    end
+    for (int p = 0; p < 4; p++)
+      for (int k = 0; k < DISTINCT_FIELDS; k++)
+        if (field_value[p][k] >= 0 && field_value[p][k+1] >= 0)
+          add_pair(field_stats, field_value[p][k], field_value[p][k+1]);
+  endfunction
+
   function automatic void check_cycle();
     bit                       write_slot;
     logic   [NUM_CLASSES-1:0] sat_now;
     entry_t                   decided    [NUM_LANES];
+    bit     [DISTINCT_FIELDS-1:0] byte_seen [4][5];
     int                       idx_list   [        $];
     longint                   val_list   [        $];
 
     write_slot = en && run && rst_n;
     sat_now = '0;
+    byte_seen = '{default: '0};
 
     // saturation pulse and access completion registered in the last clock
     if (sat_event !== sat_expect) begin
@@ -386,7 +705,8 @@ module lms_env #(
       end
       if (!got_wr) continue;
       got = dut_wr_coef(n);
-      wr_phase = (lanes[n].cls <= NEXT) ? int'(canc_wr_phase) : int'(tent_wr_phase);
+      wr_phase = (lanes[n].cls <= NEXT || lanes[n].cls == WIN) ?
+          int'(canc_wr_phase) : int'(tent_wr_phase);
       if (got != stage2[n].value) begin
         fail($sformatf(
              "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d)",
@@ -402,7 +722,9 @@ module lms_env #(
         fail($sformatf("lane %0d wr_phase %0d, expected %0d", n, wr_phase, stage2[n].phase));
       end
       if (got != clamp_width(got, lanes[n].width)) fail("write outside the stored width");
-      tap = slot_tap(lanes[n].cls, lanes[n].block, wr_phase, lanes[n].par);
+      // a window write goes to the tap its lane read two enabled cycles before
+      if (lanes[n].cls == WIN) tap = win_tap_d2[n];
+      else tap = slot_tap(lanes[n].cls, lanes[n].block, wr_phase, lanes[n].par);
       if (tap < 0) begin
         fail("write to a slot without a tap");
         continue;
@@ -413,9 +735,15 @@ module lms_env #(
       if (stage2[n].update && !stage2[n].sat) begin
         round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
         round_count++;
-        drift_sum[lanes[n].cls] += got - stage2[n].old;
-        exact_sum[lanes[n].cls] += stage2[n].raw;
-        update_count[lanes[n].cls]++;
+        // one update per dither byte, class and pair in a slot, because lanes
+        // k and k + 4 of a pair share their byte (see DISTINCT_FIELDS)
+        if (!byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS]) begin
+          byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS] = 1'b1;
+          drift_sum[lanes[n].cls] += got - stage2[n].old;
+          exact_sum[lanes[n].cls] += stage2[n].raw;
+          update_count[lanes[n].cls]++;
+          frac_var_sum[lanes[n].cls] += frac_variance(stage2[n].raw);
+        end
       end
       if (stage2[n].sat) begin
         sat_now[lanes[n].cls] = 1'b1;
@@ -453,18 +781,23 @@ module lms_env #(
         longint raw;
         l = lanes[n];
         phase = read_phase(l.cls, int'(phi));
-        tap = slot_tap(l.cls, l.block, phase, l.par);
+        if (l.cls == WIN) tap = win_tap_now(l.pair, l.unit % WIN_ENGINES, l.block, l.par);
+        else tap = slot_tap(l.cls, l.block, phase, l.par);
         decided[n] = '{default: 0};
         decided[n].phase = phase;
         if (tap < 0) continue;
         decided[n].index = mem_index(l.cls, l.unit, tap);
         decided[n].old = longint'(ref_mem[decided[n].index]);
         e = lane_err(n, valid);
-        mode = class_mode(l.cls, int'(state));
+        if (l.cls == WIN) begin
+          mode = win_upd[l.pair][l.unit%WIN_ENGINES] ?
+              win_mode(win_shadow[l.pair] == l.unit % WIN_ENGINES, int'(state)) : 0;
+        end else mode = class_mode(l.cls, int'(state));
         mu = (mode == 2) ? int'(step_cfg[l.cls].mu_track) : int'(step_cfg[l.cls].mu_train);
         if (run && !freeze && valid && mode != 0 && !clip[l.pair]) begin
           decided[n].wr = 1'b1;
           decided[n].update = 1'b1;
+          decided[n].dither = dither(lfsr[l.pair], l.lfsr_lane);
           decided[n].value = lms_update(
               decided[n].old,
               e,
@@ -473,9 +806,7 @@ module lms_env #(
               ),
               mu,
               int'(step_cfg[l.cls].leak),
-              dither(
-                  lfsr[l.pair], l.lfsr_lane
-              ),
+              decided[n].dither,
               (l.cls == FFE) ? -1 : 1,
               l.width,
               sat,
@@ -484,12 +815,34 @@ module lms_env #(
           decided[n].sat = sat;
           decided[n].sat_high = decided[n].value > 0;
           decided[n].raw = raw;
+          if (l.cls == WIN) begin
+            win_updates[win_shadow[l.pair]==l.unit%WIN_ENGINES]++;
+            rot_cover[win_shadow[l.pair]==l.unit%WIN_ENGINES][win_lag[l.pair][l.unit%WIN_ENGINES]%16] = 1'b1;
+          end
+        end
+        // a copy or clear write takes the slot in place of the update
+        if (l.cls == WIN && win_force[l.pair][l.unit%WIN_ENGINES][l.block][l.par]) begin
+          longint forced;
+          forced = longint'(win_force_data[l.pair][l.unit%WIN_ENGINES][l.block][l.par]);
+          decided[n].wr = 1'b1;
+          decided[n].update = 1'b0;
+          decided[n].sat = 1'b0;
+          decided[n].forced = 1'b1;
+          decided[n].value = clamp_width(forced, l.width);
+          if (run) begin
+            win_forced++;
+            if (decided[n].value != forced) win_force_clamped++;
+          end
         end
         // access channel slot
         if (rf_state == RF_WAIT && rf_valid && !rf_served && n == rf_lane &&
             cycle >= rf_rise + 2 && run && tap == rf_tap) begin
           rf_served = 1'b1;
           decided[n].acc_done = 1'b1;
+          if (decided[n].forced) begin
+            if (acc_we) win_acc_over_force++;
+            else win_read_in_force++;
+          end
           if (acc_we) begin
             if (decided[n].update) acc_replaced++;
             if (clamp_width(longint'(acc_wdata), l.width) != longint'(acc_wdata)) acc_clamped++;
@@ -503,6 +856,45 @@ module lms_env #(
             rdata_expect = decided[n].old;
           end
         end
+      end
+    end
+
+    if (dither_stats_on && en && rst_n) collect_dither(decided);
+
+    // window stand-in: the tap each lane read, for its write two enabled cycles later
+    if (!rst_n) begin
+      foreach (win_tap_d1[n]) begin
+        win_tap_d1[n] = -1;
+        win_tap_d2[n] = -1;
+      end
+    end else if (en) begin
+      for (int n = 0; n < NUM_LANES; n++) begin
+        win_tap_d2[n] = win_tap_d1[n];
+        win_tap_d1[n] = (lanes[n].cls == WIN) ? win_tap_now(
+            lanes[n].pair, lanes[n].unit % WIN_ENGINES, lanes[n].block, lanes[n].par) : -1;
+      end
+    end
+
+    // the active window error of cycle E, for the placer
+    for (int p = 0; p < 4; p++) begin
+      for (int par = 0; par < 2; par++) begin
+        int exp_err;
+        bit exp_ok;
+        exp_err = canc_uses_residual(int'(state)) ? int'(res_err[p][par]) : int'(canc_err[p][par]);
+        exp_ok = run && !freeze && !clip[p] &&
+            (canc_uses_residual(int'(state)) || canc_valid[p][par]);
+        if (win_err_ok[p][par] !== exp_ok || int'(win_err[p][par]) != exp_err) begin
+          fail($sformatf(
+               "pair %0d parity %0d window error %0d ok %b, expected %0d ok %b",
+               p,
+               par,
+               win_err[p][par],
+               win_err_ok[p][par],
+               exp_err,
+               exp_ok
+               ));
+        end
+        win_err_checks++;
       end
     end
 
@@ -550,6 +942,7 @@ module lms_env #(
     end
     if (cycle % 64 == 0) compare_memories();
     // phase counter of the enabled cycles
+    if (en && phi == 3'd7) window_control();
     if (en) phi = phi + 1'b1;
     case (EN_MODE)
       0:       en = 1'b1;
@@ -575,6 +968,7 @@ module lms_env #(
     end
     register_file();
     randomize_inputs();
+    drive_windows();
   endfunction
 
   function automatic void finish_cycle();
@@ -607,14 +1001,21 @@ module lms_env #(
     int roll;
     roll = rnd(0, 99);
     if (acc_mode == 2 || roll < 8) begin
-      // invalid: class, tap range, path 3 or DFE tap 0
-      case (rnd(
-          0, 5
+      // invalid: class, tap range, path 3, DFE tap 0 or window tap and engine
+      case (acc_mode == 3 ? rnd(
+          6, 7
+      ) : rnd(
+          0, 7
       ))
         0: begin
-          cls  = rnd(4, 7);
+          cls  = rnd(FEXT, 7);
           tap  = rnd(0, 15);
           path = rnd(0, 2);
+          // a FEXT address is refused for a tap past 15 or path 3
+          if (cls == FEXT) begin
+            tap  = rnd(0, 1023);
+            path = (tap < 16) ? 3 : rnd(0, 3);
+          end
         end
         1: begin
           cls  = ECHO;
@@ -636,6 +1037,16 @@ module lms_env #(
           tap  = 0;
           path = rnd(0, 3);
         end
+        6: begin
+          cls  = WIN;
+          tap  = 32 * rnd(0, 4) + rnd(24, 31);
+          path = rnd(0, 3);
+        end
+        7: begin
+          cls  = WIN;
+          tap  = 32 * rnd(5, 31) + rnd(0, 31);
+          path = rnd(0, 3);
+        end
         default: begin
           cls  = DFE;
           tap  = rnd(17, 1023);
@@ -643,12 +1054,13 @@ module lms_env #(
         end
       endcase
     end else begin
-      cls  = rnd(0, 3);
+      cls  = (acc_mode == 3) ? WIN : rnd(0, 4);
       path = rnd(0, 2);
       case (cls)
         ECHO:    tap = rnd(0, ECHO_TAPS - 1);
         NEXT:    tap = rnd(0, NEXT_TAPS - 1);
         FFE:     tap = rnd(0, 23);
+        WIN:     tap = 32 * rnd(0, WIN_ENGINES - 1) + rnd(0, WIN_TAPS - 1);
         default: tap = rnd(1, 16);
       endcase
       // the path field means nothing outside NEXT
@@ -704,7 +1116,12 @@ module lms_env #(
           rf_served = 1'b0;
           rf_valid = address_valid(int'(acc_addr.cls), int'(acc_addr.path), int'(acc_addr.tap),
                                    ECHO_TAPS, NEXT_TAPS);
-          if (rf_valid) begin
+          if (rf_valid && acc_addr.cls == WIN) begin
+            rf_tap = int'(acc_addr.tap) % 32;
+            rf_lane =
+                find_lane(WIN, win_unit(int'(acc_addr.pair), int'(acc_addr.tap) / 32), rf_tap);
+            if (rf_lane < 0) $fatal(1, "no lane for a valid address");
+          end else if (rf_valid) begin
             rf_tap = int'(acc_addr.tap);
             rf_lane = find_lane(
                 int'(acc_addr.cls),
@@ -713,6 +1130,11 @@ module lms_env #(
                 rf_tap
             );
             if (rf_lane < 0) $fatal(1, "no lane for a valid address");
+          end
+          if (acc_addr.cls == WIN) begin
+            if (!rf_valid) win_acc_invalid++;
+            else if (acc_we) win_acc_writes++;
+            else win_acc_reads++;
           end
           rf_state = RF_WAIT;
           acc_count++;
@@ -768,6 +1190,7 @@ module lms_env #(
           res_err[p][par] = errq_t'(rnd32());
           canc_err[p][par] = errq_t'(rnd32());
           tent_err[p][par] = errq_t'(rnd32());
+          shadow_err[p][par] = errq_t'(rnd32());
           canc_valid[p][par] = chance(p_valid);
           tent_valid[p][par] = chance(p_valid);
           ffe_regr[p][par] = random_regr();
@@ -858,6 +1281,7 @@ module lms_env #(
         res_err[p][par] = errq_t'(e);
         canc_err[p][par] = errq_t'(e);
         tent_err[p][par] = errq_t'(e);
+        shadow_err[p][par] = errq_t'(e);
         canc_valid[p][par] = 1'b1;
         tent_valid[p][par] = 1'b1;
         ffe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
@@ -875,6 +1299,7 @@ module lms_env #(
     p_freeze = 0;
     p_clip = 0;
     p_cfg = 0;
+    quiet_windows();
   endfunction
 
   function automatic void set_steps(int mu, int leak);
@@ -897,6 +1322,8 @@ module lms_env #(
   // ===========================================================================
   task automatic scenario_soak();
     random_data = 1'b1;
+    p_win = 30;
+    p_win_force = 1;
     p_valid = 85;
     p_state = 3;
     p_freeze = 1;
@@ -963,12 +1390,28 @@ module lms_env #(
   endtask
 
   // A constant update of 1/16 LSB must drift by 1/16 LSB per update on average,
-  // where truncation would give 0 (or -1 for -1/16). The dither fields of one pair
-  // are rotations of one LFSR state that moves one bit per cycle, so they are far
-  // from independent; over 600 to 2400 cycles from the seeds their hit rate was
-  // found within 0.86 to 1.09 of 1/16, and the drift is accepted within 25 percent.
+  // where truncation would give 0 (or -1 for -1/16). Each rounded increment is
+  // floor plus a Bernoulli draw of mean f, so over N updates the mean stays
+  // within DITHER_SIGMAS standard deviations sqrt(f (1 - f) / N) of f, and a
+  // correlation coefficient of N dither pairs within DITHER_SIGMAS / sqrt(N)
+  // of zero. The bounds hold for independent draws, which the fields of one
+  // LFSR state only approximate.
+  localparam real DITHER_SIGMAS = 5.0;
+  localparam int  DITHER_FRAMES = 400;
+
+  function automatic void check_correlation(string name, int sign, pair_stats_t stats);
+    real rho;
+    real bound;
+    rho   = correlation(stats);
+    bound = DITHER_SIGMAS / $sqrt(stats.count);
+    $display("env%0d dither %s, error sign %0d: %0.0f pairs, correlation %0.4f, bound %0.4f",
+             ENV_ID, name, sign, stats.count, rho, bound);
+    if (stats.count < 1000.0) fail($sformatf("too few dither pairs for the %s correlation", name));
+    else if (rho > bound || rho < -bound)
+      fail($sformatf("dither %s correlation %0.4f beyond %0.4f", name, rho, bound));
+  endfunction
+
   task automatic scenario_dither();
-    real ratio;
     for (int sign = 1; sign >= -1; sign -= 2) begin
       quiet_control(ST_EQUALIZER);
       set_steps(4, 0);
@@ -978,19 +1421,34 @@ module lms_env #(
         drift_sum[c] = 0;
         exact_sum[c] = 0;
         update_count[c] = 0;
+        frac_var_sum[c] = 0.0;
       end
-      wait_cycles(8 * 100 * (EN_MODE == 0 ? 1 : EN_MODE == 2 ? 4 : 2));
+      foreach (last_dither[i]) last_dither[i] = -1;
+      clear_pair(tap_stats);
+      clear_pair(field_stats);
+      dither_stats_on = 1'b1;
+      wait_cycles(8 * DITHER_FRAMES * (EN_MODE == 0 ? 1 : EN_MODE == 2 ? 4 : 2));
+      dither_stats_on = 1'b0;
       compare_memories();
-      for (int c = 0; c < 4; c++) begin
-        ratio = real'(drift_sum[c]) * 256.0 / real'(exact_sum[c]);
+      for (int c = 0; c <= WIN; c++) begin
+        real drift;
+        real exact;
+        real bound;
+        drift = real'(drift_sum[c]);
+        exact = real'(exact_sum[c]) / 256.0;
+        bound = DITHER_SIGMAS * $sqrt(frac_var_sum[c]);
         $display(
-            "env%0d dither class %0d, error sign %0d: %0d updates, drift %0d, exact %0.1f, ratio %0.3f",
-            ENV_ID, c, sign, update_count[c], drift_sum[c], real'(exact_sum[c]) / 256.0, ratio);
+            "env%0d dither class %0d, error sign %0d: %0d updates, mean %0.5f, exact %0.5f, bound %0.5f, %0.2f sigma",
+            ENV_ID, c, sign, update_count[c], drift / real'(update_count[c]),
+            exact / real'(update_count[c]), bound / real'(update_count[c]),
+            (drift - exact) / $sqrt(frac_var_sum[c]));
         if (update_count[c] < 1000) fail("too few updates in the dither scenario");
-        if (ratio < 0.75 || ratio > 1.25) begin
-          fail($sformatf("dither drift of class %0d is %0.3f of the exact drift", c, ratio));
-        end
+        else if (drift - exact > bound || exact - drift > bound)
+          fail($sformatf("dither mean of class %0d off by %0.2f sigma", c,
+                         (drift - exact) / $sqrt(frac_var_sum[c])));
       end
+      check_correlation("successive updates of one tap", sign, tap_stats);
+      check_correlation("neighbouring fields in one cycle", sign, field_stats);
     end
   endtask
 
@@ -1034,6 +1492,31 @@ module lms_env #(
     drain_access();
   endtask
 
+  // window lanes under live control: lags in every rotation, role swaps,
+  // settle flags, copy and clear bursts, stray forced writes, class-4 accesses
+  task automatic scenario_window();
+    random_data = 1'b1;
+    p_valid = 85;
+    p_state = 2;
+    p_freeze = 1;
+    p_clip = 1;
+    p_cfg = 2;
+    p_win = 80;
+    p_win_force = 2;
+    for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    acc_mode  = 3;
+    rf_enable = 1'b1;
+    wait_cycles(SOAK_CYCLES / 2);
+    drain_access();
+    do_reset(0);
+    rf_enable = 1'b1;
+    wait_cycles(SOAK_CYCLES / 2);
+    drain_access();
+    acc_mode = 0;
+    quiet_windows();
+    compare_memories();
+  endtask
+
   // ===========================================================================
   // Main sequence
   // ===========================================================================
@@ -1052,6 +1535,7 @@ module lms_env #(
     sat_cover = '0;
     round_sum = 0;
     round_count = 0;
+    dither_stats_on = 1'b0;
     reset_left = 0;
     flush_left = 0;
     init_how = 0;
@@ -1093,6 +1577,34 @@ module lms_env #(
     p_clip = 2;
     p_cfg = 2;
     for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    for (int p = 0; p < 4; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        win_lag[p][w] = 192 + 24 * w;
+        win_upd[p][w] = 1'b1;
+      end
+      win_shadow[p] = WIN_ENGINES - 1;
+      burst_left[p] = 0;
+      burst_dst[p]  = 0;
+      burst_src[p]  = -1;
+      rot_next[p]   = p;
+    end
+    p_win = 30;
+    p_win_force = 1;
+    rot_cover = '0;
+    win_updates = '{0, 0};
+    win_forced = 0;
+    win_force_clamped = 0;
+    win_acc_over_force = 0;
+    win_read_in_force = 0;
+    win_acc_writes = 0;
+    win_acc_reads = 0;
+    win_acc_invalid = 0;
+    win_err_checks = 0;
+    foreach (win_tap_d1[n]) begin
+      win_tap_d1[n] = -1;
+      win_tap_d2[n] = -1;
+    end
+    check_rotation();
     foreach (stage1[n]) begin
       stage1[n] = '{default: 0};
       stage2[n] = '{default: 0};
@@ -1110,6 +1622,7 @@ module lms_env #(
     scenario_saturation();
     scenario_dither();
     scenario_access();
+    scenario_window();
     compare_memories();
 
     // coverage of the saturation limits of every stored width
@@ -1125,7 +1638,7 @@ module lms_env #(
         end
       end
     end
-    if (sticky_dut !== sticky_ref || sticky_dut[3:0] !== 4'hF || sticky_dut[5:4] !== 2'b00) begin
+    if (sticky_dut !== sticky_ref || sticky_dut[4:0] !== 5'h1F || sticky_dut[5] !== 1'b0) begin
       fail($sformatf("sticky saturation %b, model %b", sticky_dut, sticky_ref));
     end
     if (round_count < 10000) fail("too few updates for the rounding statistics");
@@ -1150,6 +1663,33 @@ module lms_env #(
       fail($sformatf(
            "access writes: %0d replaced an update, %0d were clamped", acc_replaced, acc_clamped));
     end
+    // window coverage
+    if (rot_cover !== '1) fail($sformatf("window rotations updated: %b", rot_cover));
+    if (win_updates[0] < 1000 || win_updates[1] < 1000 || win_forced < 1000 ||
+        win_force_clamped < 20) begin
+      fail($sformatf(
+           "window updates %0d active, %0d shadow, %0d forced, %0d forced clamped",
+           win_updates[0],
+           win_updates[1],
+           win_forced,
+           win_force_clamped
+           ));
+    end
+    if (win_acc_writes < 20 || win_acc_reads < 20 || win_acc_invalid < 10 ||
+        win_acc_over_force < 2 || win_read_in_force < 2) begin
+      fail($sformatf(
+           "class-4 accesses: %0d writes, %0d reads, %0d invalid, %0d writes and %0d reads in a forced slot",
+           win_acc_writes,
+           win_acc_reads,
+           win_acc_invalid,
+           win_acc_over_force,
+           win_read_in_force
+           ));
+    end
+    $display(
+        "env%0d windows: %0d active and %0d shadow updates, %0d forced (%0d clamped), class-4 %0d writes, %0d reads, %0d invalid, %0d writes and %0d reads in a forced slot",
+        ENV_ID, win_updates[0], win_updates[1], win_forced, win_force_clamped, win_acc_writes,
+        win_acc_reads, win_acc_invalid, win_acc_over_force, win_read_in_force);
     $display(
         "env%0d (echo %0d, next %0d, enable mode %0d): %0d cycles, %0d accesses (%0d invalid, %0d writes, %0d reads, %0d writes over an update, %0d clamped), %0d errors",
         ENV_ID, ECHO_TAPS, NEXT_TAPS, EN_MODE, cycle, acc_count, acc_errors_seen, acc_writes_seen,

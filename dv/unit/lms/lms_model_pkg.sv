@@ -11,6 +11,10 @@ package lms_model_pkg;
   localparam int NEXT = 1;
   localparam int FFE = 2;
   localparam int DFE = 3;
+  localparam int WIN = 4;
+  localparam int FEXT = 5;
+  localparam int WIN_ENGINES = 5;
+  localparam int WIN_TAPS = 24;
 
   typedef struct {
     int cls;
@@ -35,12 +39,13 @@ package lms_model_pkg;
         return 14;
       end
       NEXT: begin
-        if (block == 0) return 17;
+        if (block == 0) return 18;
         if (block == 1) return 16;
         if (block == 2) return 15;
         return 14;
       end
       FFE: return 20;
+      WIN: return 17;
       default: return 18;
     endcase
   endfunction
@@ -55,11 +60,12 @@ package lms_model_pkg;
   function automatic int read_phase(int cls, int phi);
     /* verilator no_inline_task */
     // canceller errors of symbol n arrive in cycle n/2 + 20
-    if (cls == ECHO || cls == NEXT) return (phi + 8 - 20 % 8) % 8;
+    if (cls == ECHO || cls == NEXT || cls == WIN) return (phi + 8 - 20 % 8) % 8;
     return phi;
   endfunction
 
-  // tap updated by a lane at LMS phase p, -1 when the slot has no tap
+  // tap updated by a lane at LMS phase p, -1 when the slot has no tap; a
+  // window lane takes its slot index j in place of the phase
   function automatic int slot_tap(int cls, int block, int phase, int par);
     /* verilator no_inline_task */
     int tap;
@@ -68,8 +74,28 @@ package lms_model_pkg;
       return (tap == 0) ? 16 : tap;
     end
     tap = 16 * block + 2 * phase + par;
-    if (cls == FFE && tap >= 24) return -1;
+    if ((cls == FFE || cls == WIN) && tap >= 24) return -1;
     return tap;
+  endfunction
+
+  // window lane (b, tp) of an engine at start lag L = 2h + r in LMS phase p:
+  // slot j = (p - h - (tp AND r)) mod 8, error parity (tp + r) mod 2, and
+  // regressor block floor((L + k) / 16) for its tap k
+  function automatic int win_slot(int lag, int tp, int phase);
+    /* verilator no_inline_task */
+    int h;
+    int r;
+    h = lag / 2;
+    r = lag % 2;
+    return ((phase - h - (tp & r)) % 8 + 8) % 8;
+  endfunction
+
+  function automatic int win_err_par(int lag, int tp);
+    return (tp + lag % 2) % 2;
+  endfunction
+
+  function automatic int win_regr_block(int lag, int tap);
+    return (lag + tap) / 16;
   endfunction
 
   // ===========================================================================
@@ -88,6 +114,15 @@ package lms_model_pkg;
     endcase
   endfunction
 
+  // window engines: active ones train in states 1 and 2 and track from 3 on,
+  // the shadow trains in states 3 to 5 only
+  function automatic int win_mode(bit shadow, int state);
+    /* verilator no_inline_task */
+    if (state < 1 || state > 5) return 0;
+    if (shadow) return (state >= 3) ? 1 : 0;
+    return (state >= 3) ? 2 : 1;
+  endfunction
+
   function automatic bit canc_uses_residual(int state);
     return state == 1 || state == 2;
   endfunction
@@ -104,15 +139,17 @@ package lms_model_pkg;
     endcase
   endfunction
 
+  // eight Galois steps per enabled cycle
   function automatic logic [31:0] lfsr_next(logic [31:0] s);
-    return s[0] ? ((s >> 1) ^ 32'h80200003) : (s >> 1);
+    for (int step = 0; step < 8; step++) s = s[0] ? ((s >> 1) ^ 32'h80200003) : (s >> 1);
+    return s;
   endfunction
 
   function automatic int dither(logic [31:0] s, int lane);
     /* verilator no_inline_task */
     int          r;
     logic [31:0] rotated;
-    r = (7 * lane) % 32;
+    r = (8 * lane) % 32;
     rotated = (r == 0) ? s : ((s >> r) | (s << (32 - r)));
     return int'(rotated[7:0]);
   endfunction
@@ -178,6 +215,8 @@ package lms_model_pkg;
       NEXT: return tap < next_taps && path != 3;
       FFE: return tap < 24;
       DFE: return tap >= 1 && tap <= 16;
+      WIN: return tap / 32 < WIN_ENGINES && tap % 32 < WIN_TAPS;
+      FEXT: return tap < 16 && path != 3;
       default: return 1'b0;
     endcase
   endfunction

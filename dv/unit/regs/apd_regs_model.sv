@@ -27,6 +27,28 @@ package apd_regs_model_pkg;
     bit [19:0]            acc_rdata;
     bit                   run_force;
     bit                   run_value;
+    // window pairs and placers
+    bit [3:0][4:0]        win_manual_taken;
+    bit [3:0]             win_cmd_taken;
+    bit [3:0]             win_cmd_err;
+    bit [3:0][4:0][9:0]   win_lag;
+    bit [3:0][2:0]        win_shadow;
+    bit [3:0][2:0]        win_victim;
+    bit [3:0][4:0]        win_settling;
+    bit [3:0]             win_move_busy;
+    bit [3:0]             win_move_done;
+    bit [3:0]             win_move_cancelled;
+    bit [3:0][3:0][5:0]   placer_bin;
+    bit [3:0][3:0][23:0]  placer_energy;
+    // link monitor
+    bit [3:0][19:0]       mon_mse;
+    bit [3:0][11:0]       mon_margin;
+    bit [4:0]             mon_status;
+    bit [3:0][1:0]        mon_lanes;
+    bit [3:0][4:0]        mon_skew;
+    bit                   mon_apply;
+    bit [3:0][4:0]        mon_apply_deskew;
+    bit [3:0][1:0]        mon_apply_lane_map;
   } model_in_t;
 
   typedef struct {
@@ -43,6 +65,8 @@ package apd_regs_model_pkg;
 
   localparam int FLUSH_LEN = 128;
   localparam int LAST_STATE = 5;
+  localparam int LAG_MAX = 1000;
+  localparam int LAST_CLASS = 5;
 
   function automatic bit [31:0] sext(input bit [31:0] value, input int width);
     bit [31:0] result;
@@ -92,6 +116,37 @@ package apd_regs_model_pkg;
     bit     [ 1:0] coef_pair;
     bit     [ 1:0] coef_path;
     bit     [ 9:0] coef_tap;
+
+    // windows and placer
+    bit            placer_enable;
+    bit     [ 7:0] placer_dwell;
+    bit     [ 7:0] placer_sweep_dwell;
+    bit     [ 7:0] placer_shadow_dwell;
+    bit     [23:0] placer_thresh;
+    bit     [15:0] placer_keep;
+    bit     [ 3:0] placer_shift;
+    bit     [ 3:0] placer_hold;
+    bit     [15:0] fext_dwell;
+    bit            win_cmd_go;
+    bit     [ 1:0] win_cmd_pair;
+    bit     [ 1:0] win_cmd_op;
+    bit     [ 2:0] win_cmd_src;
+    bit     [ 2:0] win_cmd_dst;
+    bit     [ 4:0] win_lock            [4];
+    bit            manual_req          [4] [5];
+    bit     [ 9:0] manual_lag          [4] [5];
+    bit            win_st_cmd_err      [4];
+    bit            win_st_move_cancel  [4];
+    bit     [15:0] move_count          [4];
+
+    // link monitor
+    bit     [ 4:0] mon_mse_w;
+    bit            mon_auto;
+    bit            mon_detect;
+    bit     [ 3:0] mon_det_w;
+    bit     [15:0] mon_det_start;
+    bit     [19:0] mon_ref;
+    bit            mon_restart;
 
     // APB response latched in the setup phase
     bit     [31:0] read_latched;
@@ -154,16 +209,47 @@ package apd_regs_model_pkg;
         lane_map[p]   = 2'(p);
         clip_count[p] = 0;
       end
-      st_clip      = 0;
-      st_sat       = 0;
-      st_cmd_err   = 0;
-      coef_class   = 0;
-      coef_pair    = 0;
-      coef_path    = 0;
-      coef_tap     = 0;
-      read_latched = 0;
-      err_latched  = 0;
-      acc_req      = 0;
+      st_clip             = 0;
+      st_sat              = 0;
+      st_cmd_err          = 0;
+      coef_class          = 0;
+      coef_pair           = 0;
+      coef_path           = 0;
+      coef_tap            = 0;
+      placer_enable       = 0;
+      placer_dwell        = 32;
+      placer_sweep_dwell  = 8;
+      placer_shadow_dwell = 64;
+      placer_thresh       = 4096;
+      placer_keep         = 256;
+      placer_shift        = 6;
+      placer_hold         = 2;
+      fext_dwell          = 256;
+      win_cmd_go          = 0;
+      win_cmd_pair        = 0;
+      win_cmd_op          = 0;
+      win_cmd_src         = 0;
+      win_cmd_dst         = 0;
+      for (int p = 0; p < 4; p++) begin
+        win_lock[p]           = 0;
+        win_st_cmd_err[p]     = 0;
+        win_st_move_cancel[p] = 0;
+        move_count[p]         = 0;
+        for (int w = 0; w < 5; w++) begin
+          manual_req[p][w] = 0;
+          manual_lag[p][w] = 0;
+        end
+      end
+      mon_mse_w     = 10;
+      mon_auto      = 0;
+      mon_detect    = 1;
+      mon_det_w     = 10;
+      mon_det_start = 64;
+      mon_ref       = 11115;
+      mon_restart   = 0;
+      read_latched  = 0;
+      err_latched   = 0;
+      acc_req       = 0;
     endfunction
 
     function void reset_cadence();
@@ -205,6 +291,39 @@ package apd_regs_model_pkg;
 
     function bit [31:0] word_coef_addr();
       return {13'd0, coef_class, 2'd0, coef_pair, coef_path, coef_tap};
+    endfunction
+
+    function bit [31:0] word_placer_ctrl();
+      return {placer_shadow_dwell, placer_sweep_dwell, placer_dwell, 7'd0, placer_enable};
+    endfunction
+
+    function bit [31:0] word_win_cmd();
+      return {
+        win_cmd_go, 17'd0, win_cmd_op, 2'd0, win_cmd_pair, 1'b0, win_cmd_src, 1'b0, win_cmd_dst
+      };
+    endfunction
+
+    function bit [31:0] word_win_ctrl(int p, input model_in_t in);
+      return {
+        1'b0,
+        in.win_victim[p],
+        3'd0,
+        in.win_move_busy[p],
+        3'd0,
+        in.win_settling[p],
+        5'd0,
+        in.win_shadow[p],
+        3'd0,
+        win_lock[p]
+      };
+    endfunction
+
+    function bit [31:0] word_mon_ctrl();
+      return {mon_det_start, mon_det_w, 2'd0, mon_detect, mon_auto, 3'd0, mon_mse_w};
+    endfunction
+
+    function bit [31:0] word_win_status(int p);
+      return {move_count[p], 14'd0, win_st_move_cancel[p], win_st_cmd_err[p]};
     endfunction
 
     // mapped, read-only and COEF_DATA flags with the read value of one offset
@@ -275,6 +394,54 @@ package apd_regs_model_pkg;
         n         = (offset - 12'h100) / 4;
         value     = sext(32'(in.dfe[n/16][n%16]), 14);
         read_only = 1;
+      end else if (offset == 12'h200) begin
+        value = word_placer_ctrl();
+      end else if (offset == 12'h204) begin
+        value = 32'(placer_thresh);
+      end else if (offset == 12'h208) begin
+        value = 32'(placer_keep);
+      end else if (offset == 12'h20C) begin
+        value = {20'd0, placer_hold, 4'd0, placer_shift};
+      end else if (offset == 12'h210) begin
+        value = word_win_cmd();
+      end else if (offset == 12'h214) begin
+        value = 32'(fext_dwell);
+      end else if (offset == 12'h220) begin
+        value = word_mon_ctrl();
+      end else if (offset == 12'h224) begin
+        value = 32'(mon_ref);
+      end else if (offset == 12'h228) begin
+        value     = 32'(in.mon_status);
+        read_only = 1;
+      end else if (offset == 12'h22C) begin
+        value     = {24'd0, in.mon_lanes[3], in.mon_lanes[2], in.mon_lanes[1], in.mon_lanes[0]};
+        read_only = 1;
+      end else if (offset == 12'h230) begin
+        for (int p = 0; p < 4; p++) value[8*p+:8] = 8'(in.mon_skew[p]);
+        read_only = 1;
+      end else if (offset >= 12'h340 && offset < 12'h360) begin
+        int p;
+        p = (offset - 12'h340) / 8;
+        if (offset[2]) value = sext(32'(in.mon_margin[p]), 12);
+        else value = 32'(in.mon_mse[p]);
+        read_only = 1;
+      end else if (offset >= 12'h240 && offset < 12'h340) begin
+        int p;
+        int r;
+        p = (offset - 12'h240) / 12'h40;
+        r = ((offset - 12'h240) % 12'h40) / 4;
+        if (r < 5) begin
+          value = 32'(in.win_lag[p][r]);
+        end else if (r == 5) begin
+          value = word_win_ctrl(p, in);
+        end else if (r == 6) begin
+          value = word_win_status(p);
+        end else if (r >= 8 && r < 12) begin
+          value     = {in.placer_energy[p][r-8], 2'd0, in.placer_bin[p][r-8]};
+          read_only = 1;
+        end else begin
+          mapped = 0;
+        end
       end else begin
         mapped = 0;
       end
@@ -339,7 +506,7 @@ package apd_regs_model_pkg;
       next_err     = err_latched;
       if (in.psel && !in.penable) begin
         bit reject;
-        reject       = soft_rst || !run_seen(in) || coef_class >= 4;
+        reject       = soft_rst || !run_seen(in) || coef_class > LAST_CLASS;
         next_read    = value;
         next_err     = !mapped || (in.pwrite && read_only) || (coef_data && reject);
         next_acc_req = mapped && coef_data && !reject;
@@ -411,6 +578,14 @@ package apd_regs_model_pkg;
       if (out.cmd_taken) cmd_go = 0;
       if (out.sched_taken) sched_armed = 0;
 
+      // window handshakes: GO and pending placements clear when taken
+      if (in.win_cmd_taken[win_cmd_pair]) win_cmd_go = 0;
+      for (int p = 0; p < 4; p++) begin
+        for (int w = 0; w < 5; w++) begin
+          if (in.win_manual_taken[p][w]) manual_req[p][w] = 0;
+        end
+      end
+
       // status, cleared while the soft reset bit is set
       if (write && in.paddr == 12'h080) clear = in.pwdata & mask;
       if (soft_rst) begin
@@ -424,6 +599,23 @@ package apd_regs_model_pkg;
         st_cmd_err = (st_cmd_err & ~clear[16]) | out.cmd_err;
         for (int p = 0; p < 4; p++) begin
           if (in.clip_event[p] && clip_count[p] != 16'hFFFF) clip_count[p]++;
+        end
+      end
+
+      // window status, cleared while the soft reset bit is set
+      for (int p = 0; p < 4; p++) begin
+        bit [31:0] win_clear;
+        win_clear = 0;
+        if (write && in.paddr == 12'h258 + 12'(64 * p)) win_clear = in.pwdata & mask;
+        if (soft_rst) begin
+          win_st_cmd_err[p]     = 0;
+          win_st_move_cancel[p] = 0;
+          move_count[p]         = 0;
+        end else begin
+          win_st_cmd_err[p] = (win_st_cmd_err[p] && !win_clear[0]) || in.win_cmd_err[p];
+          win_st_move_cancel[p] = (win_st_move_cancel[p] && !win_clear[1]) ||
+              in.win_move_cancelled[p];
+          if (in.win_move_done[p]) move_count[p]++;
         end
       end
 
@@ -457,6 +649,34 @@ package apd_regs_model_pkg;
             coef_path  = merged[11:10];
             coef_tap   = merged[9:0];
           end
+          12'h200: begin
+            placer_enable       = merged[0];
+            placer_dwell        = merged[15:8];
+            placer_sweep_dwell  = merged[23:16];
+            placer_shadow_dwell = merged[31:24];
+          end
+          12'h204: placer_thresh = merged[23:0];
+          12'h208: placer_keep = merged[15:0];
+          12'h20C: begin
+            placer_shift = merged[3:0];
+            placer_hold  = merged[11:8];
+          end
+          12'h210: begin
+            win_cmd_dst  = merged[2:0];
+            win_cmd_src  = merged[6:4];
+            win_cmd_pair = merged[9:8];
+            win_cmd_op   = merged[13:12];
+            if (in.pstrb[3]) win_cmd_go = in.pwdata[31];
+          end
+          12'h214: fext_dwell = merged[15:0];
+          12'h220: begin
+            mon_mse_w     = merged[4:0];
+            mon_auto      = merged[8];
+            mon_detect    = merged[9];
+            mon_det_w     = merged[15:12];
+            mon_det_start = merged[31:16];
+          end
+          12'h224: mon_ref = merged[19:0];
           default: begin
             if (in.paddr >= 12'h020 && in.paddr <= 12'h034) begin
               index        = (in.paddr - 12'h020) / 4;
@@ -466,9 +686,31 @@ package apd_regs_model_pkg;
               mu_train[index] = merged[4:0];
               mu_track[index] = merged[12:8];
               leak[index]     = merged[20:16];
+            end else if (in.paddr >= 12'h240 && in.paddr < 12'h340) begin
+              int p;
+              int r;
+              p = (in.paddr - 12'h240) / 12'h40;
+              r = ((in.paddr - 12'h240) % 12'h40) / 4;
+              // a placement needs a strobe on a lag byte
+              if (r < 5 && in.pstrb[1:0] != 0) begin
+                manual_req[p][r] = 1;
+                manual_lag[p][r] = (merged[9:0] > LAG_MAX) ? 10'(LAG_MAX) : merged[9:0];
+              end else if (r == 5) begin
+                win_lock[p] = merged[4:0];
+              end
             end
           end
         endcase
+      end
+      // a detection restarts on a MON_CTRL write with byte 1 strobed and DETECT set
+      mon_restart = write && in.paddr == 12'h220 && in.pstrb[1] && in.pwdata[9];
+
+      // the monitor's found values replace a write in the same cycle
+      if (in.mon_apply) begin
+        for (int p = 0; p < 4; p++) begin
+          deskew[p]   = in.mon_apply_deskew[p];
+          lane_map[p] = in.mon_apply_lane_map[p];
+        end
       end
       acc_req      = next_acc_req;
       read_latched = next_read;

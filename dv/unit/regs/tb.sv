@@ -32,6 +32,23 @@ module tb;
   localparam bit [11:0] A_COEF_ADDR = 12'h0C0;
   localparam bit [11:0] A_COEF_DATA = 12'h0C4;
   localparam bit [11:0] A_DFE_TAP = 12'h100;
+  localparam bit [11:0] A_PLACER_CTRL = 12'h200;
+  localparam bit [11:0] A_PLACER_THRESH = 12'h204;
+  localparam bit [11:0] A_PLACER_KEEP = 12'h208;
+  localparam bit [11:0] A_PLACER_MISC = 12'h20C;
+  localparam bit [11:0] A_WIN_CMD = 12'h210;
+  localparam bit [11:0] A_FEXT_CTRL = 12'h214;
+  localparam bit [11:0] A_WIN_BASE = 12'h240;
+  localparam bit [11:0] A_WIN_END = 12'h340;
+  localparam bit [11:0] A_MON_CTRL = 12'h220;
+  localparam bit [11:0] A_MON_REF = 12'h224;
+  localparam bit [11:0] A_MON_STATUS = 12'h228;
+  localparam bit [11:0] A_MON_LANES = 12'h22C;
+  localparam bit [11:0] A_MON_SKEW = 12'h230;
+  localparam bit [11:0] A_MSE = 12'h340;
+  localparam bit [11:0] A_MARGIN = 12'h344;
+  localparam bit [11:0] A_DESKEW = 12'h078;
+  localparam bit [11:0] A_LANE_MAP = 12'h07C;
 
   localparam bit [31:0] GO = 32'h8000_0000;
 
@@ -109,9 +126,78 @@ module tb;
   logic         [           31:0]                     symbol_count;
   logic                                               regfile_run;
 
-  assign clip_event  = clip_rand | clip_dir;
-  assign sat_event   = sat_rand | sat_dir;
-  assign regfile_run = run_force ? run_value : run;
+  // window and placer registers
+  logic                                               placer_enable;
+  logic         [            7:0]                     placer_dwell;
+  logic         [            7:0]                     placer_sweep_dwell;
+  logic         [            7:0]                     placer_shadow_dwell;
+  logic         [           23:0]                     placer_thresh;
+  logic         [           15:0]                     placer_keep;
+  logic         [            3:0]                     placer_shift;
+  logic         [            3:0]                     placer_hold;
+  logic         [           15:0]                     fext_dwell;
+  logic         [            3:0][         4:0]       win_lock;
+  logic         [            3:0][         4:0]       win_manual_req;
+  logic         [            3:0][         4:0][ 9:0] win_manual_lag;
+  logic         [            3:0][         4:0]       win_manual_taken;
+  logic                                               win_cmd_req;
+  logic         [            1:0]                     win_cmd_pair;
+  win_op_e                                            win_cmd_op;
+  logic         [            2:0]                     win_cmd_src;
+  logic         [            2:0]                     win_cmd_dst;
+  logic         [            3:0]                     win_cmd_taken;
+  logic         [            3:0]                     win_cmd_err;
+  logic         [            3:0][         4:0][ 9:0] win_lag;
+  logic         [            3:0][         2:0]       win_shadow;
+  logic         [            3:0][         2:0]       win_victim;
+  logic         [            3:0][         4:0]       win_settling;
+  logic         [            3:0]                     win_move_busy;
+  logic         [            3:0]                     win_move_done;
+  logic         [            3:0]                     win_move_cancelled;
+  logic         [            3:0][         3:0][ 5:0] placer_bin;
+  logic         [            3:0][         3:0][23:0] placer_energy;
+
+  // link monitor registers and stand-in
+  logic         [            4:0]                     mon_mse_w;
+  logic                                               mon_auto;
+  logic                                               mon_detect;
+  logic                                               mon_detect_restart;
+  logic         [            3:0]                     mon_det_w;
+  logic         [           15:0]                     mon_det_start;
+  logic         [           19:0]                     mon_ref;
+  logic         [            3:0][        19:0]       mon_mse;
+  logic         [            3:0][        11:0]       mon_margin;
+  logic         [            4:0]                     mon_status;
+  logic         [            3:0][         1:0]       mon_lanes;
+  logic         [            3:0][         4:0]       mon_skew;
+  logic                                               mon_apply;
+  logic                                               mon_apply_rand;
+  logic                                               mon_apply_dir;
+  logic         [            3:0][         4:0]       mon_apply_deskew;
+  logic         [            3:0][         1:0]       mon_apply_lane_map;
+
+  // window pair stand-in: random pulses ORed with directed ones
+  logic         [            3:0][         4:0]       manual_taken_rand;
+  logic         [            3:0][         4:0]       manual_taken_dir;
+  logic         [            3:0]                     cmd_taken_rand;
+  logic         [            3:0]                     cmd_taken_dir;
+  logic         [            3:0]                     cmd_err_rand;
+  logic         [            3:0]                     cmd_err_dir;
+  logic         [            3:0]                     move_done_rand;
+  logic         [            3:0]                     move_done_dir;
+  logic         [            3:0]                     move_cancel_rand;
+  logic         [            3:0]                     move_cancel_dir;
+
+  assign win_manual_taken   = manual_taken_rand | manual_taken_dir;
+  assign win_cmd_taken      = cmd_taken_rand | cmd_taken_dir;
+  assign win_cmd_err        = cmd_err_rand | cmd_err_dir;
+  assign win_move_done      = move_done_rand | move_done_dir;
+  assign win_move_cancelled = move_cancel_rand | move_cancel_dir;
+
+  assign clip_event         = clip_rand | clip_dir;
+  assign sat_event          = sat_rand | sat_dir;
+  assign regfile_run        = run_force ? run_value : run;
+  assign mon_apply          = mon_apply_rand | mon_apply_dir;
 
   // ===========================================================================
   // Units under test
@@ -154,58 +240,106 @@ module tb;
   );
 
   apd_regfile u_regfile (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_psel        (psel),
-      .i_penable     (penable),
-      .i_pwrite      (pwrite),
-      .i_paddr       (paddr),
-      .i_pwdata      (pwdata),
-      .i_pstrb       (pstrb),
-      .i_pprot       (pprot),
-      .o_prdata      (prdata),
-      .o_pready      (pready),
-      .o_pslverr     (pslverr),
-      .o_soft_rst    (soft_rst),
-      .o_freeze      (freeze),
-      .o_mode_req    (mode_req),
-      .o_master      (master),
-      .o_cmd_go      (cmd_go),
-      .o_cmd_target  (cmd_target),
-      .o_sched_armed (sched_armed),
-      .o_sched_target(sched_target),
-      .o_sched_symbol(sched_symbol),
-      .o_dwell       (dwell),
-      .o_step_cfg    (step_cfg),
-      .o_gain_init   (gain_init),
-      .o_agc_shift   (agc_shift),
-      .o_agc_dwell   (agc_dwell),
-      .o_offset_shift(offset_shift),
-      .o_clip_window (clip_window),
-      .o_soft_scale  (soft_scale),
-      .o_pi_code     (pi_code),
-      .o_deskew      (deskew),
-      .o_lane_map    (lane_map),
-      .i_cmd_taken   (cmd_taken),
-      .i_sched_taken (sched_taken),
-      .i_state       (state),
-      .i_mode_active (mode_active),
-      .i_flush       (flush),
-      .i_run         (regfile_run),
-      .i_symbol_count(symbol_count),
-      .i_clip_event  (clip_event),
-      .i_sat_event   (sat_event),
-      .i_cmd_err     (cmd_err),
-      .i_gain        (gain),
-      .i_offset      (offset),
-      .i_dfe_taps    (dfe_taps),
-      .o_acc_req     (acc_req),
-      .o_acc_addr    (acc_addr),
-      .o_acc_we      (acc_we),
-      .o_acc_wdata   (acc_wdata),
-      .i_acc_done    (acc_done),
-      .i_acc_err     (acc_err),
-      .i_acc_rdata   (acc_rdata)
+      .i_clk                (clk),
+      .i_rst_n              (rst_n),
+      .i_psel               (psel),
+      .i_penable            (penable),
+      .i_pwrite             (pwrite),
+      .i_paddr              (paddr),
+      .i_pwdata             (pwdata),
+      .i_pstrb              (pstrb),
+      .i_pprot              (pprot),
+      .o_prdata             (prdata),
+      .o_pready             (pready),
+      .o_pslverr            (pslverr),
+      .o_soft_rst           (soft_rst),
+      .o_freeze             (freeze),
+      .o_mode_req           (mode_req),
+      .o_master             (master),
+      .o_cmd_go             (cmd_go),
+      .o_cmd_target         (cmd_target),
+      .o_sched_armed        (sched_armed),
+      .o_sched_target       (sched_target),
+      .o_sched_symbol       (sched_symbol),
+      .o_dwell              (dwell),
+      .o_step_cfg           (step_cfg),
+      .o_gain_init          (gain_init),
+      .o_agc_shift          (agc_shift),
+      .o_agc_dwell          (agc_dwell),
+      .o_offset_shift       (offset_shift),
+      .o_clip_window        (clip_window),
+      .o_soft_scale         (soft_scale),
+      .o_pi_code            (pi_code),
+      .o_deskew             (deskew),
+      .o_lane_map           (lane_map),
+      .i_cmd_taken          (cmd_taken),
+      .i_sched_taken        (sched_taken),
+      .i_state              (state),
+      .i_mode_active        (mode_active),
+      .i_flush              (flush),
+      .i_run                (regfile_run),
+      .i_symbol_count       (symbol_count),
+      .i_clip_event         (clip_event),
+      .i_sat_event          (sat_event),
+      .i_cmd_err            (cmd_err),
+      .i_gain               (gain),
+      .i_offset             (offset),
+      .i_dfe_taps           (dfe_taps),
+      .o_acc_req            (acc_req),
+      .o_acc_addr           (acc_addr),
+      .o_acc_we             (acc_we),
+      .o_acc_wdata          (acc_wdata),
+      .i_acc_done           (acc_done),
+      .i_acc_err            (acc_err),
+      .i_acc_rdata          (acc_rdata),
+      .o_placer_enable      (placer_enable),
+      .o_placer_dwell       (placer_dwell),
+      .o_placer_sweep_dwell (placer_sweep_dwell),
+      .o_placer_shadow_dwell(placer_shadow_dwell),
+      .o_placer_thresh      (placer_thresh),
+      .o_placer_keep        (placer_keep),
+      .o_placer_shift       (placer_shift),
+      .o_placer_hold        (placer_hold),
+      .o_fext_dwell         (fext_dwell),
+      .o_win_lock           (win_lock),
+      .o_win_manual_req     (win_manual_req),
+      .o_win_manual_lag     (win_manual_lag),
+      .i_win_manual_taken   (win_manual_taken),
+      .o_win_cmd_req        (win_cmd_req),
+      .o_win_cmd_pair       (win_cmd_pair),
+      .o_win_cmd_op         (win_cmd_op),
+      .o_win_cmd_src        (win_cmd_src),
+      .o_win_cmd_dst        (win_cmd_dst),
+      .i_win_cmd_taken      (win_cmd_taken),
+      .i_win_cmd_err        (win_cmd_err),
+      .i_win_lag            (win_lag),
+      .i_win_shadow         (win_shadow),
+      .i_win_victim         (win_victim),
+      .i_win_settling       (win_settling),
+      .i_win_move_busy      (win_move_busy),
+      .i_win_move_done      (win_move_done),
+      .i_win_move_cancelled (win_move_cancelled),
+      .i_placer_bin         (placer_bin),
+      .i_placer_energy      (placer_energy),
+      .o_mon_mse_w          (mon_mse_w),
+      .o_mon_auto           (mon_auto),
+      .o_mon_detect         (mon_detect),
+      .o_mon_detect_restart (mon_detect_restart),
+      .o_mon_det_w          (mon_det_w),
+      .o_mon_det_start      (mon_det_start),
+      .o_mon_ref            (mon_ref),
+      .i_mon_mse            (mon_mse),
+      .i_mon_margin         (mon_margin),
+      .i_mon_done           (mon_status[0]),
+      .i_mon_skew_err       (mon_status[1]),
+      .i_mon_lane_err       (mon_status[2]),
+      .i_mon_applied        (mon_status[3]),
+      .i_mon_busy           (mon_status[4]),
+      .i_mon_lanes          (mon_lanes),
+      .i_mon_skew           (mon_skew),
+      .i_mon_apply          (mon_apply),
+      .i_mon_apply_deskew   (mon_apply_deskew),
+      .i_mon_apply_lane_map (mon_apply_lane_map)
   );
 
   // ===========================================================================
@@ -217,23 +351,43 @@ module tb;
 
   function automatic model_in_t sample ();
     model_in_t in;
-    in.rst_n      = rst_n;
-    in.psel       = psel;
-    in.penable    = penable;
-    in.pwrite     = pwrite;
-    in.paddr      = paddr;
-    in.pwdata     = pwdata;
-    in.pstrb      = pstrb;
-    in.clip_event = clip_event;
-    in.sat_event  = sat_event;
-    in.gain       = gain;
-    in.offset     = offset;
-    in.dfe        = dfe_taps;
-    in.acc_done   = acc_done;
-    in.acc_err    = acc_err;
-    in.acc_rdata  = acc_rdata;
-    in.run_force  = run_force;
-    in.run_value  = run_value;
+    in.rst_n              = rst_n;
+    in.psel               = psel;
+    in.penable            = penable;
+    in.pwrite             = pwrite;
+    in.paddr              = paddr;
+    in.pwdata             = pwdata;
+    in.pstrb              = pstrb;
+    in.clip_event         = clip_event;
+    in.sat_event          = sat_event;
+    in.gain               = gain;
+    in.offset             = offset;
+    in.dfe                = dfe_taps;
+    in.acc_done           = acc_done;
+    in.acc_err            = acc_err;
+    in.acc_rdata          = acc_rdata;
+    in.run_force          = run_force;
+    in.run_value          = run_value;
+    in.win_manual_taken   = win_manual_taken;
+    in.win_cmd_taken      = win_cmd_taken;
+    in.win_cmd_err        = win_cmd_err;
+    in.win_lag            = win_lag;
+    in.win_shadow         = win_shadow;
+    in.win_victim         = win_victim;
+    in.win_settling       = win_settling;
+    in.win_move_busy      = win_move_busy;
+    in.win_move_done      = win_move_done;
+    in.win_move_cancelled = win_move_cancelled;
+    in.placer_bin         = placer_bin;
+    in.placer_energy      = placer_energy;
+    in.mon_mse            = mon_mse;
+    in.mon_margin         = mon_margin;
+    in.mon_status         = mon_status;
+    in.mon_lanes          = mon_lanes;
+    in.mon_skew           = mon_skew;
+    in.mon_apply          = mon_apply;
+    in.mon_apply_deskew   = mon_apply_deskew;
+    in.mon_apply_lane_map = mon_apply_lane_map;
     return in;
   endfunction
 
@@ -297,6 +451,37 @@ module tb;
       check_value($sformatf("o_lane_map[%0d]", p), lane_map[p], model.lane_map[p]);
     end
 
+    check_value("o_placer_enable", placer_enable, model.placer_enable);
+    check_value("o_placer_dwell", placer_dwell, model.placer_dwell);
+    check_value("o_placer_sweep_dwell", placer_sweep_dwell, model.placer_sweep_dwell);
+    check_value("o_placer_shadow_dwell", placer_shadow_dwell, model.placer_shadow_dwell);
+    check_value("o_placer_thresh", placer_thresh, model.placer_thresh);
+    check_value("o_placer_keep", placer_keep, model.placer_keep);
+    check_value("o_placer_shift", placer_shift, model.placer_shift);
+    check_value("o_placer_hold", placer_hold, model.placer_hold);
+    check_value("o_mon_mse_w", mon_mse_w, model.mon_mse_w);
+    check_value("o_mon_auto", mon_auto, model.mon_auto);
+    check_value("o_mon_detect", mon_detect, model.mon_detect);
+    check_value("o_mon_detect_restart", mon_detect_restart, model.mon_restart);
+    check_value("o_mon_det_w", mon_det_w, model.mon_det_w);
+    check_value("o_mon_det_start", mon_det_start, model.mon_det_start);
+    check_value("o_mon_ref", mon_ref, model.mon_ref);
+    check_value("o_fext_dwell", fext_dwell, model.fext_dwell);
+    check_value("o_win_cmd_req", win_cmd_req, model.win_cmd_go);
+    check_value("o_win_cmd_pair", win_cmd_pair, model.win_cmd_pair);
+    check_value("o_win_cmd_op", win_cmd_op, model.win_cmd_op);
+    check_value("o_win_cmd_src", win_cmd_src, model.win_cmd_src);
+    check_value("o_win_cmd_dst", win_cmd_dst, model.win_cmd_dst);
+    for (int p = 0; p < 4; p++) begin
+      check_value($sformatf("o_win_lock[%0d]", p), win_lock[p], model.win_lock[p]);
+      for (int w = 0; w < 5; w++) begin
+        check_value($sformatf("o_win_manual_req[%0d][%0d]", p, w), win_manual_req[p][w],
+                    model.manual_req[p][w]);
+        check_value($sformatf("o_win_manual_lag[%0d][%0d]", p, w), win_manual_lag[p][w],
+                    model.manual_lag[p][w]);
+      end
+    end
+
     if (psel && penable) begin
       check_value("o_pready", pready, mo.pready);
       if (pready) begin
@@ -325,6 +510,11 @@ module tb;
   int       cov_w1c_set;
   int       cov_all_due;
   int       cov_run_drop;
+  int       cov_lag_write_take;
+  int       cov_win_cmd_write_take;
+  int       cov_win_w1c_set;
+  int       cov_apply_write;
+  int       mon_restarts_seen;
   bit       last_frame_end;
   int       last_state;
   bit       last_rst_n;
@@ -339,6 +529,22 @@ module tb;
       if (psel && penable && pwrite && pready && paddr == A_STATUS &&
           (({15'd0, cmd_err, 2'd0, sat_event, 4'd0, clip_event} & pwdata) != 0))
         cov_w1c_set++;
+      if (psel && penable && pwrite && pready && paddr >= A_WIN_BASE && paddr < A_WIN_END &&
+          paddr[5:2] < 5 && pstrb[1:0] != 0 &&
+          win_manual_taken[(paddr-A_WIN_BASE)/64][3'(paddr[5:2])])
+        cov_lag_write_take++;
+      if (psel && penable && pwrite && pready && paddr == A_WIN_CMD && pstrb[3] && pwdata[31] &&
+          win_cmd_taken != 0)
+        cov_win_cmd_write_take++;
+      if (psel && penable && pwrite && pready && paddr >= A_WIN_BASE && paddr < A_WIN_END &&
+          paddr[5:2] == 6 && pstrb[0] &&
+          (({win_move_cancelled[(paddr-A_WIN_BASE)/64], win_cmd_err[(paddr-A_WIN_BASE)/64]} &
+            pwdata[1:0]) != 0))
+        cov_win_w1c_set++;
+      if (psel && penable && pwrite && pready && (paddr == 12'h078 || paddr == 12'h07C) &&
+          mon_apply)
+        cov_apply_write++;
+      if (mon_detect_restart) mon_restarts_seen++;
       if (frame_end && run && cmd_go && model.schedule_due() && dwell[state] != 0 &&
           model.frames + 1 >= int'(dwell[state]) && state != ST_DATA)
         cov_all_due++;
@@ -376,6 +582,98 @@ module tb;
       end
     end
   end
+
+  // ===========================================================================
+  // Window pair and placer stand-in
+  // ===========================================================================
+  bit win_auto;
+
+  initial begin
+    manual_taken_rand = '0;
+    cmd_taken_rand    = '0;
+    cmd_err_rand      = '0;
+    move_done_rand    = '0;
+    move_cancel_rand  = '0;
+    win_lag           = '0;
+    win_shadow        = '0;
+    win_victim        = '0;
+    win_settling      = '0;
+    win_move_busy     = '0;
+    placer_bin        = '0;
+    placer_energy     = '0;
+    for (int p = 0; p < 4; p++) begin
+      win_shadow[p] = 3'd4;
+      for (int w = 0; w < 5; w++) win_lag[p][w] = 10'(192 + 24 * w);
+    end
+    forever begin
+      @(posedge clk);
+      #1;
+      // a pair takes only what the registers present to it
+      for (int p = 0; p < 4; p++) begin
+        for (int w = 0; w < 5; w++) begin
+          manual_taken_rand[p][w] = win_auto && run && win_manual_req[p][w] && ($urandom % 6 == 0);
+        end
+        move_done_rand[p]   = (event_rate > 0) && ($urandom % event_rate == 0);
+        move_cancel_rand[p] = (event_rate > 0) && ($urandom % event_rate == 0);
+      end
+      cmd_taken_rand = '0;
+      cmd_err_rand   = '0;
+      if (win_auto && run && win_cmd_req && (cmd_taken_dir == '0) && ($urandom % 6 == 0)) begin
+        cmd_taken_rand[win_cmd_pair] = 1'b1;
+        cmd_err_rand[win_cmd_pair]   = 1'($urandom);
+      end
+      if (live_random) begin
+        win_lag[$urandom%4][$urandom%5]       = 10'($urandom);
+        win_shadow[$urandom%4]                = 3'($urandom);
+        win_victim[$urandom%4]                = 3'($urandom);
+        win_settling[$urandom%4]              = 5'($urandom);
+        win_move_busy[$urandom%4]             = 1'($urandom);
+        placer_bin[$urandom%4][$urandom%4]    = 6'($urandom);
+        placer_energy[$urandom%4][$urandom%4] = 24'($urandom);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Link monitor stand-in
+  // ===========================================================================
+  initial begin
+    mon_mse            = '0;
+    mon_margin         = '0;
+    mon_status         = '0;
+    mon_lanes          = '0;
+    mon_skew           = '0;
+    mon_apply_rand     = 0;
+    mon_apply_deskew   = '0;
+    mon_apply_lane_map = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      mon_apply_rand = (event_rate > 0) && ($urandom % event_rate == 0);
+      if (live_random) begin
+        mon_mse[$urandom%4]            = 20'($urandom);
+        mon_margin[$urandom%4]         = 12'($urandom);
+        mon_status                     = 5'($urandom);
+        mon_lanes[$urandom%4]          = 2'($urandom);
+        mon_skew[$urandom%4]           = 5'($urandom);
+        mon_apply_deskew[$urandom%4]   = 5'($urandom % 17);
+        mon_apply_lane_map[$urandom%4] = 2'($urandom);
+      end
+    end
+  end
+
+  // read value of the registers that show the monitor's results
+  function automatic bit [31:0] mon_live_word(input bit [11:0] offset);
+    int p;
+    if (offset == 12'h228) return 32'(mon_status);
+    if (offset == 12'h22C) return {24'd0, mon_lanes[3], mon_lanes[2], mon_lanes[1], mon_lanes[0]};
+    if (offset == 12'h230) begin
+      return {3'd0, mon_skew[3], 3'd0, mon_skew[2], 3'd0, mon_skew[1], 3'd0, mon_skew[0]};
+    end
+    p = (offset - 12'h340) / 8;
+    if (offset[2]) return 32'(signed'(mon_margin[p]));
+    return 32'(mon_mse[p]);
+  endfunction
 
   // ===========================================================================
   // Coefficient channel stand-in
@@ -438,9 +736,14 @@ module tb;
   // ===========================================================================
   // APB driver
   // ===========================================================================
-  bit [3:0] hook_clip;
-  bit [5:0] hook_sat;
-  int       last_waits;
+  bit [3:0]      hook_clip;
+  bit            hook_mon_apply;
+  bit [5:0]      hook_sat;
+  bit [3:0][4:0] hook_manual_taken;
+  bit [3:0]      hook_cmd_taken;
+  bit [3:0]      hook_cmd_err;
+  bit [3:0]      hook_move_cancel;
+  int            last_waits;
 
   // start with now set to drive the setup phase in the current cycle
   task automatic apb(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
@@ -460,10 +763,15 @@ module tb;
     pprot   = 3'($urandom);
     @(posedge clk);
     #1;
-    penable  = 1;
-    clip_dir = hook_clip;
-    sat_dir  = hook_sat;
-    waits    = 0;
+    penable          = 1;
+    clip_dir         = hook_clip;
+    sat_dir          = hook_sat;
+    manual_taken_dir = hook_manual_taken;
+    cmd_taken_dir    = hook_cmd_taken;
+    cmd_err_dir      = hook_cmd_err;
+    move_cancel_dir  = hook_move_cancel;
+    mon_apply_dir    = hook_mon_apply;
+    waits            = 0;
     forever begin
       @(negedge clk);
       if (pready) break;
@@ -475,16 +783,26 @@ module tb;
     last_waits = waits;
     @(posedge clk);
     #1;
-    psel      = 0;
-    penable   = 0;
-    pwrite    = 1'($urandom);
-    paddr     = 12'($urandom);
-    pwdata    = $urandom;
-    pstrb     = 4'($urandom);
-    clip_dir  = '0;
-    sat_dir   = '0;
-    hook_clip = '0;
-    hook_sat  = '0;
+    psel              = 0;
+    penable           = 0;
+    pwrite            = 1'($urandom);
+    paddr             = 12'($urandom);
+    pwdata            = $urandom;
+    pstrb             = 4'($urandom);
+    clip_dir          = '0;
+    sat_dir           = '0;
+    hook_clip         = '0;
+    hook_sat          = '0;
+    mon_apply_dir     = '0;
+    hook_mon_apply    = '0;
+    manual_taken_dir  = '0;
+    cmd_taken_dir     = '0;
+    cmd_err_dir       = '0;
+    move_cancel_dir   = '0;
+    hook_manual_taken = '0;
+    hook_cmd_taken    = '0;
+    hook_cmd_err      = '0;
+    hook_move_cancel  = '0;
   endtask
 
   task automatic wr(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb = 4'hF,
@@ -568,10 +886,12 @@ module tb;
   // ===========================================================================
   // Register table from the interface datasheet
   // ===========================================================================
+  // LAG reads the lag in use and requests a placement on a write
   typedef enum int {
     RO,
     RW,
-    W1C
+    W1C,
+    LAG
   } access_e;
 
   typedef struct {
@@ -619,6 +939,58 @@ module tb;
     for (int p = 0; p < 4; p++) add(A_OFFSET + 12'(4 * p), RO, 32'h0, '1, 1);
     add(A_COEF_ADDR, RW, 32'h0, 32'h0007_3FFF);
     for (int n = 0; n < 64; n++) add(A_DFE_TAP + 12'(4 * n), RO, 32'h0, '1, 1);
+    add(A_PLACER_CTRL, RW, 32'h4008_2000, 32'hFFFF_FF01);
+    add(A_PLACER_THRESH, RW, 32'h0000_1000, 32'h00FF_FFFF);
+    add(A_PLACER_KEEP, RW, 32'h0000_0100, 32'h0000_FFFF);
+    add(A_PLACER_MISC, RW, 32'h0000_0206, 32'h0000_0F0F);
+    add(A_WIN_CMD, RW, 32'h0, 32'h8000_3377);
+    add(A_MON_CTRL, RW, 32'h0040_A20A, 32'hFFFF_F31F);
+    add(A_MON_REF, RW, 32'h0000_2B6B, 32'h000F_FFFF);
+    add(A_MON_STATUS, RO, 32'h0, 32'h0000_001F, 1);
+    add(A_MON_LANES, RO, 32'h0, 32'h0000_00FF, 1);
+    add(A_MON_SKEW, RO, 32'h0, 32'h1F1F_1F1F, 1);
+    for (int p = 0; p < 4; p++) begin
+      add(A_MSE + 12'(8 * p), RO, 32'h0, 32'h000F_FFFF, 1);
+      add(A_MARGIN + 12'(8 * p), RO, 32'h0, '1, 1);
+    end
+    add(A_FEXT_CTRL, RW, 32'h0000_0100, 32'h0000_FFFF);
+    for (int p = 0; p < 4; p++) begin
+      for (int w = 0; w < 5; w++) add(a_win_lag(p, w), LAG, 32'h0, 32'h0000_03FF, 1);
+      // the mask covers LOCK, the other fields follow the window pair
+      add(a_win_ctrl(p), RW, 32'h0, 32'h0000_001F, 1);
+      add(a_win_status(p), W1C, 32'h0, 32'hFFFF_0003);
+      for (int i = 0; i < 4; i++) add(a_placer_bin(p, i), RO, 32'h0, '1, 1);
+    end
+  endfunction
+
+  function automatic bit [11:0] a_win_lag(input int p, input int w);
+    return A_WIN_BASE + 12'(64 * p + 4 * w);
+  endfunction
+
+  function automatic bit [11:0] a_win_ctrl(input int p);
+    return A_WIN_BASE + 12'(64 * p + 20);
+  endfunction
+
+  function automatic bit [11:0] a_win_status(input int p);
+    return A_WIN_BASE + 12'(64 * p + 24);
+  endfunction
+
+  function automatic bit [11:0] a_placer_bin(input int p, input int i);
+    return A_WIN_BASE + 12'(64 * p + 32 + 4 * i);
+  endfunction
+
+  // read value of the fields a window register takes from the window pair
+  function automatic bit [31:0] win_live_word(input bit [11:0] offset);
+    int p;
+    int r;
+    p = (offset - A_WIN_BASE) / 64;
+    r = ((offset - A_WIN_BASE) % 64) / 4;
+    if (r < 5) return 32'(win_lag[p][r]);
+    if (r == 5)
+      return (32'(win_victim[p]) << 28) | (32'(win_move_busy[p]) << 24) |
+          (32'(win_settling[p]) << 16) | (32'(win_shadow[p]) << 8);
+    if (r >= 8 && r < 12) return (32'(placer_energy[p][r-8]) << 8) | 32'(placer_bin[p][r-8]);
+    return 32'h0;
   endfunction
 
   function automatic bit [31:0] strobe_mask(input bit [3:0] strb);
@@ -654,9 +1026,14 @@ module tb;
         exp = 32'(gain[(regs[i].offset-A_GAIN)/4]);
       end else if (regs[i].offset >= A_OFFSET && regs[i].offset < A_OFFSET + 12'h10) begin
         exp = 32'(signed'(offset[(regs[i].offset-A_OFFSET)/4]));
-      end else if (regs[i].offset >= A_DFE_TAP) begin
+      end else if (regs[i].offset >= A_DFE_TAP && regs[i].offset < A_PLACER_CTRL) begin
         n   = (regs[i].offset - A_DFE_TAP) / 4;
         exp = 32'(signed'(dfe_taps[n/16][n%16]));
+      end else if ((regs[i].offset >= A_MON_STATUS && regs[i].offset <= A_MON_SKEW) ||
+                   regs[i].offset >= A_MSE) begin
+        exp = mon_live_word(regs[i].offset);
+      end else if (regs[i].offset >= A_WIN_BASE) begin
+        exp = regs[i].reset | win_live_word(regs[i].offset);
       end
       // FLUSH is checked against the model only
       rd_expect(regs[i].offset, exp, (regs[i].offset == A_STATE) ? 32'hFFFF_FEFF : '1);
@@ -670,7 +1047,7 @@ module tb;
     bit [31:0] value;
     bit [3:0] strb;
     bit err;
-    bit [11:0] unmapped[16] = '{
+    bit [11:0] unmapped[27] = '{
         12'h01C,
         12'h038,
         12'h03C,
@@ -681,12 +1058,23 @@ module tb;
         12'h09C,
         12'h0C8,
         12'h0FC,
-        12'h200,
+        12'h218,
+        12'h23C,
+        12'h25C,
+        12'h270,
+        12'h27C,
+        12'h29C,
+        12'h2B0,
+        12'h2F4,
+        12'h33C,
+        12'h360,
         12'h7F0,
         12'hFFC,
         12'h005,
         12'h102,
-        12'h083
+        12'h083,
+        12'h202,
+        12'h2A1
     };
 
     // keep the sequencer held so that GO and ARMED stay as written
@@ -708,13 +1096,16 @@ module tb;
         wr(regs[i].offset, value, strb);
         shadow[regs[i].offset] = (shadow[regs[i].offset] & ~strobe_mask(strb)) |
             (value & strobe_mask(strb));
-        rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask);
+        rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask,
+                  regs[i].live ? regs[i].mask : '1);
       end
     end
 
     // read-only registers refuse writes
     foreach (regs[i]) begin
-      if (regs[i].access != RO || ($urandom % 4 != 0 && regs[i].offset >= A_DFE_TAP)) continue;
+      if (regs[i].access != RO ||
+          ($urandom % 4 != 0 && regs[i].offset >= A_DFE_TAP && regs[i].offset < A_PLACER_CTRL))
+        continue;
       wr(regs[i].offset, $urandom, 4'hF, 1);
     end
     rd_expect(A_ID, 32'h4150_0100);
@@ -727,14 +1118,17 @@ module tb;
     end
     repeat (40) begin
       bit [11:0] addr;
-      addr = 12'h200 + 12'($urandom % 12'hE00);
+      addr = A_WIN_END + 12'($urandom % (13'h1000 - A_WIN_END));
       wr(addr, $urandom, 4'($urandom), 1);
     end
 
     // nothing moved
     foreach (regs[i]) begin
-      if (regs[i].access == RW) rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask);
+      if (regs[i].access == RW)
+        rd_expect(regs[i].offset, shadow[regs[i].offset] & regs[i].mask,
+                  regs[i].live ? regs[i].mask : '1);
     end
+    if (win_manual_req != '0) fail("a placement was requested without a WIN_LAG write");
     wr(A_CTRL, 32'h0);
     foreach (regs[i]) begin
       if (regs[i].access == RW && regs[i].offset != A_CTRL) wr(regs[i].offset, regs[i].reset);
@@ -864,12 +1258,21 @@ module tb;
     coef_access(0, 0, 4, 1, data);
     coef_access(1, 5, 0, 1, data);
 
-    // classes not built fail at once without a request
-    for (int c = 4; c < 8; c++) begin
+    // the window and FEXT classes go to the engine, undefined classes fail
+    // at once without a request
+    wr(A_COEF_ADDR, {13'd0, 3'd4, 2'd0, 2'd3, 2'd0, 10'd87});
+    coef_access(1, 32'hFFFF_F9C0, 3, 0, data);
+    coef_access(0, 0, 5, 0, data);
+    if (data != 32'hFFFF_F9C0) fail("window coefficient read back");
+    wr(A_COEF_ADDR, {13'd0, 3'd5, 2'd0, 2'd2, 2'd1, 10'd13});
+    coef_access(1, 32'h0000_0A5C, 2, 0, data);
+    coef_access(0, 0, 4, 0, data);
+    if (data != 32'h0000_0A5C) fail("FEXT coefficient read back");
+    for (int c = 6; c < 8; c++) begin
       wr(A_COEF_ADDR, {13'd0, 3'(c), 2'd0, 2'd0, 2'd0, 10'd1});
       requests = stand_requests;
       coef_access(0, 0, -1, 1, data);
-      if (stand_requests != requests || last_waits != 0) fail("class 4 to 7 made a request");
+      if (stand_requests != requests || last_waits != 0) fail("class 6 or 7 made a request");
     end
 
     // refused while SOFT_RST is set, also in the cycle right after it is
@@ -1123,8 +1526,368 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Window and placer registers
+  // ===========================================================================
+  // one cycle of directed window pair pulses
+  task automatic win_pulse(input bit [3:0][4:0] taken, input bit [3:0] cmd_taken,
+                           input bit [3:0] cmd_err, input bit [3:0] done, input bit [3:0] cancel,
+                           input int cycles = 1);
+    @(posedge clk);
+    #1;
+    manual_taken_dir = taken;
+    cmd_taken_dir    = cmd_taken;
+    cmd_err_dir      = cmd_err;
+    move_done_dir    = done;
+    move_cancel_dir  = cancel;
+    repeat (cycles) @(posedge clk);
+    #1;
+    manual_taken_dir = '0;
+    cmd_taken_dir    = '0;
+    cmd_err_dir      = '0;
+    move_done_dir    = '0;
+    move_cancel_dir  = '0;
+  endtask
+
+  function automatic bit [3:0][4:0] one_engine(input int p, input int w);
+    bit [3:0][4:0] v;
+    v       = '0;
+    v[p][w] = 1'b1;
+    return v;
+  endfunction
+
+  function automatic void expect_manual(input int p, input int w, input bit req,
+                                        input int lag = -1);
+    if (win_manual_req[p][w] != req)
+      fail($sformatf("manual request of pair %0d engine %0d is %0d", p, w, win_manual_req[p][w]));
+    if (req && lag >= 0 && win_manual_lag[p][w] != 10'(lag))
+      fail($sformatf(
+           "manual lag of pair %0d engine %0d is %0d, expected %0d", p, w, win_manual_lag[p][w], lag
+           ));
+  endfunction
+
+  function automatic void expect_cmd(input bit go, input int pair, input int op, input int src,
+                                     input int dst);
+    if (win_cmd_req != go) fail($sformatf("window command request is %0d", win_cmd_req));
+    if (go && (win_cmd_pair != 2'(pair) || int'(win_cmd_op) != op || win_cmd_src != 3'(src) ||
+               win_cmd_dst != 3'(dst)))
+      fail($sformatf(
+           "window command presented as pair %0d op %0d src %0d dst %0d",
+           win_cmd_pair,
+           win_cmd_op,
+           win_cmd_src,
+           win_cmd_dst
+           ));
+  endfunction
+
+  function automatic bit [31:0] win_cmd_word(input bit go, input int pair, input int op,
+                                             input int src, input int dst);
+    return {go, 17'd0, 2'(op), 2'd0, 2'(pair), 1'b0, 3'(src), 1'b0, 3'(dst)};
+  endfunction
+
+  // ===========================================================================
+  // Link monitor registers
+  // ===========================================================================
+  task automatic test_monitor();
+    int restarts;
+    live_random = 0;
+    event_rate  = 0;
+    wr(A_CTRL, 32'h0);
+
+    // results read as the monitor presents them, MARGIN sign-extended
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < 4; p++) begin
+      mon_mse[p]    = 20'h8_1234 + 20'(p);
+      mon_margin[p] = (p % 2) ? 12'h801 + 12'(p) : 12'h123 + 12'(p);
+      mon_lanes[p]  = 2'(3 - p);
+      mon_skew[p]   = 5'(16 + p);
+    end
+    mon_status = 5'b10110;
+    for (int p = 0; p < 4; p++) begin
+      rd_expect(A_MSE + 12'(8 * p), 32'h0008_1234 + 32'(p));
+      rd_expect(A_MARGIN + 12'(8 * p), (p % 2) ? 32'hFFFF_F801 + 32'(p) : 32'h0000_0123 + 32'(p));
+      wr(A_MSE + 12'(8 * p), '1, 4'hF, 1);
+      wr(A_MARGIN + 12'(8 * p), '1, 4'hF, 1);
+    end
+    rd_expect(A_MON_STATUS, 32'h0000_0016);
+    rd_expect(A_MON_LANES, 32'h0000_001B);
+    rd_expect(A_MON_SKEW, 32'h1312_1110);
+    wr(A_MON_STATUS, '1, 4'hF, 1);
+    wr(A_MON_LANES, '1, 4'hF, 1);
+    wr(A_MON_SKEW, '1, 4'hF, 1);
+
+    // configuration fields
+    wr(A_MON_CTRL, 32'h1234_5317);
+    rd_expect(A_MON_CTRL, 32'h1234_5317 & 32'hFFFF_F31F);
+    if (mon_mse_w != 5'h17 || !mon_auto || !mon_detect || mon_det_w != 4'h5 ||
+        mon_det_start != 16'h1234)
+      fail("MON_CTRL fields not presented as written");
+    wr(A_MON_REF, 32'hFFFF_FFFF);
+    rd_expect(A_MON_REF, 32'h000F_FFFF);
+    if (mon_ref != 20'hF_FFFF) fail("MON_REF not presented as written");
+
+    // a restart needs byte 1 strobed with DETECT written 1, one clock each
+    restarts = mon_restarts_seen;
+    wr(A_MON_CTRL, 32'h0040_A20A);
+    idle(2);
+    if (mon_restarts_seen != restarts + 1) fail("MON_CTRL write with DETECT made no restart");
+    wr(A_MON_CTRL, 32'h0040_A20A, 4'b1101);
+    wr(A_MON_CTRL, 32'h0040_A00A);
+    wr(A_MON_CTRL, 32'h0040_A20A, 4'b0010);
+    idle(2);
+    if (mon_restarts_seen != restarts + 2) fail("restart count after writes without DETECT");
+    rd_expect(A_MON_CTRL, 32'h0040_A20A);
+
+    // an apply loads DESKEW and LANE_MAP and wins over a write in that cycle
+    wr(A_DESKEW, 32'h0);
+    @(posedge clk);
+    #1;
+    mon_apply_deskew   = '{5'd16, 5'd0, 5'd7, 5'd3};
+    mon_apply_lane_map = '{2'd0, 2'd2, 2'd3, 2'd1};
+    mon_apply_dir      = 1;
+    @(posedge clk);
+    #1;
+    mon_apply_dir = 0;
+    rd_expect(A_DESKEW, 32'h1000_0703);
+    rd_expect(A_LANE_MAP, 32'h0000_002D);
+    mon_apply_deskew   = '{5'd1, 5'd2, 5'd3, 5'd4};
+    mon_apply_lane_map = '{2'd3, 2'd2, 2'd1, 2'd0};
+    hook_mon_apply     = 1;
+    wr(A_DESKEW, 32'h0505_0505);
+    rd_expect(A_DESKEW, 32'h0102_0304);
+    rd_expect(A_LANE_MAP, 32'h0000_00E4);
+    hook_mon_apply = 1;
+    wr(A_LANE_MAP, 32'h0000_0000);
+    rd_expect(A_LANE_MAP, 32'h0000_00E4);
+    wr(A_DESKEW, 32'h0);
+    wr(A_LANE_MAP, 32'h0000_00E4);
+    wr(A_MON_CTRL, 32'h0040_A20A);
+    wr(A_MON_REF, 32'h0000_2B6B);
+    live_random = 1;
+  endtask
+
+  task automatic test_windows();
+    bit [31:0] data;
+    bit        err;
+    bit [15:0] count;
+    win_auto    = 0;
+    live_random = 0;
+    event_rate  = 0;
+    wr(A_CTRL, 32'h0);
+    wait_run();
+
+    // fields taken from the window pair and the placer
+    @(posedge clk);
+    #1;
+    for (int p = 0; p < 4; p++) begin
+      win_shadow[p]    = 3'(p + 1);
+      win_victim[p]    = 3'(4 - p);
+      win_settling[p]  = 5'(5'b10101 >> p);
+      win_move_busy[p] = 1'(p);
+      for (int w = 0; w < 5; w++) win_lag[p][w] = 10'(100 * p + 7 * w + 1);
+      for (int i = 0; i < 4; i++) begin
+        placer_bin[p][i]    = 6'(17 * p + 5 * i + 3);
+        placer_energy[p][i] = 24'hF0_0000 | 24'(4096 * p + 77 * i);
+      end
+    end
+    win_lag[1][2] = 10'h2F5;
+    for (int p = 0; p < 4; p++) begin
+      rd_expect(
+          a_win_ctrl(p),
+          (32'(4 - p) << 28) | (32'(p % 2) << 24) | (32'(5'b10101 >> p) << 16) | (32'(p + 1) << 8));
+      for (int w = 0; w < 5; w++) begin
+        rd_expect(a_win_lag(p, w), (p == 1 && w == 2) ? 32'h2F5 : 32'(100 * p + 7 * w + 1));
+      end
+      for (int i = 0; i < 4; i++) begin
+        rd_expect(
+            a_placer_bin(p, i),
+            ((32'h00F0_0000 | 32'(4096 * p + 77 * i)) << 8) | (32'(17 * p + 5 * i + 3) & 32'h3F));
+        wr(a_placer_bin(p, i), '1, 4'hF, 1);
+      end
+    end
+
+    // LOCK is the only writable WIN_CTRL field and follows byte 0
+    wr(a_win_ctrl(2), '1);
+    rd_expect(a_win_ctrl(2), (32'd2 << 28) | (32'b00101 << 16) | (32'd3 << 8) | 32'h1F);
+    if (win_lock[2] != 5'h1F || win_lock[0] != 5'h0) fail("LOCK not on its pair");
+    wr(a_win_ctrl(2), 32'h0, 4'b1110);
+    if (win_lock[2] != 5'h1F) fail("LOCK written without its byte strobe");
+    wr(a_win_ctrl(2), 32'h0000_0012, 4'b0001);
+    if (win_lock[2] != 5'h12) fail("LOCK write");
+    wr(a_win_ctrl(2), 32'h0);
+
+    // a write requests a placement and reads still return the lag in use
+    wr(a_win_lag(1, 2), 32'd500);
+    expect_manual(1, 2, 1, 500);
+    rd_expect(a_win_lag(1, 2), 32'h2F5);
+    wr(a_win_lag(1, 2), 32'd1023);
+    expect_manual(1, 2, 1, 1000);
+    wr(a_win_lag(1, 2), 32'd1001);
+    expect_manual(1, 2, 1, 1000);
+    wr(a_win_lag(1, 2), 32'd999);
+    expect_manual(1, 2, 1, 999);
+    wr(a_win_lag(1, 2), 32'd1000);
+    expect_manual(1, 2, 1, 1000);
+    wr(a_win_lag(1, 2), 32'hFFFF_FC00 | 32'd300);
+    expect_manual(1, 2, 1, 300);
+    for (int p = 0; p < 4; p++)
+      for (int w = 0; w < 5; w++) if (!(p == 1 && w == 2)) expect_manual(p, w, 0);
+
+    // bytes left out by PSTRB come from the lag in use (0x2F5)
+    wr(a_win_lag(1, 2), 32'h0000_00AB, 4'b0001);
+    expect_manual(1, 2, 1, 32'h2AB);
+    wr(a_win_lag(1, 2), 32'h0000_0100, 4'b0010);
+    expect_manual(1, 2, 1, 32'h1F5);
+    wr(a_win_lag(1, 2), 32'h0000_0300, 4'b0010);
+    expect_manual(1, 2, 1, 1000);
+    wr(a_win_lag(1, 2), 32'h0000_0011, 4'b1100);
+    expect_manual(1, 2, 1, 1000);
+
+    // taken clears the request of that engine only
+    wr(a_win_lag(3, 4), 32'd777);
+    win_pulse(one_engine(1, 2), '0, '0, '0, '0);
+    expect_manual(1, 2, 0);
+    expect_manual(3, 4, 1, 777);
+    win_pulse(one_engine(3, 4), '0, '0, '0, '0);
+    expect_manual(3, 4, 0);
+    wr(a_win_lag(0, 0), 32'd5, 4'b1100);
+    expect_manual(0, 0, 0);
+
+    // a write in the cycle the placement is taken stays pending
+    wr(a_win_lag(2, 3), 32'd400);
+    hook_manual_taken = one_engine(2, 3);
+    wr(a_win_lag(2, 3), 32'd600);
+    expect_manual(2, 3, 1, 600);
+    hook_manual_taken = one_engine(2, 3);
+    wr(a_win_lag(2, 1), 32'd20);
+    expect_manual(2, 3, 0);
+    expect_manual(2, 1, 1, 20);
+    win_pulse(one_engine(2, 1), '0, '0, '0, '0);
+
+    // WIN_CMD is presented as written, GO clears when the named pair takes it
+    wr(A_WIN_CMD, win_cmd_word(1, 2, 1, 3, 4));
+    expect_cmd(1, 2, 1, 3, 4);
+    rd_expect(A_WIN_CMD, win_cmd_word(1, 2, 1, 3, 4));
+    wr(A_WIN_CMD, win_cmd_word(1, 2, 3, 7, 6));
+    expect_cmd(1, 2, 3, 7, 6);
+    wr(A_WIN_CMD, win_cmd_word(1, 2, 0, 5, 0));
+    expect_cmd(1, 2, 0, 5, 0);
+    idle(20);
+    expect_cmd(1, 2, 0, 5, 0);
+    win_pulse('0, 4'b0100, 4'b0100, '0, '0);
+    expect_cmd(0, 0, 0, 0, 0);
+    rd_expect(A_WIN_CMD, win_cmd_word(0, 2, 0, 5, 0));
+    for (int p = 0; p < 4; p++) rd_expect(a_win_status(p), (p == 2) ? 32'h1 : 32'h0);
+
+    // write and take in one cycle: a new GO stands, a write without byte 3
+    // does not bring the taken command back
+    wr(A_WIN_CMD, win_cmd_word(1, 1, 1, 4, 2));
+    hook_cmd_taken = 4'b0010;
+    wr(A_WIN_CMD, win_cmd_word(1, 0, 2, 0, 3));
+    expect_cmd(1, 0, 2, 0, 3);
+    hook_cmd_taken = 4'b0001;
+    wr(A_WIN_CMD, win_cmd_word(0, 3, 1, 1, 4), 4'b0011);
+    expect_cmd(0, 0, 0, 0, 0);
+    rd_expect(A_WIN_CMD, win_cmd_word(0, 3, 1, 1, 4));
+    wr(A_WIN_CMD, win_cmd_word(1, 3, 1, 1, 4));
+    wr(A_WIN_CMD, win_cmd_word(0, 3, 1, 1, 4), 4'b1000);
+    expect_cmd(0, 0, 0, 0, 0);
+
+    // CMD_ERR and MOVE_CANCEL are sticky, W1C with PSTRB on their own pair
+    win_pulse('0, '0, '0, '0, 4'b1001);
+    rd_expect(a_win_status(0), 32'h2);
+    rd_expect(a_win_status(3), 32'h2);
+    rd_expect(a_win_status(2), 32'h1);
+    wr(a_win_status(2), '1, 4'b1110);
+    rd_expect(a_win_status(2), 32'h1);
+    wr(a_win_status(2), 32'h2);
+    rd_expect(a_win_status(2), 32'h1);
+    wr(a_win_status(2), 32'h1, 4'b0001);
+    rd_expect(a_win_status(2), 32'h0);
+    wr(a_win_status(3), 32'h3);
+    rd_expect(a_win_status(3), 32'h0);
+    rd_expect(a_win_status(0), 32'h2);
+
+    // hardware set and W1C clear in one cycle
+    hook_move_cancel = 4'b0001;
+    wr(a_win_status(0), 32'h2);
+    rd_expect(a_win_status(0), 32'h2);
+    wr(A_WIN_CMD, win_cmd_word(1, 1, 1, 0, 4));
+    hook_cmd_taken = 4'b0010;
+    hook_cmd_err   = 4'b0010;
+    wr(a_win_status(1), 32'h1);
+    rd_expect(a_win_status(1), 32'h1);
+    wr(a_win_status(0), 32'h3);
+    wr(a_win_status(1), 32'h3);
+
+    // MOVE_COUNT counts swaps per pair, ignores writes and wraps at 2^16
+    win_pulse('0, '0, '0, 4'b0001, '0);
+    win_pulse('0, '0, '0, 4'b1001, '0);
+    win_pulse('0, '0, '0, 4'b0001, '0, 3);
+    rd_expect(a_win_status(0), 32'h0005_0000);
+    rd_expect(a_win_status(3), 32'h0001_0000);
+    wr(a_win_status(0), '1);
+    rd_expect(a_win_status(0), 32'h0005_0000);
+    rd(a_win_status(2), data, err);
+    count = data[31:16];
+    win_pulse('0, '0, '0, 4'b0100, '0, 65536 + 3);
+    rd_expect(a_win_status(2), {count + 16'd3, 16'd0});
+
+    // the soft reset clears WIN_STATUS and keeps configuration and requests
+    wr(A_PLACER_CTRL, 32'h1122_3301);
+    wr(A_PLACER_THRESH, 32'h00AB_CDEF);
+    wr(a_win_ctrl(1), 32'h0000_0015);
+    wr(a_win_lag(2, 0), 32'd333);
+    wr(A_WIN_CMD, win_cmd_word(1, 3, 2, 0, 1));
+    win_pulse('0, '0, '0, 4'b0010, 4'b0100);
+    wr(A_CTRL, 32'h1);
+    for (int p = 0; p < 4; p++) rd_expect(a_win_status(p), 32'h0);
+    win_pulse('0, '0, '0, 4'b1111, 4'b1111);
+    for (int p = 0; p < 4; p++) rd_expect(a_win_status(p), 32'h0);
+    rd_expect(A_PLACER_CTRL, 32'h1122_3301);
+    rd_expect(A_PLACER_THRESH, 32'h00AB_CDEF);
+    rd_expect(a_win_ctrl(1), 32'h0000_0015, 32'h0000_001F);
+    expect_manual(2, 0, 1, 333);
+    expect_cmd(1, 3, 2, 0, 1);
+    wr(A_CTRL, 32'h0);
+    for (int p = 0; p < 4; p++) rd_expect(a_win_status(p), 32'h0);
+    expect_manual(2, 0, 1, 333);
+    expect_cmd(1, 3, 2, 0, 1);
+
+    // back to the reset configuration
+    win_pulse(one_engine(2, 0), 4'b1000, '0, '0, '0);
+    wr(A_PLACER_CTRL, 32'h4008_2000);
+    wr(A_PLACER_THRESH, 32'h0000_1000);
+    wr(a_win_ctrl(1), 32'h0);
+    live_random = 1;
+    win_auto    = 1;
+  endtask
+
+  // ===========================================================================
   // Random traffic against the model
   // ===========================================================================
+  task automatic soak_window();
+    bit [31:0] data;
+    bit        err;
+    int        p;
+    int        pick;
+    p    = $urandom % 4;
+    pick = $urandom % 12;
+    if (pick < 4) begin
+      wr(a_win_lag(p, $urandom % 5), 1'($urandom) ? $urandom : $urandom % 1100, 4'($urandom));
+    end else if (pick < 6) begin
+      wr(A_WIN_CMD, $urandom, ($urandom % 4 != 0) ? 4'hF : 4'($urandom));
+    end else if (pick < 8) begin
+      wr(a_win_status(p), $urandom, 4'($urandom));
+    end else if (pick < 9) begin
+      wr(a_win_ctrl(p), $urandom, 4'($urandom));
+    end else if (pick < 10) begin
+      wr(A_PLACER_CTRL + 12'(4 * ($urandom % 4)), $urandom, 4'($urandom));
+    end else begin
+      apb(1'($urandom), 12'h200 + 12'($urandom % 12'h140), $urandom, 4'($urandom), data, err);
+    end
+  endtask
+
   task automatic soak();
     bit [31:0] data;
     bit        err;
@@ -1133,7 +1896,7 @@ module tb;
     int        pick;
     event_rate = 16;
     for (int op = 0; op < SOAK_OPS; op++) begin
-      pick = $urandom % 100;
+      pick = $urandom % 112;
       if (pick < 3 && run) begin
         // short soft reset
         wr(A_CTRL, {27'd0, 1'($urandom), 2'($urandom), 1'($urandom), 1'b1});
@@ -1189,6 +1952,8 @@ module tb;
         apb(1'($urandom), addr, $urandom, 4'($urandom), data, err);
       end else if (pick < 99) begin
         idle($urandom % 24);
+      end else if (pick >= 100) begin
+        soak_window();
       end else if ($urandom % 8 == 0) begin
         hard_reset();
         if ($urandom % 2) rd(A_ID, data, err);
@@ -1203,26 +1968,38 @@ module tb;
   initial begin
     int seed;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
-    model       = new();
-    errors      = 0;
-    check_en    = 0;
-    event_rate  = 0;
-    live_random = 1;
-    stand_wait  = -1;
-    run_force   = 0;
-    run_value   = 0;
-    hook_clip   = '0;
-    hook_sat    = '0;
-    clip_dir    = '0;
-    sat_dir     = '0;
-    rst_n       = 0;
-    psel        = 0;
-    penable     = 0;
-    pwrite      = 0;
-    paddr       = '0;
-    pwdata      = '0;
-    pstrb       = '0;
-    pprot       = '0;
+    model             = new();
+    errors            = 0;
+    check_en          = 0;
+    event_rate        = 0;
+    live_random       = 1;
+    stand_wait        = -1;
+    run_force         = 0;
+    run_value         = 0;
+    mon_apply_dir     = 0;
+    hook_mon_apply    = 0;
+    hook_clip         = '0;
+    hook_sat          = '0;
+    clip_dir          = '0;
+    sat_dir           = '0;
+    win_auto          = 0;
+    hook_manual_taken = '0;
+    hook_cmd_taken    = '0;
+    hook_cmd_err      = '0;
+    hook_move_cancel  = '0;
+    manual_taken_dir  = '0;
+    cmd_taken_dir     = '0;
+    cmd_err_dir       = '0;
+    move_done_dir     = '0;
+    move_cancel_dir   = '0;
+    rst_n             = 0;
+    psel              = 0;
+    penable           = 0;
+    pwrite            = 0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
     build_table();
 
     repeat (3) @(posedge clk);
@@ -1237,6 +2014,8 @@ module tb;
     test_cadence();
     test_dwell();
     test_commands();
+    test_windows();
+    test_monitor();
     soak();
     idle(50);
 
@@ -1244,8 +2023,14 @@ module tb;
              cov_cmd_write_take, cov_sched_write_take, cov_w1c_set,
              $sformatf("all due %0d, run drop %0d, requests %0d, aborts %0d", cov_all_due,
                        cov_run_drop, stand_requests, stand_aborts));
+    $display("coverage: DESKEW or LANE_MAP write at apply %0d, MON_CTRL restarts %0d",
+             cov_apply_write, mon_restarts_seen);
+    $display("coverage: WIN_LAG write at take %0d, WIN_CMD write at take %0d, WIN_STATUS %s",
+             cov_lag_write_take, cov_win_cmd_write_take, $sformatf("W1C with set %0d",
+                                                                   cov_win_w1c_set));
     if (cov_cmd_write_take == 0 || cov_sched_write_take == 0 || cov_w1c_set == 0 ||
-        cov_all_due == 0 || stand_aborts < 2)
+        cov_all_due == 0 || stand_aborts < 2 || cov_lag_write_take == 0 ||
+        cov_win_cmd_write_take == 0 || cov_win_w1c_set == 0 || cov_apply_write == 0)
       fail("a case of requests that meet was never reached");
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     $display("PASS unit regs: seed %0d, %0d cycles checked against the model", seed, model.cycle);

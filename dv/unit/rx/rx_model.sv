@@ -54,6 +54,7 @@ package rx_model_pkg;
     int replica[2];
     bit run;
     bit freeze;
+    bit offset_on;
     bit agc_active;
     int offset_shift;
     int clip_window;
@@ -87,7 +88,7 @@ package rx_model_pkg;
     int cov_s_hi, cov_s_lo, cov_z_hi, cov_z_lo, cov_y_hi, cov_y_lo, cov_y_inside;
     int cov_s_edge_hi, cov_s_edge_lo, cov_z_edge_hi, cov_z_edge_lo;
     int cov_gain_hi, cov_gain_lo, cov_gain_edge_hi, cov_gain_edge_lo, cov_offset_hi, cov_offset_lo;
-    int cov_offset_steps, cov_agc_steps, cov_clip_events, cov_clip_close, cov_clip_reload;
+    int cov_offset_steps, cov_offset_holds, cov_agc_steps, cov_clip_events, cov_clip_close, cov_clip_reload;
     int cov_writes, cov_writes_dropped;
 
     function new(input int cycles);
@@ -231,10 +232,14 @@ package rx_model_pkg;
         rnd = (in.offset_shift == 0) ? 0 : (64'sd1 <<< (in.offset_shift - 1));
         value = longint'(offset) +
             ((longint'(res_reg(0)) + longint'(res_reg(1)) + rnd) >>> in.offset_shift);
-        next_offset = int'(sat(value, 16));
-        if (value > 32767) cov_offset_hi++;
-        if (value < -32768) cov_offset_lo++;
-        cov_offset_steps++;
+        if (in.offset_on) begin
+          next_offset = int'(sat(value, 16));
+          if (value > 32767) cov_offset_hi++;
+          if (value < -32768) cov_offset_lo++;
+          cov_offset_steps++;
+        end else if (sat(value, 16) != offset) begin
+          cov_offset_holds++;
+        end
       end
 
       // AGC in the first cycle of each frame

@@ -24,6 +24,7 @@ module tb;
   logic                         flush;
   logic                         run;
   logic                         freeze;
+  logic                         offset_on;
   logic                         agc_active;
   adc_t      [        1:0]      adc;
   res_t      [        1:0]      replica;
@@ -52,6 +53,7 @@ module tb;
       .i_flush       (flush),
       .i_run         (run),
       .i_freeze      (freeze),
+      .i_offset_on   (offset_on),
       .i_agc_active  (agc_active),
       .i_adc         (adc),
       .i_replica     (replica),
@@ -88,6 +90,7 @@ module tb;
     int write_percent;
     int coef_class;
     int freeze_percent;
+    int offset_off_percent;
     bit run_off;
     int burst_left;
     int burst_lane;
@@ -107,6 +110,8 @@ module tb;
       write_percent = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(5, 60);
       coef_class = $urandom_range(0, 3);
       freeze_percent = ($urandom_range(0, 2) == 0) ? $urandom_range(5, 50) : 0;
+      offset_off_percent = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 1) * 100 :
+          $urandom_range(5, 50);
       run_off = ($urandom_range(0, 11) == 0);
     endfunction
 
@@ -116,6 +121,7 @@ module tb;
       rail_percent = 0;
       replica_class = 0;
       freeze_percent = 0;
+      offset_off_percent = 0;
       run_off = 0;
     endfunction
 
@@ -223,6 +229,7 @@ module tb;
   // Clock loops
   // ===========================================================================
   task automatic drive_idle();
+    offset_on    = 1'($urandom());
     adc          = '0;
     replica      = '0;
     lms_wr_en    = '0;
@@ -292,6 +299,7 @@ module tb;
       en = cfg.enable_now();
       run = !cfg.run_off;
       freeze = $urandom_range(0, 99) < cfg.freeze_percent;
+      offset_on = $urandom_range(0, 99) >= cfg.offset_off_percent;
       lms_rd_phase = PHASE_W'($urandom());
       if (en) begin
         segment_left--;
@@ -330,6 +338,7 @@ module tb;
       end
       in.run = run;
       in.freeze = freeze;
+      in.offset_on = offset_on;
       in.agc_active = agc_active;
       in.offset_shift = int'(offset_shift);
       in.clip_window = int'(clip_window);
@@ -353,6 +362,7 @@ module tb;
       en = 1'b1;
       run = 1'b1;
       freeze = 1'b0;
+      offset_on = 1'b1;
       offset_shift = 4'd15;
       clip_window = 16'd5;
       agc_shift = 5'd0;
@@ -368,6 +378,7 @@ module tb;
       end
       in.run = run;
       in.freeze = freeze;
+      in.offset_on = offset_on;
       in.agc_active = agc_active;
       in.offset_shift = int'(offset_shift);
       in.clip_window = int'(clip_window);
@@ -392,6 +403,7 @@ module tb;
     flush = 1'b0;
     run = 1'b0;
     freeze = 1'b0;
+    offset_on = 1'b0;
     agc_active = 1'b0;
     offset_shift = 4'd10;
     clip_window = 16'd64;
@@ -429,8 +441,8 @@ module tb;
              model.cov_s_hi, model.cov_s_lo, model.cov_z_hi, model.cov_z_lo, model.cov_y_hi,
              model.cov_y_lo, model.cov_gain_hi, model.cov_gain_lo, model.cov_gain_edge_hi,
              model.cov_gain_edge_lo, model.cov_offset_hi, model.cov_offset_lo);
-    $display("coverage: offset steps %0d agc steps %0d clip events %0d closes %0d reloads %0d",
-             model.cov_offset_steps, model.cov_agc_steps, model.cov_clip_events,
+    $display("coverage: offset steps %0d holds %0d agc steps %0d clip events %0d closes %0d reloads %0d",
+             model.cov_offset_steps, model.cov_offset_holds, model.cov_agc_steps, model.cov_clip_events,
              model.cov_clip_close, model.cov_clip_reload);
     $display("coverage: writes %0d dropped writes %0d unsaturated y %0d", model.cov_writes,
              model.cov_writes_dropped, model.cov_y_inside);
@@ -440,7 +452,7 @@ module tb;
         model.cov_gain_edge_hi == 0 || model.cov_gain_edge_lo == 0 ||
         model.cov_s_edge_hi == 0 || model.cov_s_edge_lo == 0 ||
         model.cov_z_edge_hi == 0 || model.cov_z_edge_lo == 0 || model.cov_offset_hi == 0 ||
-        model.cov_offset_lo == 0 || model.cov_clip_close == 0 || model.cov_clip_reload == 0 ||
+        model.cov_offset_lo == 0 || model.cov_offset_holds == 0 || model.cov_clip_close == 0 || model.cov_clip_reload == 0 ||
         model.cov_writes_dropped == 0 || model.cov_y_inside == 0) begin
       $display("FAIL coverage goal missed");
       $fatal(1, "coverage");
