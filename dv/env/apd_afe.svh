@@ -7,20 +7,36 @@
 class apd_afe;
   localparam real CLIP_DRIVE = 4096.0;
 
-  apd_rng rng;
+  rand int offset_mcodes [NUM_PAIRS];
+  constraint offset_c {foreach (offset_mcodes[p]) offset_mcodes[p] inside {[-3000 : 3000]};}
+
+  // uniform soft targets from the seeded pool, see the channel
+  protected apd_rng draw_rng;
+  protected int     pick_offset [NUM_PAIRS];
+  constraint spread_c {foreach (offset_mcodes[p]) soft offset_mcodes[p] == pick_offset[p];}
+
+  function void pre_randomize();
+    foreach (pick_offset[p]) pick_offset[p] = draw_rng.range(-3000, 3000);
+  endfunction
+
   real    offset       [NUM_PAIRS];
   int     extra_latency;
   int     clip_left    [NUM_PAIRS];
   int     clip_sign    [NUM_PAIRS];
 
-  function new(apd_rng rng);
-    this.rng = rng;
+  // randomize() follows new(), see the channel
+  function new(longint seed);
+    srandom(apd_rng::seed_of(seed, 2));
+    draw_rng = new(seed, 6);
     extra_latency = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      offset[p]    = rng.uniform_range(-3.0, 3.0);
       clip_left[p] = 0;
       clip_sign[p] = 1;
     end
+  endfunction
+
+  function void post_randomize();
+    for (int p = 0; p < NUM_PAIRS; p++) offset[p] = real'(offset_mcodes[p]) / 1000.0;
   endfunction
 
   // loop latency the channel places its echo and NEXT behind

@@ -3,28 +3,198 @@
 // =============================================================================
 
 class apd_channel;
-  localparam int  HIST      = 4096;
-  localparam int  HIST_MASK = HIST - 1;
-  localparam real NEXT_REF  = 0.5;
-  localparam real ECHO_REF  = 0.5;
+  localparam int  HIST            = 4096;
+  localparam int  HIST_MASK       = HIST - 1;
+  localparam real NEXT_REF        = 0.5;
+  localparam real ECHO_REF        = 0.5;
+  localparam int  MAX_REFLECTIONS = 4;
+  localparam int  REFLECTION_LAST = 1000;
+  localparam int  REFLECTION_PRE  = 1;
+  localparam int  REFLECTION_TAPS = 8;
+  localparam int  SKEW_MAX        = 2 * DESKEW_MAX;
+  // round-trip cable length per symbol of echo lag at 800 MBd
+  localparam real METRES_PER_LAG  = 0.25;
 
   // ===========================================================================
-  // Configuration
+  // Random parameters, one randomize() per channel
   // ===========================================================================
-  apd_rng rng;
+  rand int unsigned length_dm;
+  rand int unsigned insertion_loss_mdb;                // per metre
+  rand int unsigned noise_mcodes;
+  rand int unsigned hybrid_cdb         [NUM_PAIRS];
+  rand int unsigned echo_tau_milli     [NUM_PAIRS];
+  rand int unsigned echo_phase_milli   [NUM_PAIRS];
+  rand int unsigned next_cdb           [NUM_PAIRS][NUM_PAIRS];
+  rand int unsigned next_tau_milli     [NUM_PAIRS][NUM_PAIRS];
+  rand int unsigned next_phase_milli   [NUM_PAIRS][NUM_PAIRS];
+  rand int unsigned fext_cdb;
+  rand int          skew               [NUM_PAIRS];
+  rand int unsigned reflections        [NUM_PAIRS];
+  rand int          reflection_peak    [NUM_PAIRS][MAX_REFLECTIONS];
+  rand int unsigned reflection_cdb     [NUM_PAIRS][MAX_REFLECTIONS];
+  rand bit          reflection_negative[NUM_PAIRS][MAX_REFLECTIONS];
+
+  constraint length_c {length_dm inside {[10 : 1000]};}
+  constraint insertion_loss_c {insertion_loss_mdb inside {[35 : 45]};}
+  constraint noise_c {noise_mcodes inside {[280 : 320]};}
+  constraint hybrid_c {
+    foreach (hybrid_cdb[p]) {
+      hybrid_cdb[p] inside {[1000 : 1600]};
+      echo_tau_milli[p] inside {[500 : 1000]};
+      echo_phase_milli[p] inside {[0 : 999]};
+    }
+  }
+  constraint next_c {
+    foreach (next_cdb[q, p]) {
+      next_cdb[q][p] inside {[2500 : 3500]};
+      next_tau_milli[q][p] inside {[600 : 1600]};
+      next_phase_milli[q][p] inside {[0 : 999]};
+    }
+  }
+  constraint fext_c {fext_cdb inside {[4000 : 6000]};}
+  constraint skew_c {foreach (skew[p]) skew[p] inside {[0 : SKEW_MAX]};}
+  // skew stays zero until a test programs DESKEW for it
+  constraint skew_zero_c {foreach (skew[p]) skew[p] == 0;}
+  // pulses of one pair stay apart and beyond the dense span
+  constraint reflection_c {
+    foreach (reflections[p]) reflections[p] inside {[0 : MAX_REFLECTIONS]};
+    foreach (reflection_peak[p, r]) {
+      reflection_peak[p][r] inside {[echo_taps + REFLECTION_PRE : REFLECTION_LAST]};
+      reflection_cdb[p][r] inside {[3000 : 6000]};
+      if (r > 0) reflection_peak[p][r] >= reflection_peak[p][r-1] + REFLECTION_TAPS;
+    }
+  }
+
+  // The solver alone returns values crowded at the range limits and takes
+  // seconds per call, so every field gets a soft target drawn uniformly from
+  // the seeded pool in pre_randomize(). Hard constraints of a test still win,
+  // but each soft target they overrule costs the solver another pass, so the
+  // targets follow the switches below and a test that pins a field inline
+  // should pin few.
+  protected bit skew_on;
+  protected bit strongest_on;
+
+  // random skew instead of zero
+  function void use_skew(bit on);
+    skew_on = on;
+    skew_zero_c.constraint_mode(!on);
+  endfunction
+
+  // strongest hybrid echo, NEXT coupling and reflections
+  function void use_strongest(bit on);
+    strongest_on = on;
+    strongest_c.constraint_mode(on);
+  endfunction
+  protected int pick_scalar [4];
+  protected int pick_pair   [NUM_PAIRS][6];
+  protected int pick_path   [NUM_PAIRS][NUM_PAIRS][3];
+  protected int pick_peak   [NUM_PAIRS][MAX_REFLECTIONS];
+  protected int pick_level  [NUM_PAIRS][MAX_REFLECTIONS];
+  protected int pick_sign   [NUM_PAIRS][MAX_REFLECTIONS];
+
+  constraint spread_c {
+    soft length_dm == pick_scalar[0];
+    soft insertion_loss_mdb == pick_scalar[1];
+    soft noise_mcodes == pick_scalar[2];
+    soft fext_cdb == pick_scalar[3];
+    foreach (hybrid_cdb[p]) {
+      soft hybrid_cdb[p] == pick_pair[p][0];
+      soft echo_tau_milli[p] == pick_pair[p][1];
+      soft echo_phase_milli[p] == pick_pair[p][2];
+      soft skew[p] == pick_pair[p][3];
+      soft reflections[p] == pick_pair[p][4];
+    }
+    foreach (next_cdb[q, p]) {
+      soft next_cdb[q][p] == pick_path[q][p][0];
+      soft next_tau_milli[q][p] == pick_path[q][p][1];
+      soft next_phase_milli[q][p] == pick_path[q][p][2];
+    }
+    foreach (reflection_peak[p, r]) {
+      soft reflection_peak[p][r] == pick_peak[p][r];
+      soft reflection_cdb[p][r] == pick_level[p][r];
+      soft reflection_negative[p][r] == pick_sign[p][r];
+    }
+  }
+
+  function void pre_randomize();
+    pick_scalar[0] = draw_rng.range(10, 1000);
+    pick_scalar[1] = draw_rng.range(35, 45);
+    pick_scalar[2] = draw_rng.range(280, 320);
+    pick_scalar[3] = draw_rng.range(4000, 6000);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int span;
+      pick_pair[p][0] = draw_rng.range(1000, 1600);
+      pick_pair[p][1] = draw_rng.range(500, 1000);
+      pick_pair[p][2] = draw_rng.range(0, 999);
+      pick_pair[p][3] = skew_on ? draw_rng.range(0, SKEW_MAX) : 0;
+      pick_pair[p][4] = draw_rng.range(0, MAX_REFLECTIONS);
+      for (int q = 0; q < NUM_PAIRS; q++) begin
+        pick_path[q][p][0] = draw_rng.range(2500, 3500);
+        pick_path[q][p][1] = draw_rng.range(600, 1600);
+        pick_path[q][p][2] = draw_rng.range(0, 999);
+      end
+
+      // ordered peaks: uniform points in the span left after the spacing
+      span = REFLECTION_LAST - (echo_taps + REFLECTION_PRE)
+             - (MAX_REFLECTIONS - 1) * REFLECTION_TAPS;
+      for (int r = 0; r < MAX_REFLECTIONS; r++) begin
+        int value;
+        int slot;
+        value = draw_rng.range(0, span);
+        for (slot = r; slot > 0 && pick_peak[p][slot-1] > value; slot--)
+          pick_peak[p][slot] = pick_peak[p][slot-1];
+        pick_peak[p][slot] = value;
+      end
+      for (int r = 0; r < MAX_REFLECTIONS; r++) begin
+        pick_peak[p][r] += echo_taps + REFLECTION_PRE + r * REFLECTION_TAPS;
+        pick_level[p][r] = draw_rng.range(3000, 6000);
+        pick_sign[p][r]  = draw_rng.range(0, 1);
+      end
+
+      if (strongest_on) begin
+        pick_pair[p][0] = 1000;
+        pick_pair[p][4] = MAX_REFLECTIONS;
+        for (int q = 0; q < NUM_PAIRS; q++) pick_path[q][p][0] = 2500;
+        for (int r = 0; r < MAX_REFLECTIONS; r++) pick_level[p][r] = 3000;
+      end
+    end
+  endfunction
+
+  // strongest hybrid echo, NEXT and reflections, off unless a test enables it
+  constraint strongest_c {
+    foreach (hybrid_cdb[p]) hybrid_cdb[p] == 1000;
+    foreach (next_cdb[q, p]) next_cdb[q][p] == 2500;
+    foreach (reflections[p]) reflections[p] == MAX_REFLECTIONS;
+    foreach (reflection_cdb[p, r]) reflection_cdb[p][r] == 3000;
+  }
+
+  // ===========================================================================
+  // Configuration in engineering units, set from the random parameters
+  // ===========================================================================
+  apd_rng draw_rng;
+  apd_rng shape_rng;
+  apd_rng noise_rng;
   int     echo_taps;
   int     next_taps;
   real    length_m;
+  real    insertion_loss_db;    // per metre
   real    noise_nominal;        // ADC codes rms at 100 m
   real    hybrid_rejection_db [NUM_PAIRS];
   real    return_loss_level;
   real    next_loss_db        [NUM_PAIRS][NUM_PAIRS];
   real    fext_loss_db;         // 0 switches FEXT off
-  int     reflection_count;
-  real    reflection_loss_db;
-  int     skew                [NUM_PAIRS];
+  int     reflection_count;     // negative takes the random count of each pair
   int     pair_source         [NUM_PAIRS];
+  bit     invert              [NUM_PAIRS];     // polarity swap inside the pair
   int     loop_latency;         // symbols from DAC word to the echo at canceller lag 0
+  bit     randomized;
+  bit     built;
+
+  // reflections placed by a test, kept through a rebuild
+  int     placed_pair         [$];
+  int     placed_lag          [$];
+  real    placed_db           [$];
+  bit     placed_negative     [$];
 
   // ===========================================================================
   // Responses, all referred to the ADC input in codes
@@ -33,7 +203,7 @@ class apd_channel;
   real    echo_response       [NUM_PAIRS][];
   real    next_response       [NUM_PAIRS][NUM_PAIRS][];
   real    fext_response       [NUM_PAIRS][NUM_PAIRS][FAR_LEN];
-  int     reflection_lag      [NUM_PAIRS][$];
+  int     reflection_lag      [NUM_PAIRS][$];        // one entry per tap
   real    reflection_amp      [NUM_PAIRS][$];
   real    noise_rms;
   real    far_pga;
@@ -45,24 +215,39 @@ class apd_channel;
   protected real far_hist [NUM_PAIRS][HIST];
   protected longint now;
 
-  function new(apd_rng rng, int echo_taps, int next_taps);
-    this.rng       = rng;
+  // The owner calls randomize() after new(). Inside the constructor Verilator
+  // returns success without solving, and every field stays zero.
+  function new(longint seed, int echo_taps, int next_taps);
     this.echo_taps = echo_taps;
     this.next_taps = next_taps;
-    length_m           = 100.0;
-    noise_nominal      = 0.3;
-    return_loss_level  = 0.012;
-    fext_loss_db       = 0.0;
-    reflection_count   = 0;
-    reflection_loss_db = 60.0;
-    loop_latency       = L_AFE_SYMBOLS;
+    draw_rng  = new(seed, 10);
+    shape_rng = new(seed, 11);
+    noise_rng = new(seed, 12);
+    srandom(apd_rng::seed_of(seed, 13));
+    return_loss_level = 0.012;
+    reflection_count  = -1;
+    loop_latency      = L_AFE_SYMBOLS;
+    randomized        = 1'b0;
+    built             = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      hybrid_rejection_db[p] = rng.uniform_range(10.0, 16.0);
-      skew[p]                = 0;
-      pair_source[p]         = p;
-      for (int q = 0; q < NUM_PAIRS; q++) next_loss_db[q][p] = rng.uniform_range(25.0, 35.0);
+      pair_source[p] = p;
+      invert[p]      = 1'b0;
     end
+    use_skew(1'b0);
+    use_strongest(1'b0);
     now = 0;
+  endfunction
+
+  function void post_randomize();
+    randomized        = 1'b1;
+    length_m          = real'(length_dm) / 10.0;
+    insertion_loss_db = real'(insertion_loss_mdb) / 1000.0;
+    noise_nominal     = real'(noise_mcodes) / 1000.0;
+    fext_loss_db      = real'(fext_cdb) / 100.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      hybrid_rejection_db[p] = real'(hybrid_cdb[p]) / 100.0;
+      for (int q = 0; q < NUM_PAIRS; q++) next_loss_db[q][p] = real'(next_cdb[q][p]) / 100.0;
+    end
   endfunction
 
   // ===========================================================================
@@ -99,11 +284,6 @@ class apd_channel;
     return best_t;
   endfunction
 
-  // largest coefficient magnitude the canceller widths expect, 6 dB below full range
-  static function real canc_limit(bit is_next, int lag);
-    return real'(64'sd1 <<< (canc_coef_w(is_next, lag) - 1)) / 65536.0 / 2.0;
-  endfunction
-
   // ===========================================================================
   // Build every response from the configuration
   // ===========================================================================
@@ -116,14 +296,16 @@ class apd_channel;
     real scale_echo;
     real scale_next;
 
+    if (!randomized) $fatal(1, "FAIL channel: build() before randomize()");
+
     // far-end path and AFE gain
     tau1       = cable_tau(length_m);
     peak       = pulse_peak(tau1, 0.3);
     cursor_raw = pulse(peak, tau1, 0.3);
-    flat       = $pow(10.0, -0.04 * length_m / 20.0);
+    flat       = $pow(10.0, -insertion_loss_db * length_m / 20.0);
     far_pga    = FAR_CURSOR_CODES / (cursor_raw * flat);
     pga_100    = FAR_CURSOR_CODES / (pulse(pulse_peak(cable_tau(100.0), 0.3), cable_tau(100.0), 0.3)
-                                     * $pow(10.0, -0.04 * 100.0 / 20.0));
+                                     * $pow(10.0, -insertion_loss_db * 100.0 / 20.0));
     noise_rms  = noise_nominal * far_pga / pga_100;
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int k = 0; k < FAR_LEN; k++)
@@ -138,8 +320,8 @@ class apd_channel;
       real main_peak;
       echo_response[p] = new[echo_taps];
       amp   = ECHO_REF * $pow(10.0, -hybrid_rejection_db[p] / 20.0);
-      tau_h = rng.uniform_range(0.5, 1.0);
-      phase = rng.uniform_range(0.0, 1.0);
+      tau_h = real'(echo_tau_milli[p]) / 1000.0;
+      phase = real'(echo_phase_milli[p]) / 1000.0;
       main_peak = pulse(pulse_peak(tau_h, 0.3), tau_h, 0.3);
       for (int j = 0; j < echo_taps; j++) begin
         real value;
@@ -147,9 +329,9 @@ class apd_channel;
               - 0.35 * pulse(real'(j) + phase - 2.0, 1.2, 0.4) / main_peak;
         value = amp * value;
         if (j >= 4)
-          value += return_loss_level * 0.6 * rng.gauss()
+          value += return_loss_level * 0.6 * shape_rng.gauss()
                    * $exp(-real'(j - 4) / (40.0 * scale_echo));
-        echo_response[p][j] = clamp_real(value, canc_limit(1'b0, j));
+        echo_response[p][j] = value;
       end
     end
 
@@ -167,14 +349,14 @@ class apd_channel;
           continue;
         end
         amp   = NEXT_REF * $pow(10.0, -next_loss_db[q][p] / 20.0);
-        tau_n = rng.uniform_range(0.6, 1.6);
-        phase = rng.uniform_range(0.0, 1.0);
+        tau_n = real'(next_tau_milli[q][p]) / 1000.0;
+        phase = real'(next_phase_milli[q][p]) / 1000.0;
         main_peak = pulse(pulse_peak(tau_n, 0.3), tau_n, 0.3);
         for (int j = 0; j < next_taps; j++) begin
           real value;
           value = amp * pulse(real'(j) + phase, tau_n, 0.3) / main_peak;
-          value += amp * 0.15 * rng.gauss() * $exp(-real'(j) / (12.0 * scale_next));
-          next_response[q][p][j] = clamp_real(value, canc_limit(1'b1, j));
+          value += amp * 0.15 * shape_rng.gauss() * $exp(-real'(j) / (12.0 * scale_next));
+          next_response[q][p][j] = value;
         end
       end
 
@@ -188,22 +370,73 @@ class apd_channel;
                                      * (far_response[q][k] - far_response[q][k-1]);
         end
 
-    // weak reflections beyond the dense span
+    // reflections beyond the dense span, random ones first
     for (int p = 0; p < NUM_PAIRS; p++) begin
+      int count;
       reflection_lag[p].delete();
       reflection_amp[p].delete();
-      for (int r = 0; r < reflection_count; r++) begin
-        reflection_lag[p].push_back(rng.range(echo_taps, 1000));
-        reflection_amp[p].push_back((rng.coin() ? 1.0 : -1.0) * ECHO_REF
-                                    * $pow(10.0, -reflection_loss_db / 20.0));
-      end
+      count = (reflection_count < 0) ? int'(reflections[p]) : reflection_count;
+      if (count > MAX_REFLECTIONS) count = MAX_REFLECTIONS;
+      for (int r = 0; r < count; r++)
+        insert_reflection(p, reflection_peak[p][r], real'(reflection_cdb[p][r]) / 100.0,
+                          reflection_negative[p][r]);
+    end
+    foreach (placed_pair[i])
+      insert_reflection(placed_pair[i], placed_lag[i], placed_db[i], placed_negative[i]);
+    built = 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Reflections
+  // ===========================================================================
+  // Pulse of a reflection whose peak sits at the given lag, shaped by the
+  // cable of the round trip and scaled to its peak.
+  static function void reflection_shape(int lag, real below_ref_db, bit negative,
+                                        output real taps [REFLECTION_TAPS]);
+    real tau_r;
+    real peak;
+    real level;
+    tau_r = cable_tau(METRES_PER_LAG * real'(lag));
+    peak  = pulse_peak(tau_r, 0.3);
+    level = (negative ? -ECHO_REF : ECHO_REF) * $pow(10.0, -below_ref_db / 20.0)
+            / pulse(peak, tau_r, 0.3);
+    for (int k = 0; k < REFLECTION_TAPS; k++)
+      taps[k] = level * pulse(peak + real'(k - REFLECTION_PRE), tau_r, 0.3);
+  endfunction
+
+  protected function void insert_reflection(int pair, int lag, real below_ref_db, bit negative);
+    real taps [REFLECTION_TAPS];
+    reflection_shape(lag, below_ref_db, negative, taps);
+    for (int k = 0; k < REFLECTION_TAPS; k++) begin
+      reflection_lag[pair].push_back(lag + k - REFLECTION_PRE);
+      reflection_amp[pair].push_back(taps[k]);
     end
   endfunction
 
-  static function real clamp_real(real value, real limit);
-    if (value > limit) return limit;
-    if (value < -limit) return -limit;
-    return value;
+  // Reflection with its peak at a lag (canceller lag, symbols) and a level in
+  // dB below ECHO_REF. Before build() it joins the built channel, later it
+  // takes effect from the next symbol on.
+  function void add_reflection(int pair, int lag, real below_ref_db, bit negative = 1'b0);
+    if (lag < REFLECTION_PRE || lag + REFLECTION_TAPS - REFLECTION_PRE > HIST - loop_latency - LANES)
+      $fatal(1, "FAIL channel: reflection lag %0d outside the history", lag);
+    placed_pair.push_back(pair);
+    placed_lag.push_back(lag);
+    placed_db.push_back(below_ref_db);
+    placed_negative.push_back(negative);
+    if (built) insert_reflection(pair, lag, below_ref_db, negative);
+  endfunction
+
+  // every reflection off, random ones included, from the next symbol on
+  function void clear_reflections();
+    reflection_count = 0;
+    placed_pair.delete();
+    placed_lag.delete();
+    placed_db.delete();
+    placed_negative.delete();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      reflection_lag[p].delete();
+      reflection_amp[p].delete();
+    end
   endfunction
 
   // ===========================================================================
@@ -236,6 +469,7 @@ class apd_channel;
               if (q != source)
                 sum += fext_response[q][p][k] * far_hist[q][m & HIST_MASK];
         end
+        if (invert[p]) sum = -sum;
 
         // echo, NEXT and reflections behind the AFE loop latency
         for (int j = 0; j < echo_taps; j++) begin
@@ -259,7 +493,7 @@ class apd_channel;
           if (m >= 0) sum += reflection_amp[p][r] * real'(dac_hist[p][m & HIST_MASK]);
         end
 
-        analog[p][l] = sum + noise_rms * rng.gauss();
+        analog[p][l] = sum + noise_rms * noise_rng.gauss();
       end
     end
     now += LANES;
@@ -274,10 +508,10 @@ class apd_channel;
     $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d",
              length_m, noise_rms, far_pga, loop_latency);
     for (int p = 0; p < NUM_PAIRS; p++)
-      $display("CHANNEL pair %0d  far %0.2f %0.2f [%0.2f] %0.2f %0.2f %0.2f  echo peak %0.4f  skew %0d",
+      $display("CHANNEL pair %0d  far %0.2f %0.2f [%0.2f] %0.2f %0.2f %0.2f  echo peak %0.4f  skew %0d  reflection taps %0d",
                p, far_response[p][FAR_PRE-2], far_response[p][FAR_PRE-1], far_response[p][FAR_PRE],
                far_response[p][FAR_PRE+1], far_response[p][FAR_PRE+2], far_response[p][FAR_PRE+3],
-               peak_abs(echo_response[p]), skew[p]);
+               peak_abs(echo_response[p]), skew[p], reflection_lag[p].size());
   endfunction
 
   static function real peak_abs(real values []);

@@ -11,9 +11,6 @@ class apd_env;
   int             echo_taps;
   int             next_taps;
 
-  apd_rng         rng_channel;
-  apd_rng         rng_afe;
-  apd_rng         rng_partner;
   apd_rng         rng_near;
   apd_rng         rng_test;
   apd_prbs        prbs;
@@ -55,6 +52,7 @@ class apd_env;
   int             reset_age;
   bit             soft_rst_reg;
   bit             prev_stepped;
+  int             release_stage;
   int             flush_left;
   longint         enabled;          // enabled cycle E, negative during the flush
   longint         time_at_e0;
@@ -78,15 +76,14 @@ class apd_env;
     this.seed      = seed;
     this.echo_taps = echo_taps;
     this.next_taps = next_taps;
-    rng_channel = new(seed, 1);
-    rng_afe     = new(seed, 2);
-    rng_partner = new(seed, 3);
     rng_near    = new(seed, 4);
     rng_test    = new(seed, 5);
     prbs        = new();
-    channel     = new(rng_channel, echo_taps, next_taps);
-    afe         = new(rng_afe);
-    partner     = new(rng_partner, prbs);
+    channel     = new(seed, echo_taps, next_taps);
+    afe         = new(seed);
+    if (!channel.randomize()) $fatal(1, "FAIL %s seed %0d: no channel within its constraints", test_name, seed);
+    if (!afe.randomize()) $fatal(1, "FAIL %s seed %0d: no AFE offsets within their constraints", test_name, seed);
+    partner     = new(seed, prbs);
     near_tx     = new(rng_near, prbs);
     apb         = new();
     sb          = new(test_name, seed, echo_taps, next_taps, use_real);
@@ -248,6 +245,16 @@ class apd_env;
         end
       end
 
+      // clearing SOFT_RST releases the datapath in the second clock
+      if (release_stage == 2) begin
+        release_stage = 0;
+        sb.datapath_reset();
+        flush_left = FLUSH_CYCLES;
+        enabled    = -FLUSH_CYCLES;
+        for (int p = 0; p < NUM_PAIRS; p++) clip_cycles[p] = 0;
+      end else if (release_stage == 1) begin
+        release_stage = 2;
+      end
       prev_stepped = stepped;
     end
 
@@ -340,12 +347,7 @@ class apd_env;
           flush_left = -1;
           enabled    = -1;
         end
-        if (!soft_rst_reg && was_reset) begin
-          sb.datapath_reset();
-          flush_left = FLUSH_CYCLES;
-          enabled    = -FLUSH_CYCLES;
-          for (int p = 0; p < NUM_PAIRS; p++) clip_cycles[p] = 0;
-        end
+        if (!soft_rst_reg && was_reset) release_stage = 1;
       end
       REG_DESKEW:
         for (int p = 0; p < NUM_PAIRS; p++)

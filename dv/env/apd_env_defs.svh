@@ -77,13 +77,15 @@ localparam int    FAR_LEN            = 32;
 // =============================================================================
 // PRBS of the training pattern
 // =============================================================================
-// PRBS15, x^15 + x^14 + 1. The four far-end lanes start 8192 symbols apart,
-// the local lanes 4096 symbols further on, so every pair of lanes differs by
-// at least 4095 symbols modulo the period of 32767.
+// PRBS15, x^15 + x^14 + 1. The four far-end lanes start 4096 symbols apart
+// (six steps stay below the period, so the seven relative lane offsets that
+// the link monitor tests are all distinct), the local lanes 2048 symbols
+// further on, so every pair of lanes differs by at least 2048 symbols modulo
+// the period.
 localparam int    PRBS_ORDER         = 15;
 localparam int    PRBS_PERIOD        = 32767;
-localparam int    PRBS_LANE_STEP     = 8192;
-localparam int    PRBS_NEAR_OFFSET   = 4096;
+localparam int    PRBS_LANE_STEP     = 4096;
+localparam int    PRBS_NEAR_OFFSET   = 2048;
 
 // =============================================================================
 // THP and data symbols

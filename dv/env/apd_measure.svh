@@ -1,5 +1,5 @@
 // =============================================================================
-// apd_measure.svh : symbol errors, error power and latency probes
+// apd_measure.svh : error power, latency probes and the reference link
 // =============================================================================
 
 typedef class apd_env;
@@ -20,9 +20,11 @@ class apd_measure;
   longint window_end  [$];
   bit     window_data [$];
 
-  // error power of the bit-exact model's slicer error, data mode only
+  // error power of the bit-exact and real-valued models' slicer errors, data mode only
   real    model_sum   [NUM_PAIRS];
   longint model_count [NUM_PAIRS];
+  real    real_sum    [NUM_PAIRS];
+  longint real_count  [NUM_PAIRS];
   bit     model_on;
   bit     verbose;
 
@@ -53,6 +55,8 @@ class apd_measure;
       window_mse[p].delete();
       model_sum[p]    = 0.0;
       model_count[p]  = 0;
+      real_sum[p]     = 0.0;
+      real_count[p]   = 0;
     end
     window_end.delete();
     window_data.delete();
@@ -62,6 +66,8 @@ class apd_measure;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       model_sum[p]   = 0.0;
       model_count[p] = 0;
+      real_sum[p]    = 0.0;
+      real_count[p]  = 0;
     end
   endfunction
 
@@ -142,7 +148,7 @@ class apd_measure;
     latency_probe(env);
   endfunction
 
-  // bit-exact model's own slicer error, taken after every enabled cycle
+  // the models' own slicer errors, taken after every enabled cycle
   function void after_step(apd_env env);
     if (!model_on || env.sb.model.state() != ST_DATA) return;
     for (int p = 0; p < NUM_PAIRS; p++)
@@ -151,6 +157,11 @@ class apd_measure;
         error = real'(env.sb.model.slicer_error(p, l)) / 256.0;
         model_sum[p] += error * error;
         model_count[p]++;
+        if (env.sb.use_real && env.sb.real_model.state() == ST_DATA) begin
+          error = env.sb.real_model.slicer_error(p, l);
+          real_sum[p] += error * error;
+          real_count[p]++;
+        end
       end
   endfunction
 
@@ -213,5 +224,114 @@ class apd_measure;
   function real model_snr(int pair);
     if (model_count[pair] == 0) return 0.0;
     return snr_of_mse(model_sum[pair] / model_count[pair]);
+  endfunction
+
+  function real real_snr(int pair);
+    if (real_count[pair] == 0) return 0.0;
+    return snr_of_mse(real_sum[pair] / real_count[pair]);
+  endfunction
+endclass
+
+// =============================================================================
+// Reference link of the accuracy figure
+// =============================================================================
+// The partner's precoder is matched to one receiver only. The real-valued
+// model has its own DFE taps, so it sees the ADC words of a second link whose
+// partner precodes the same symbols with those taps. Both links share the
+// echo, NEXT, noise and ADC rounding of every sample.
+class apd_ref_partner extends apd_partner;
+  function new(longint seed, apd_prbs prbs);
+    super.new(seed, prbs);
+  endfunction
+
+  // value sent age symbols before the newest one
+  function real sent_value(int pair, int age);
+    return sent[pair][age];
+  endfunction
+endclass
+
+class apd_ref_link extends apd_model_pkg::apd_real_model;
+  localparam int RING = 256;
+  localparam int RING_MASK = RING - 1;
+
+  apd_env         env;
+  apd_ref_partner partner;
+  real            ref_taps [NUM_PAIRS][DFE_TAPS];
+  real            main_tx  [NUM_PAIRS][RING];
+  real            ref_tx   [NUM_PAIRS][RING];
+  longint         logged;
+
+  function new(int echo_taps, int next_taps, apd_env env, apd_ref_partner partner);
+    super.new(echo_taps, next_taps);
+    this.env     = env;
+    this.partner = partner;
+    logged       = -1;
+    foreach (ref_taps[p, k]) ref_taps[p][k] = 0.0;
+    foreach (main_tx[p, t]) begin
+      main_tx[p][t] = 0.0;
+      ref_tx[p][t]  = 0.0;
+    end
+  endfunction
+
+  // the model's own DFE taps to the reference partner, unrounded
+  function void export_dfe();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int k = 1; k <= DFE_TAPS; k++)
+        ref_taps[env.channel.pair_source[p]][k - 1] = dfe_tap(p, k);
+  endfunction
+
+  // both partners' symbols up to the newest one sent
+  function void log_partner(longint newest);
+    for (longint t = (logged < newest - 1) ? newest - 1 : logged + 1; t <= newest; t++) begin
+      for (int q = 0; q < NUM_PAIRS; q++) begin
+        real value;
+        main_tx[q][t & RING_MASK] = partner.sent_value(q, int'(newest - t));
+        value = main_tx[q][t & RING_MASK];
+        if (partner.mode == TX_DATA && partner.data_start >= 0 && t >= partner.data_start) begin
+          value = real'(partner.data_symbol(q, t));
+          for (int k = 0; k < DFE_TAPS; k++)
+            value -= ref_taps[q][k] / DFE_TAP_SCALE * ref_tx[q][(t - 1 - k) & RING_MASK];
+          value = apd_partner::modulo(value);
+        end
+        ref_tx[q][t & RING_MASK] = value;
+      end
+      logged = t;
+    end
+  endfunction
+
+  // far-end and FEXT difference between the links at ADC symbol time n
+  function real far_difference(int pair, longint n);
+    real sum;
+    int  source;
+    sum    = 0.0;
+    source = env.channel.pair_source[pair];
+    for (int k = 0; k < FAR_LEN; k++) begin
+      longint m;
+      int     slot;
+      m = n - k - env.channel.skew[pair];
+      if (m < 0 || n - m >= RING) break;
+      slot = int'(m & RING_MASK);
+      sum += env.channel.far_response[pair][k] * (ref_tx[source][slot] - main_tx[source][slot]);
+      if (env.channel.fext_loss_db > 0.0)
+        for (int q = 0; q < NUM_PAIRS; q++)
+          if (q != source)
+            sum += env.channel.fext_response[q][pair][k] * (ref_tx[q][slot] - main_tx[q][slot]);
+    end
+    return sum;
+  endfunction
+
+  virtual function void step(input int adc[4][2], input int dac[4][2]);
+    real sample[4][2];
+    bit  data_sent;
+    log_partner(env.word_time + LANES - 1);
+    data_sent = partner.mode == TX_DATA;
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int l = 0; l < LANES; l++) begin
+        sample[p][l] = real'(adc[p][l]);
+        if (data_sent) sample[p][l] += far_difference(p, env.word_time + l);
+        if (sample[p][l] > real'(ADC_RAIL_HIGH)) sample[p][l] = real'(ADC_RAIL_HIGH);
+        if (sample[p][l] < real'(ADC_RAIL_LOW)) sample[p][l] = real'(ADC_RAIL_LOW);
+      end
+    step_samples(adc, sample, dac);
   endfunction
 endclass

@@ -10,8 +10,12 @@ typedef enum int {TX_OFF, TX_PAM2, TX_DATA} tx_mode_e;
 class apd_partner;
   localparam int LOG_SIZE = 65536;
   localparam int LOG_MASK = LOG_SIZE - 1;
+  localparam int BATCH    = 512;
 
-  apd_rng   rng;
+  // PAM16 symbol indices, one randomize() per batch of symbol times
+  rand bit [3:0] symbol_index [BATCH][NUM_PAIRS];
+  protected int  batch_taken;
+
   apd_prbs  prbs;
   tx_mode_e mode;
   int       thp_taps   [NUM_PAIRS][DFE_TAPS];
@@ -20,9 +24,10 @@ class apd_partner;
   protected int     data_log [NUM_PAIRS][LOG_SIZE];
   protected longint data_log_time [LOG_SIZE];
 
-  function new(apd_rng rng, apd_prbs prbs);
-    this.rng  = rng;
+  function new(longint seed, apd_prbs prbs);
     this.prbs = prbs;
+    srandom(apd_rng::seed_of(seed, 3));
+    batch_taken = BATCH;
     mode       = TX_OFF;
     data_start = -1;
     foreach (thp_taps[p, k]) thp_taps[p][k] = 0;
@@ -44,6 +49,10 @@ class apd_partner;
     for (int l = 0; l < LANES; l++) begin
       longint t;
       t = time_now + l;
+      if (mode == TX_DATA && batch_taken == BATCH) begin
+        if (!randomize()) $fatal(1, "FAIL partner: randomize() refused");
+        batch_taken = 0;
+      end
       for (int p = 0; p < NUM_PAIRS; p++) begin
         real value;
         case (mode)
@@ -51,7 +60,7 @@ class apd_partner;
           TX_DATA: begin
             int  symbol;
             real feedback;
-            symbol   = 2 * rng.range(0, PAM16_MAX) - PAM16_MAX;
+            symbol   = 2 * int'(symbol_index[batch_taken][p]) - PAM16_MAX;
             feedback = 0.0;
             for (int k = 0; k < DFE_TAPS; k++)
               feedback += real'(thp_taps[p][k]) / DFE_TAP_SCALE * sent[p][k];
@@ -65,6 +74,7 @@ class apd_partner;
         sent[p][0] = value;
         tx[p][l]   = value;
       end
+      if (mode == TX_DATA) batch_taken++;
     end
   endfunction
 

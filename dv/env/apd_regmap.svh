@@ -2,6 +2,96 @@
 // apd_regmap.svh : register table of the interface datasheet
 // =============================================================================
 
+// =============================================================================
+// Window and placer registers
+// =============================================================================
+localparam int unsigned REG_PLACER_CTRL   = 32'h200;
+localparam int unsigned REG_PLACER_THRESH = 32'h204;
+localparam int unsigned REG_PLACER_KEEP   = 32'h208;
+localparam int unsigned REG_PLACER_MISC   = 32'h20C;
+localparam int unsigned REG_WIN_CMD       = 32'h210;
+localparam int unsigned REG_WIN_PAIR      = 32'h240;
+localparam int unsigned REG_WIN_STRIDE    = 32'h40;
+localparam int unsigned REG_WIN_CTRL_OFS  = 32'h14;
+localparam int unsigned REG_WIN_STATUS_OFS = 32'h18;
+localparam int unsigned REG_PLACER_BIN_OFS = 32'h20;
+
+localparam int unsigned PLACER_CTRL_RESET = 32'h4008_2000;
+localparam int unsigned PLACER_ENABLE     = 32'h0000_0001;
+localparam int unsigned WIN_CMD_GO        = 32'h8000_0000;
+localparam int          WIN_CMD_PAIR_LSB  = 8;
+localparam int          WIN_CMD_SRC_LSB   = 4;
+localparam int          WIN_CMD_OP_LSB    = 12;
+localparam int          WIN_SETTLING_LSB  = 16;
+localparam int unsigned WIN_MOVE_BUSY     = 32'h0100_0000;
+localparam int          WIN_VICTIM_LSB    = 28;
+localparam int          WIN_SHADOW_LSB    = 8;
+localparam int unsigned WIN_CMD_ERR       = 32'h0000_0001;
+localparam int unsigned WIN_MOVE_CANCEL   = 32'h0000_0002;
+localparam int          WIN_MOVE_COUNT_LSB = 16;
+localparam int          WIN_TAP_STRIDE_ENV = 32;
+
+// =============================================================================
+// FEXT register
+// =============================================================================
+localparam int unsigned REG_FEXT_CTRL     = 32'h214;
+localparam int unsigned FEXT_CTRL_RESET   = 32'h0000_0100;
+localparam int unsigned FEXT_CTRL_MASK    = 32'h0000_FFFF;
+
+// =============================================================================
+// Link monitor registers
+// =============================================================================
+localparam int unsigned REG_MON_CTRL      = 32'h220;
+localparam int unsigned REG_MON_REF       = 32'h224;
+localparam int unsigned REG_MON_STATUS    = 32'h228;
+localparam int unsigned REG_MON_LANES     = 32'h22C;
+localparam int unsigned REG_MON_SKEW      = 32'h230;
+localparam int unsigned REG_MON_MSE       = 32'h340;
+localparam int unsigned REG_MON_MARGIN    = 32'h344;
+localparam int unsigned REG_MON_STRIDE    = 32'h8;
+
+localparam int unsigned MON_CTRL_RESET_ENV = 32'h0040_A20A;
+localparam int unsigned MON_CTRL_MASK_ENV  = 32'hFFFF_F31F;
+localparam int unsigned MON_REF_RESET_ENV  = 32'd11115;
+localparam int unsigned MON_AUTO          = 32'h0000_0100;
+localparam int unsigned MON_DETECT        = 32'h0000_0200;
+localparam int          MON_DET_W_LSB_ENV = 12;
+localparam int          MON_DET_START_LSB_ENV = 16;
+localparam int unsigned MON_DONE          = 32'h01;
+localparam int unsigned MON_SKEW_ERR      = 32'h02;
+localparam int unsigned MON_LANE_ERR      = 32'h04;
+localparam int unsigned MON_APPLIED       = 32'h08;
+localparam int unsigned MON_BUSY          = 32'h10;
+
+function automatic int unsigned mon_mse_reg(int pair);
+  return REG_MON_MSE + REG_MON_STRIDE * pair;
+endfunction
+
+function automatic int unsigned mon_margin_reg(int pair);
+  return REG_MON_MARGIN + REG_MON_STRIDE * pair;
+endfunction
+
+function automatic int unsigned win_lag_reg(int pair, int engine);
+  return REG_WIN_PAIR + REG_WIN_STRIDE * pair + 4 * engine;
+endfunction
+
+function automatic int unsigned win_ctrl_reg(int pair);
+  return REG_WIN_PAIR + REG_WIN_STRIDE * pair + REG_WIN_CTRL_OFS;
+endfunction
+
+function automatic int unsigned win_status_reg(int pair);
+  return REG_WIN_PAIR + REG_WIN_STRIDE * pair + REG_WIN_STATUS_OFS;
+endfunction
+
+function automatic int unsigned placer_bin_reg(int pair, int index);
+  return REG_WIN_PAIR + REG_WIN_STRIDE * pair + REG_PLACER_BIN_OFS + 4 * index;
+endfunction
+
+function automatic bit is_win_lag_reg(int unsigned addr);
+  return addr >= REG_WIN_PAIR && addr < REG_WIN_PAIR + NUM_PAIRS * REG_WIN_STRIDE &&
+         (addr - REG_WIN_PAIR) % REG_WIN_STRIDE < 4 * WIN_ENGINES;
+endfunction
+
 class apd_regmap;
   reg_desc_t regs [$];
 
@@ -35,6 +125,29 @@ class apd_regmap;
     add(REG_COEF_DATA,    ACC_COEF, 32'h0,         32'h0,        0);
     for (int i = 0; i < NUM_PAIRS * DFE_TAPS; i++)
       add(REG_DFE_TAP + 4 * i, ACC_RO, 32'h0,     32'h0,        1);
+    add(REG_PLACER_CTRL,  ACC_RW,   32'hFFFF_FF01, PLACER_CTRL_RESET, 1);
+    add(REG_PLACER_THRESH, ACC_RW,  32'h00FF_FFFF, 32'h0000_1000, 1);
+    add(REG_PLACER_KEEP,  ACC_RW,   32'h0000_FFFF, 32'h0000_0100, 1);
+    add(REG_PLACER_MISC,  ACC_RW,   32'h0000_0F0F, 32'h0000_0206, 1);
+    add(REG_WIN_CMD,      ACC_RW,   32'h8000_3377, 32'h0,        1);
+    add(REG_FEXT_CTRL,    ACC_RW,   FEXT_CTRL_MASK, FEXT_CTRL_RESET, 1);
+    add(REG_MON_CTRL,     ACC_RW,   MON_CTRL_MASK_ENV, MON_CTRL_RESET_ENV, 1);
+    add(REG_MON_REF,      ACC_RW,   32'h000F_FFFF, MON_REF_RESET_ENV, 1);
+    add(REG_MON_STATUS,   ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_MON_LANES,    ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_MON_SKEW,     ACC_RO,   32'h0,         32'h0,        1);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      add(mon_mse_reg(p),    ACC_RO, 32'h0,       32'h0,        1);
+      add(mon_margin_reg(p), ACC_RO, 32'h0,       32'h0,        1);
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++)
+        add(win_lag_reg(p, w), ACC_RW, 32'h0000_03FF, 32'(WIN_LAG_RESET[w]), 1);
+      add(win_ctrl_reg(p),   ACC_RW,  32'h0000_001F, WIN_SHADOW_RESET << WIN_SHADOW_LSB, 1);
+      add(win_status_reg(p), ACC_W1C, 32'h0000_0003, 32'h0,      1);
+      for (int i = 0; i < PLACER_KEPT; i++)
+        add(placer_bin_reg(p, i), ACC_RO, 32'h0,   32'h0,        1);
+    end
   endfunction
 
   function void add(int unsigned addr, reg_access_e access, int unsigned mask,

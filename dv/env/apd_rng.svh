@@ -2,22 +2,34 @@
 // apd_rng.svh : seeded random source for the testbench classes
 // =============================================================================
 
-// xorshift64* generator, so every class owns an independent stream that
-// depends on the test seed only
+// Words come from randomize() of a pool on the object's own seed, one call per
+// pool. Verilator draws $urandom from the calling thread, not from the object,
+// so a class that needs its own stream uses this pool instead.
 class apd_rng;
-  protected longint unsigned state;
+  localparam int POOL = 1024;
+
+  rand longint unsigned pool [POOL];
+  protected int taken;
 
   function new(longint unsigned seed, int stream = 0);
-    state = (seed + 64'h1000_0000 * longint'(stream + 1)) ^ 64'h9E37_79B9_7F4A_7C15;
-    if (state == 0) state = 64'h1;
-    repeat (8) void'(next());
+    srandom(seed_of(seed, stream));
+    taken = POOL;
+  endfunction
+
+  // object seed from the test seed and a stream number
+  static function int seed_of(longint unsigned seed, int stream);
+    longint unsigned mixed;
+    mixed = (seed + 64'h1000_0000 * longint'(stream + 1)) * 64'h9E37_79B9_7F4A_7C15;
+    mixed ^= mixed >> 29;
+    return int'(mixed >> 32);
   endfunction
 
   function longint unsigned next();
-    state ^= state >> 12;
-    state ^= state << 25;
-    state ^= state >> 27;
-    return state * 64'h2545_F491_4F6C_DD1D;
+    if (taken == POOL) begin
+      if (!randomize()) $fatal(1, "FAIL random pool: randomize() refused");
+      taken = 0;
+    end
+    return pool[taken++];
   endfunction
 
   // uniform in [0, 1)

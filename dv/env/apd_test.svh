@@ -51,6 +51,19 @@ class apd_test;
       "latency":     test_latency();
       "accuracy":    test_accuracy();
       "convergence": test_convergence();
+      "window_manual":     test_window_manual();
+      "window_cold_start": test_window_cold_start();
+      "window_move":       test_window_move();
+      "window_meet":       test_window_meet();
+      "window_reset":      test_window_reset();
+      "fext_entry":        test_fext_entry();
+      "fext_skew":         test_fext_skew();
+      "fext_deskew":       test_fext_deskew();
+      "fext_clip":         test_fext_clip();
+      "fext_access":       test_fext_access();
+      "mon_skew_swap":     test_mon_skew_swap();
+      "mon_errors":        test_mon_errors();
+      "mon_mse":           test_mon_mse();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -93,6 +106,7 @@ class apd_test;
     @(posedge vif.clk);
     sample_pins();
     env.clock();
+    env.sb.model.end_of_clock();
     drive_pins();
     if (env.cycle > CYCLE_LIMIT) env.sb.fail(env.cycle, "cycle budget", "test end", "still running");
   endtask
@@ -180,7 +194,6 @@ class apd_test;
   localparam int DWELL_XTALK     = 600;
   localparam int DWELL_EQUALIZER = 2500;
 
-  localparam int OFFSET_SHIFT_TRACK = 15;
   localparam int CANC_TAPS_FAST  = 128;
   localparam int DATA_LEAD_CYCLES = 64;
   localparam int SLICER_LAG      = 6;
@@ -227,12 +240,6 @@ class apd_test;
     write_reg(REG_DWELL + 4 * ST_XTALK,     plusarg_int("DWELL_XTALK", DWELL_XTALK * canc_dwell));
     write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("DWELL_EQUALIZER", DWELL_EQUALIZER * equalizer_scale));
     write_reg(REG_DWELL + 4 * ST_SILENT,    DWELL_SILENT);
-  endtask
-
-  // The offset loop sees the far-end signal from the equalizer state on, so
-  // its shift is raised there to keep the offset jitter well below a code.
-  task track_offset();
-    write_reg(REG_OFFSET_CTRL, plusarg_int("OFFSET_TRACK", OFFSET_SHIFT_TRACK));
   endtask
 
   function real plusarg_real(string name, real fallback);
@@ -294,8 +301,6 @@ class apd_test;
   // cold start to data mode and symbol check
   task train_to_data(int dwell_scale, longint data_cycles);
     program_training(dwell_scale);
-    wait_state(ST_EQUALIZER, STATE_LIMIT * dwell_scale);
-    track_offset();
     wait_state(ST_DFE_EXPORT, STATE_LIMIT * dwell_scale);
     run(EXPORT_CYCLES);
     export_dfe();
@@ -421,7 +426,8 @@ class apd_test;
     int unsigned data;
     int unsigned shadow [int unsigned];
     int unsigned unmapped [] = '{12'h01C, 12'h038, 12'h03C, 12'h058, 12'h05C, 12'h094, 12'h098,
-                                 12'h09C, 12'h0C8, 12'h0FC, 12'h200, 12'h400, 12'hFFC, 12'h006};
+                                 12'h09C, 12'h0C8, 12'h0FC, 12'h218, 12'h23C, 12'h25C, 12'h270,
+                                 12'h33C, 12'h400, 12'hFFC, 12'h006};
     setup_channel(10.0);
     env.auto_tx = 1'b0;
 
@@ -472,8 +478,14 @@ class apd_test;
         if (desc.addr == REG_CMD)        wdata &= ~CMD_GO;
         if (desc.addr == REG_SCHED_CTRL) wdata &= ~SCHED_ARMED;
         if (desc.addr == REG_COEF_ADDR)  continue;
+        // no placer run or window command, and a lag write is a placement
+        if (desc.addr == REG_PLACER_CTRL) wdata &= ~PLACER_ENABLE;
+        if (desc.addr == REG_WIN_CMD)     wdata &= ~WIN_CMD_GO;
+        if (is_win_lag_reg(desc.addr))    continue;
         byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-        expected  = ((shadow[desc.addr] & ~byte_mask) | (wdata & byte_mask)) & desc.mask;
+        // read-only fields of a read-write register keep their value
+        expected  = (((shadow[desc.addr] & ~byte_mask) | (wdata & byte_mask)) & desc.mask) |
+                    (shadow[desc.addr] & ~desc.mask);
         write_reg(desc.addr, wdata, strb, 0);
         read_reg(desc.addr, data, 0);
         if (data != expected)
@@ -481,6 +493,18 @@ class apd_test;
                       $sformatf("0x%08h", expected), $sformatf("0x%08h", data));
         shadow[desc.addr] = data;
       end
+
+    // a lag write is taken at the next frame boundary, clamped to 1000
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int unsigned lag;
+      lag = env.rng_test.range(0, 1023);
+      write_reg(win_lag_reg(p, p), lag, 4'hF, 0);
+      run(2 * FRAME_CYCLES);
+      read_reg(win_lag_reg(p, p), data, 0);
+      if (data != ((lag > 1000) ? 1000 : lag))
+        env.sb.fail(env.cycle, $sformatf("WIN_LAG%0d_%0d after a write of %0d", p, p, lag),
+                    $sformatf("%0d", (lag > 1000) ? 1000 : lag), $sformatf("%0d", data));
+    end
 
     // COEF_ADDR keeps only its fields
     write_reg(REG_COEF_ADDR, 32'hFFFF_FFFF, 4'hF, 0);
@@ -674,20 +698,23 @@ class apd_test;
       bit error;
       cls  = env.rng_test.range(0, 5);
       pair = env.rng_test.range(0, NUM_PAIRS - 1);
-      path = (cls == CLASS_NEXT) ? env.rng_test.range(0, OTHER_PAIRS - 1) : 0;
+      path = (cls == CLASS_NEXT) ? env.rng_test.range(0, OTHER_PAIRS - 1) :
+             (cls == CLASS_FEXT) ? env.rng_test.range(0, OTHER_PAIRS) : 0;
       case (cls)
         CLASS_ECHO: tap = env.rng_test.range(0, echo_taps + 8);
         CLASS_NEXT: tap = env.rng_test.range(0, next_taps + 8);
         CLASS_FFE:  tap = env.rng_test.range(0, FFE_TAPS + 4);
         CLASS_DFE:  tap = env.rng_test.range(0, DFE_TAPS + 2);
-        default:    tap = env.rng_test.range(0, 15);
+        CLASS_WINDOW: tap = env.rng_test.range(0, WIN_TAP_STRIDE_ENV * WIN_ENGINES + 8);
+        default:    tap = env.rng_test.range(0, FEXT_TAPS + 4);
       endcase
       case (cls)
         CLASS_ECHO: error = tap >= echo_taps;
         CLASS_NEXT: error = tap >= next_taps;
         CLASS_FFE:  error = tap >= FFE_TAPS;
         CLASS_DFE:  error = tap < 1 || tap > DFE_TAPS;
-        default:    error = 1'b1;
+        CLASS_WINDOW: error = tap / WIN_TAP_STRIDE_ENV >= WIN_ENGINES || tap % WIN_TAP_STRIDE_ENV >= WIN_TAPS;
+        default:    error = path >= OTHER_PAIRS || tap >= FEXT_TAPS;
       endcase
       if (env.rng_test.range(0, 2) == 0) begin
         value = env.rng_test.range(-(1 << 13), (1 << 13) - 1);
@@ -767,20 +794,44 @@ class apd_test;
   // Target: slicer SNR against the real-valued model, 100 m at 10G
   // ===========================================================================
   task test_accuracy();
-    real    worst;
-    bit     reference_ok;
-    longint data_cycles;
+    apd_ref_partner ref_partner;
+    apd_ref_link    ref_link;
+    real            worst;
+    bit             reference_ok;
+    longint         data_cycles;
+    int             dwell_scale;
+
+    // the real-valued model on its own reference link
+    ref_partner = new(seed, env.prbs);
+    env.partner = ref_partner;
+    ref_link = new(echo_taps, next_taps, env, ref_partner);
+    env.sb.real_model = ref_link;
+
     setup_channel(100.0);
     env.meter.model_on = 1'b1;
     data_cycles = plusarg_int("DATA_CYCLES", 40000);
+    dwell_scale = plusarg_int("DWELL_SCALE", 2);
     wait_live();
-    train_to_data(plusarg_int("DWELL_SCALE", 2), data_cycles / 2);
+    program_training(dwell_scale);
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * dwell_scale);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    ref_link.export_dfe();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      $display("DFE pair %0d real model taps %0.1f %0.1f %0.1f %0.1f %0.1f %0.1f %0.1f %0.1f", p,
+               ref_link.dfe_tap(p, 1), ref_link.dfe_tap(p, 2), ref_link.dfe_tap(p, 3),
+               ref_link.dfe_tap(p, 4), ref_link.dfe_tap(p, 5), ref_link.dfe_tap(p, 6),
+               ref_link.dfe_tap(p, 7), ref_link.dfe_tap(p, 8));
+    go_data();
+    env.meter.clear();
+    run(data_cycles / 2);
     env.meter.clear_model();
     run(data_cycles - data_cycles / 2);
 
     // The ports carry the error in quarter units only, so the figure takes the
     // full-resolution slicer error of the bit-exact model, whose ports matched
-    // the block in every cycle of the run.
+    // the block in every cycle of the run, over the same symbols as the
+    // real-valued model.
     worst        = -99.0;
     reference_ok = 1'b1;
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -790,10 +841,10 @@ class apd_test;
       real fixed_snr;
       windows   = env.meter.window_mse[p].size();
       port_snr  = env.meter.window_snr(p, windows / 2, windows - windows / 2);
-      real_snr  = env.sb.real_model.snr_db(p);
+      real_snr  = env.meter.real_snr(p);
       fixed_snr = env.meter.model_snr(p);
-      $display("SNR pair %0d: block %0.2f dB, ports %0.2f dB, real model %0.2f dB",
-               p, fixed_snr, port_snr, real_snr);
+      $display("SNR pair %0d: block %0.2f dB, ports %0.2f dB, real model %0.2f dB, loss %0.2f dB",
+               p, fixed_snr, port_snr, real_snr, real_snr - fixed_snr);
       if (!(real_snr >= REAL_SNR_VALID)) reference_ok = 1'b0;
       if (real_snr - fixed_snr > worst) worst = real_snr - fixed_snr;
     end
@@ -814,39 +865,1527 @@ class apd_test;
     real    steady;
     longint reached;
     int     windows;
+    int     first_data;
+    int     data_windows;
+    string  name;
     setup_channel(100.0);
+    name = $sformatf("convergence_%0dm", $rtoi(env.channel.length_m));
     wait_live();
     program_training(plusarg_int("DWELL_SCALE", 2));
-    wait_state(ST_EQUALIZER, STATE_LIMIT * 4);
-    track_offset();
     wait_state(ST_DFE_EXPORT, STATE_LIMIT * 4);
     run(EXPORT_CYCLES);
     export_dfe();
     go_data();
     run(plusarg_int("DATA_CYCLES", 60000));
 
-    // steady state from the last quarter, then the first point after which
-    // the SNR over the last SMOOTH_WINDOWS windows stays within 1 dB of it
+    // steady state from the last quarter of the data-mode windows, then the
+    // first point after which the SNR over the last SMOOTH_WINDOWS windows
+    // stays within 1 dB of it
+    windows    = env.meter.window_end.size();
+    first_data = windows;
+    for (int w = windows - 1; w >= 0 && env.meter.window_data[w]; w--) first_data = w;
+    data_windows = windows - first_data;
+    if (data_windows < 4 * SMOOTH_WINDOWS)
+      env.sb.fail(env.cycle, "data-mode windows of the convergence run",
+                  $sformatf(">= %0d", 4 * SMOOTH_WINDOWS), $sformatf("%0d", data_windows));
     reached = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       longint pair_reached;
-      windows = env.meter.window_mse[p].size();
-      steady  = env.meter.window_snr(p, windows - windows / 4, windows / 4);
+      steady = env.meter.window_snr(p, windows - data_windows / 4, data_windows / 4);
       pair_reached = -1;
-      for (int w = windows - 1; w >= SMOOTH_WINDOWS - 1; w--) begin
-        if (!env.meter.window_data[w - SMOOTH_WINDOWS + 1] ||
-            env.meter.window_snr(p, w - SMOOTH_WINDOWS + 1, SMOOTH_WINDOWS) < steady - 1.0)
-          break;
+      for (int w = windows - 1; w >= first_data + SMOOTH_WINDOWS - 1; w--) begin
+        if (env.meter.window_snr(p, w - SMOOTH_WINDOWS + 1, SMOOTH_WINDOWS) < steady - 1.0) break;
         pair_reached = env.meter.window_end[w];
       end
       $display("CONVERGENCE pair %0d steady %0.2f dB, within 1 dB from symbol %0d", p, steady, pair_reached);
       if (pair_reached < 0 || reached < 0) reached = -1;
       else if (pair_reached > reached) reached = pair_reached;
     end
-    $display("FIGURE convergence_100m %0d symbols target 400000", reached);
+    $display("FIGURE %s %0d symbols target 400000", name, reached);
     report_symbols(1'b0);
     check_link_up();
     if (reached < 0 || reached >= 400000)
-      env.sb.fail(env.cycle, "convergence", "< 400000 symbols", $sformatf("%0d", reached));
+      env.sb.fail(env.cycle, name, "< 400000 symbols", $sformatf("%0d", reached));
+  endtask
+  // ===========================================================================
+  // Windows and placer: settings and helpers
+  // ===========================================================================
+  localparam int MU_WIN_TRACK      = 5;
+  localparam int WIN_SETTLE_WAIT   = 48;
+  localparam int WIN_SPAN          = 24;
+  localparam int WIN_REFL_LOW      = 330;
+  localparam int WIN_REFL_HIGH     = 970;
+  localparam int WIN_REFL_APART    = 64;
+  localparam int PLACER_SETTLE     = 64;
+  localparam int PLACER_BIN_PAIRS_N = 32;
+  localparam int HOLD_FIELD_LSB    = 8;
+
+  function int win_train_shift();
+    return canc_train_shift() + 1;
+  endfunction
+
+  task program_windows(int train = -1, int track = -1);
+    if (train < 0) train = plusarg_int("MU_WIN_TRAIN", win_train_shift());
+    if (track < 0) track = plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK);
+    write_reg(REG_STEP + 4 * CLASS_WINDOW, step_word(train, track), 4'hF, 0);
+  endtask
+
+  task program_placer(int dwell, int sweep, int shadow_dwell, int thresh, int keep, int shift,
+                      int hold, bit enable);
+    write_reg(REG_PLACER_THRESH, thresh, 4'hF, 0);
+    write_reg(REG_PLACER_KEEP, keep, 4'hF, 0);
+    write_reg(REG_PLACER_MISC, (hold << HOLD_FIELD_LSB) | shift, 4'hF, 0);
+    write_reg(REG_PLACER_CTRL, (shadow_dwell << 24) | (sweep << 16) | (dwell << 8) | enable,
+              4'hF, 0);
+  endtask
+
+  task set_placer_enable(bit enable);
+    int unsigned data;
+    read_reg(REG_PLACER_CTRL, data, 0);
+    write_reg(REG_PLACER_CTRL, (data & ~PLACER_ENABLE) | enable, 4'hF, 0);
+  endtask
+
+  // window state of the register file, checked against the model by the scoreboard
+  task read_windows(int p, output int lags [WIN_ENGINES], output int shadow);
+    int unsigned data;
+    for (int w = 0; w < WIN_ENGINES; w++) begin
+      read_reg(win_lag_reg(p, w), data, 0);
+      lags[w] = int'(data);
+    end
+    read_reg(win_ctrl_reg(p), data, 0);
+    shadow = int'((data >> WIN_SHADOW_LSB) & 7);
+  endtask
+
+  // channel reflection in filter LSB (2^-16 code per DAC code) at a canceller lag
+  function real reflection_lsb(int p, int lag);
+    real total;
+    total = 0.0;
+    foreach (env.channel.reflection_lag[p][i])
+      if (env.channel.reflection_lag[p][i] == lag) total += env.channel.reflection_amp[p][i];
+    return total * real'(1 << CANC_COEF_FRAC);
+  endfunction
+
+  // lags apart from each other, beyond the dense span and the reset windows
+  function void pick_reflections(int p, int count, output int lags [$]);
+    lags.delete();
+    while (lags.size() < count) begin
+      int lag;
+      bit apart;
+      lag   = env.rng_test.range(WIN_REFL_LOW, WIN_REFL_HIGH);
+      apart = 1'b1;
+      foreach (lags[i]) if (lag < lags[i] + WIN_REFL_APART && lags[i] < lag + WIN_REFL_APART) apart = 1'b0;
+      if (apart) lags.push_back(lag);
+    end
+  endfunction
+
+  // misadjustment of one engine against the channel, in dB below the reflection
+  task window_fit(int p, int w, int lag, output real fit_db);
+    real error_sum;
+    real ref_sum;
+    error_sum = 0.0;
+    ref_sum   = 0.0;
+    for (int k = 0; k < WIN_TAPS; k++) begin
+      int  value;
+      real expected;
+      read_coef(CLASS_WINDOW, p, 0, WIN_TAP_STRIDE_ENV * w + k, value, 0);
+      expected   = reflection_lsb(p, lag + k);
+      error_sum += (real'(value) / 16.0 - expected) ** 2;
+      ref_sum   += expected ** 2;
+    end
+    fit_db = (error_sum <= 0.0) ? 99.0 : 10.0 * $log10(ref_sum / error_sum);
+  endtask
+
+  // symbols from the first enabled cycle until the SNR stays within 1 dB of
+  // the steady state of the last quarter; -1 if it never does
+  function longint settled_symbols(output real steady [NUM_PAIRS]);
+    longint reached;
+    int     windows;
+    reached = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      longint pair_reached;
+      windows      = env.meter.window_mse[p].size();
+      steady[p]    = env.meter.window_snr(p, windows - windows / 4, windows / 4);
+      pair_reached = -1;
+      for (int w = windows - 1; w >= SMOOTH_WINDOWS - 1; w--) begin
+        if (!env.meter.window_data[w - SMOOTH_WINDOWS + 1] ||
+            env.meter.window_snr(p, w - SMOOTH_WINDOWS + 1, SMOOTH_WINDOWS) < steady[p] - 1.0)
+          break;
+        pair_reached = env.meter.window_end[w];
+      end
+      if (pair_reached < 0 || reached < 0) reached = -1;
+      else if (pair_reached > reached) reached = pair_reached;
+    end
+    return reached;
+  endfunction
+
+  // the model names the cycles of a move; the block is checked against it
+  // bin energies of the model's last completed bin pairs, for the log
+  function void show_energies(int p);
+    string line;
+    line = "";
+    for (int b = 0; b < PLACER_BINS; b++)
+      line = {line, $sformatf(" %0d:%0d", b, env.sb.model.window.placer.energy_seen[p][b])};
+    $display("PLACER pair %0d energies%s", p, line);
+    $display("PLACER pair %0d magnitudes %0d %0d %0d %0d %0d", p, env.sb.model.window.mag[p][0],
+             env.sb.model.window.mag[p][1], env.sb.model.window.mag[p][2],
+             env.sb.model.window.mag[p][3], env.sb.model.window.mag[p][4]);
+  endfunction
+
+  function int model_move_busy(int p);
+    return env.sb.model.window.move_busy[p];
+  endfunction
+
+  // fast moves in the equalizer state: every pass of 32 frames starts one
+  task start_fast_moves(int shadow_dwell);
+    program_placer(1, 1, shadow_dwell, 0, 32'hFFFF, 0, 0, 1'b0);
+    write_reg(REG_CMD, CMD_GO | ST_EQUALIZER, 4'hF, 0);
+    wait_state(ST_EQUALIZER, 64);
+    set_placer_enable(1'b1);
+  endtask
+
+  task wait_move(int p, longint limit);
+    longint start;
+    start = env.cycle;
+    while (!model_move_busy(p)) begin
+      tick();
+      if (env.cycle - start > limit)
+        env.sb.fail(env.cycle, $sformatf("placer move on pair %0d", p), "started", "none");
+    end
+  endtask
+
+  task run_to_cycle(longint model_cycle);
+    while (env.sb.model.cycle < model_cycle) tick();
+  endtask
+
+  // ===========================================================================
+  // Manual placement onto reflections beyond the dense span
+  // ===========================================================================
+  task test_window_manual();
+    int  refl     [NUM_PAIRS];
+    int  engine   [NUM_PAIRS];
+    int  lags     [WIN_ENGINES];
+    int  shadow;
+    real fit_db;
+    real worst;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int picked [$];
+      pick_reflections(p, 1, picked);
+      refl[p]   = picked[0];
+      engine[p] = p % WIN_ACTIVE;
+      env.channel.add_reflection(p, refl[p], plusarg_real("REFL_DB", 33.0), env.rng_test.coin());
+    end
+    setup_channel(50.0);
+    wait_live();
+    program_training();
+    program_windows();
+
+    // placements in the silent state, then settle and check the lags
+    for (int p = 0; p < NUM_PAIRS; p++) write_reg(win_lag_reg(p, engine[p]), refl[p] - 6, 4'hF, 0);
+    run(WIN_SETTLE_WAIT);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      read_windows(p, lags, shadow);
+      if (lags[engine[p]] != refl[p] - 6)
+        env.sb.fail(env.cycle, $sformatf("WIN_LAG%0d_%0d after placement", p, engine[p]),
+                    $sformatf("%0d", refl[p] - 6), $sformatf("%0d", lags[engine[p]]));
+    end
+
+    // echo-only and crosstalk training, then the fit of each placed engine
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    worst = 99.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      window_fit(p, engine[p], refl[p] - 6, fit_db);
+      $display("WINDOW pair %0d engine %0d lag %0d reflection %0d: fit %0.1f dB", p, engine[p],
+               refl[p] - 6, refl[p], fit_db);
+      if (fit_db < worst) worst = fit_db;
+    end
+    $display("FIGURE window_manual_fit %0.1f dB target 10", worst);
+    if (worst < 10.0)
+      env.sb.fail(env.cycle, "window coefficients against the reflection", ">= 10 dB below it",
+                  $sformatf("%0.1f dB", worst));
+    run(2000);
+  endtask
+
+  // ===========================================================================
+  // Cold start with the placer sweeping in the echo-only state
+  // ===========================================================================
+  task test_window_cold_start();
+    int     refl [NUM_PAIRS][$];
+    int     sweep;
+    int     thresh;
+    int     warm_frames;
+    int     echo_frames;
+    int     lags [WIN_ENGINES];
+    int     shadow;
+    longint reached;
+    real    steady [NUM_PAIRS];
+    int     ghosts;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      pick_reflections(p, plusarg_int("REFLECTIONS_PER_PAIR", 1), refl[p]);
+      foreach (refl[p][r])
+        env.channel.add_reflection(p, refl[p][r], plusarg_real("REFL_DB", 30.0) + 2.0 * r,
+                                   env.rng_test.coin());
+    end
+    setup_channel(100.0);
+    wait_live();
+    program_training(plusarg_int("DWELL_SCALE", 1));
+    program_windows();
+
+    // one pass after the echo has settled, inside a longer echo-only dwell
+    sweep       = plusarg_int("SWEEP_DWELL", 128);
+    thresh      = plusarg_int("PLACER_THRESH", 10000);
+    warm_frames = plusarg_int("WARM_FRAMES", 300 << canc_train_shift());
+    echo_frames = warm_frames + PLACER_BIN_PAIRS_N * sweep + plusarg_int("TRAIN_FRAMES", 1400);
+    if (echo_frames < (DWELL_ECHO << canc_train_shift())) echo_frames = DWELL_ECHO << canc_train_shift();
+    write_reg(REG_DWELL + 4 * ST_ECHO, echo_frames, 4'hF, 0);
+    program_placer(32, sweep, 64, thresh, plusarg_int("PLACER_KEEP", 4000),
+                   plusarg_int("PLACER_SHIFT", 7), 2, 1'b0);
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(FRAME_CYCLES * warm_frames);
+    set_placer_enable(1'b1);
+    run(FRAME_CYCLES * (PLACER_BIN_PAIRS_N * sweep + 8) + PLACER_SETTLE);
+    if (env.model_state != ST_ECHO)
+      env.sb.fail(env.cycle, "state at the end of the first pass", "echo-only",
+                  $sformatf("%0d", env.model_state));
+
+    // every reflection under an active engine; a kept bin above the level away
+    // from a reflection is a sidelobe of the correlation, counted. Overlapping
+    // engines are allowed (functional specification, Floating Echo Windows).
+    ghosts = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      show_energies(p);
+      foreach (refl[p][r]) $display("PLACER pair %0d reflection at lag %0d", p, refl[p][r]);
+      read_windows(p, lags, shadow);
+      for (int i = 0; i < PLACER_KEPT; i++) begin
+        int unsigned data;
+        int          bin;
+        int          energy;
+        bit          near;
+        read_reg(placer_bin_reg(p, i), data, 0);
+        bin    = int'(data & 'h3F);
+        energy = int'(data >> 8);
+        near   = 1'b0;
+        foreach (refl[p][r]) if (refl[p][r] + 7 >= 16 * bin && refl[p][r] - 2 <= 16 * bin + 15) near = 1'b1;
+        $display("PLACER pair %0d kept %0d: bin %0d energy %0d%s", p, i, bin, energy,
+                 near ? " (reflection)" : "");
+        if (energy > thresh && !near) ghosts++;
+      end
+      foreach (refl[p][r]) begin
+        bit covered;
+        covered = 1'b0;
+        for (int w = 0; w < WIN_ENGINES; w++)
+          if (w != shadow && lags[w] <= refl[p][r] && lags[w] + WIN_TAPS > refl[p][r]) covered = 1'b1;
+        $display("PLACER pair %0d reflection at lag %0d: %s, lags %0d %0d %0d %0d %0d shadow %0d", p,
+                 refl[p][r], covered ? "covered" : "NOT covered", lags[0], lags[1], lags[2],
+                 lags[3], lags[4], shadow);
+        if (!covered)
+          env.sb.fail(env.cycle, $sformatf("pair %0d reflection at lag %0d", p, refl[p][r]),
+                      "under an active window", "not covered");
+      end
+    end
+
+    $display("PLACER %0d kept bins above the level away from a reflection", ghosts);
+
+    // the rest of the cold start with the windows where the pass put them
+    set_placer_enable(1'b0);
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * 4);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    run(plusarg_int("DATA_CYCLES", 12000));
+    reached = settled_symbols(steady);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real fit_db;
+      read_windows(p, lags, shadow);
+      for (int w = 0; w < WIN_ENGINES; w++)
+        if (w != shadow && lags[w] <= refl[p][0] && lags[w] + WIN_TAPS > refl[p][0]) begin
+          window_fit(p, w, lags[w], fit_db);
+          $display("WINDOW pair %0d engine %0d lag %0d: fit %0.1f dB", p, w, lags[w], fit_db);
+        end
+      $display("CONVERGENCE pair %0d steady %0.2f dB", p, steady[p]);
+    end
+    $display("FIGURE window_convergence %0d symbols target 400000", reached);
+    report_symbols(1'b0);
+    check_link_up();
+    if (reached < 0 || reached >= 400000)
+      env.sb.fail(env.cycle, "convergence with windows", "< 400000 symbols", $sformatf("%0d", reached));
+  endtask
+
+  // ===========================================================================
+  // Corner case: a window moves onto a new reflection under live traffic
+  // ===========================================================================
+  task test_window_move();
+    int     pair;
+    int     refl;
+    int     lags [WIN_ENGINES];
+    int     shadow;
+    int     count_before;
+    int     unsigned data;
+    int     base_windows;
+    int     dip_windows;
+    int     windows;
+    int     pass_cycles;
+    real    snr_before;
+    real    snr_dip;
+    real    snr_after;
+    longint swap_cycle;
+    longint errors_uncancelled;
+    setup_channel(100.0);
+    wait_live();
+    program_training();
+    program_windows(plusarg_int("MU_WIN_TRAIN", 0), plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK));
+    if (plusarg_int("FEXT_DWELL", -1) >= 0) write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", 0), 4'hF, 0);
+    program_placer(plusarg_int("PLACER_DWELL", 128), 8, plusarg_int("SHADOW_DWELL", 255),
+                   plusarg_int("PLACER_THRESH", 4096), 256, plusarg_int("PLACER_SHIFT", 6), 2, 1'b0);
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(4 * 2048 + 64);
+    base_windows = env.meter.window_mse[0].size();
+
+    // the reflection arrives uncancelled, the placer starts a pass with it
+    pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    begin
+      int picked [$];
+      pick_reflections(pair, 1, picked);
+      refl = picked[0];
+    end
+    read_reg(win_status_reg(pair), data, 0);
+    count_before = int'(data >> WIN_MOVE_COUNT_LSB);
+    env.channel.add_reflection(pair, refl, plusarg_real("REFL_DB", 40.0), env.rng_test.coin());
+    $display("MOVE reflection at lag %0d on pair %0d, cycle %0d", refl, pair, env.cycle);
+    set_placer_enable(1'b1);
+    run(4 * 2048);
+    dip_windows = env.meter.window_mse[0].size();
+
+    // the move: shadow placed, trained on the shadow error, swapped in
+    pass_cycles = FRAME_CYCLES * PLACER_BIN_PAIRS_N * plusarg_int("PLACER_DWELL", 128);
+    wait_move(pair, 2 * pass_cycles);
+    errors_uncancelled = env.meter.total_errors();
+    $display("MOVE shadow placed on pair %0d at cycle %0d, lag %0d", pair, env.cycle,
+             env.sb.model.window.lag[pair][env.sb.model.window.shadow[pair]]);
+    show_energies(pair);
+    if ($test$plusargs("PROBE_SWAP")) begin
+      // WIN_CTRL polled across the swap, each read checked against the model
+      while (model_move_busy(pair)) read_reg(win_ctrl_reg(pair), data, 0);
+      repeat (12) read_reg(win_ctrl_reg(pair), data, 0);
+    end
+    while (model_move_busy(pair)) tick();
+    swap_cycle = env.cycle;
+    read_reg(win_status_reg(pair), data, 0);
+    if (int'(data >> WIN_MOVE_COUNT_LSB) != count_before + 1)
+      env.sb.fail(env.cycle, "MOVE_COUNT after the swap", $sformatf("%0d", count_before + 1),
+                  $sformatf("%0d", data >> WIN_MOVE_COUNT_LSB));
+    if (data & WIN_MOVE_CANCEL) env.sb.fail(env.cycle, "MOVE_CANCEL after the swap", "0", "1");
+    read_windows(pair, lags, shadow);
+    begin
+      bit covered;
+      covered = 1'b0;
+      for (int w = 0; w < WIN_ENGINES; w++)
+        if (w != shadow && lags[w] <= refl && lags[w] + WIN_TAPS > refl) covered = 1'b1;
+      if (!covered)
+        env.sb.fail(env.cycle, $sformatf("reflection at lag %0d after the swap", refl),
+                    "under an active window", $sformatf("lags %0d %0d %0d %0d %0d shadow %0d",
+                    lags[0], lags[1], lags[2], lags[3], lags[4], shadow));
+    end
+    set_placer_enable(1'b0);
+    run(plusarg_int("RECOVER_CYCLES", 8 * 2048));
+
+    // SNR before the reflection, while uncancelled, and at the end
+    windows    = env.meter.window_mse[pair].size();
+    snr_before = env.meter.window_snr(pair, 1, base_windows - 1);
+    snr_dip    = env.meter.window_snr(pair, base_windows, dip_windows - base_windows);
+    snr_after  = env.meter.window_snr(pair, windows - 2, 2);
+    $display("MOVE pair %0d SNR before %0.2f dB, uncancelled %0.2f dB, after the swap %0.2f dB (swap at cycle %0d)",
+             pair, snr_before, snr_dip, snr_after, swap_cycle);
+    $display("FIGURE window_move_recovery %0.2f dB target 1.0", snr_before - snr_after);
+    report_symbols(1'b0);
+    $display("MOVE symbol errors: %0d before the shadow was placed, %0d from then on",
+             errors_uncancelled, env.meter.total_errors() - errors_uncancelled);
+    if (env.meter.total_errors() != errors_uncancelled)
+      env.sb.fail(env.cycle, "symbol errors from the shadow placement on", "0",
+                  $sformatf("%0d", env.meter.total_errors() - errors_uncancelled));
+    if (snr_before - snr_after > 1.0)
+      env.sb.fail(env.cycle, "SNR after the move", $sformatf("within 1 dB of %0.2f dB", snr_before),
+                  $sformatf("%0.2f dB", snr_after));
+  endtask
+
+  // ===========================================================================
+  // Requests that meet: swap and access, manual placement and move, commands
+  // ===========================================================================
+  // the tap of engine w that its lane reads in enabled cycle e, tap parity 0
+  function int tap_read_at(int lag, longint e);
+    int phase;
+    phase = int'((e - CANC_ERR_LAT) & (FRAME_CYCLES - 1));
+    return 2 * ((phase - (lag >>> 1)) & (FRAME_CYCLES - 1));
+  endfunction
+
+  task expect_field(string what, int unsigned seen, int unsigned expected);
+    if (seen != expected)
+      env.sb.fail(env.cycle, what, $sformatf("%0d", expected), $sformatf("%0d", seen));
+  endtask
+
+  task test_window_meet();
+    localparam int SHADOW_DWELL = 4;
+    int          pair;
+    int          other;
+    int          lags [WIN_ENGINES];
+    int          shadow;
+    int          old_shadow;
+    int          tap;
+    int          value;
+    int          source;
+    int          engine_a;
+    int          engine_b;
+    int unsigned data;
+    longint      placed;
+    longint      swap_boundary;
+    apd_apb_txn  access;
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    program_windows();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    start_fast_moves(SHADOW_DWELL);
+
+    // swap due while a window access is pending: it waits one boundary
+    wait_move(pair, 1200);
+    placed = env.sb.model.cycle - 1;
+    if ($test$plusargs("PROBE_SHADOW")) begin
+      // shadow taps read during the dwell, each checked against the model
+      run_to_cycle(placed + 40);
+      for (int k = 0; k < WIN_TAPS; k++)
+        begin
+          read_coef(CLASS_WINDOW, pair, 0, WIN_TAP_STRIDE_ENV * env.sb.model.window.shadow[pair] + k,
+                    value, 0);
+          $display("PROBE shadow tap %0d read %0d", k, value);
+        end
+      $display("PROBE shadow taps read, cycle %0d", env.sb.model.cycle);
+    end
+    write_reg(REG_PLACER_THRESH, 32'hFF_FFFF, 4'hF, 0);
+    swap_boundary = placed + 32 + FRAME_CYCLES * SHADOW_DWELL;
+    old_shadow = env.sb.model.window.shadow[pair];
+    other = (old_shadow + 1) % WIN_ENGINES;
+    if (other == env.sb.model.window.victim[pair]) other = (other + 1) % WIN_ENGINES;
+    if (other == old_shadow) other = (other + 1) % WIN_ENGINES;
+    tap = tap_read_at(env.sb.model.window.lag[pair][other], swap_boundary + 3);
+    write_reg(REG_COEF_ADDR, coef_address(CLASS_WINDOW, pair, 0, WIN_TAP_STRIDE_ENV * other + tap), 4'hF, 0);
+    if (env.sb.model.cycle > swap_boundary - 3)
+      env.sb.fail(env.cycle, "time left before the swap", "an access can begin", "too late");
+    run_to_cycle(swap_boundary - 3);
+    access = new(1'b0, REG_COEF_DATA, 0, 4'h0, 3'b000, 0);
+    env.apb.push(access);
+    while (!access.done) tick();
+    if (env.sb.model.window.blocked_boundaries == 0)
+      env.sb.fail(env.cycle, "boundary held by the window access", "one", "none");
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY while the swap waits", (data >> 24) & 1, 1);
+    expect_field("SHADOW while the swap waits", (data >> WIN_SHADOW_LSB) & 7, old_shadow);
+    run_to_cycle(swap_boundary + FRAME_CYCLES + 2);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY after the delayed swap", (data >> 24) & 1, 0);
+    if (((data >> WIN_SHADOW_LSB) & 7) == old_shadow)
+      env.sb.fail(env.cycle, "SHADOW after the delayed swap", "the victim", "unchanged");
+
+    // manual placement meets a move in flight: the move is cancelled
+    write_reg(REG_PLACER_THRESH, 0, 4'hF, 0);
+    wait_move(pair, 1200);
+    write_reg(REG_PLACER_THRESH, 32'hFF_FFFF, 4'hF, 0);
+    read_windows(pair, lags, shadow);
+    engine_a = (shadow + 1) % WIN_ENGINES;
+    write_reg(win_lag_reg(pair, engine_a), 700, 4'hF, 0);
+    read_reg(win_status_reg(pair), data, 0);
+    expect_field("MOVE_CANCEL after a manual placement", (data >> 1) & 1, 1);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY after a manual placement", (data >> 24) & 1, 0);
+    expect_field("SHADOW kept by the cancel", (data >> WIN_SHADOW_LSB) & 7, shadow);
+    run(2 * FRAME_CYCLES);
+    read_reg(win_lag_reg(pair, engine_a), data, 0);
+    expect_field("manual lag after the cancel", data, 700);
+    read_reg(win_lag_reg(pair, shadow), data, 0);
+    expect_field("shadow lag after the cancel", data, lags[shadow]);
+    write_reg(win_status_reg(pair), WIN_MOVE_CANCEL, 4'h1, 0);
+    run(WIN_SETTLE_WAIT);
+
+    // copy of an active engine into the shadow
+    source = (shadow + 2) % WIN_ENGINES;
+    write_reg(REG_WIN_CMD, WIN_CMD_GO | (1 << WIN_CMD_OP_LSB) | (pair << WIN_CMD_PAIR_LSB) |
+              (source << WIN_CMD_SRC_LSB) | shadow, 4'hF, 0);
+    run(2 * FRAME_CYCLES + 4);
+    read_reg(REG_WIN_CMD, data, 0);
+    expect_field("WIN_CMD.GO after the copy", data >> 31, 0);
+    read_reg(win_lag_reg(pair, shadow), data, 0);
+    expect_field("shadow lag after the copy", data, lags[source]);
+    for (int k = 0; k < WIN_TAPS; k += 7) begin
+      int copied;
+      read_coef(CLASS_WINDOW, pair, 0, WIN_TAP_STRIDE_ENV * source + k, value, 0);
+      read_coef(CLASS_WINDOW, pair, 0, WIN_TAP_STRIDE_ENV * shadow + k, copied, 0);
+      if (copied - value > 256 || value - copied > 256)
+        env.sb.fail(env.cycle, $sformatf("copied tap %0d", k), $sformatf("near %0d", value),
+                    $sformatf("%0d", copied));
+    end
+
+    // copy into an active engine is refused
+    write_reg(REG_WIN_CMD, WIN_CMD_GO | (1 << WIN_CMD_OP_LSB) | (pair << WIN_CMD_PAIR_LSB) |
+              (shadow << WIN_CMD_SRC_LSB) | source, 4'hF, 0);
+    run(2 * FRAME_CYCLES);
+    read_reg(win_status_reg(pair), data, 0);
+    expect_field("CMD_ERR after a copy into an active engine", data & 1, 1);
+    read_reg(win_lag_reg(pair, source), data, 0);
+    expect_field("active engine untouched by the refused copy", data, lags[source]);
+    write_reg(win_status_reg(pair), WIN_CMD_ERR, 4'h1, 0);
+    read_reg(win_status_reg(pair), data, 0);
+    expect_field("CMD_ERR after W1C", data & 1, 0);
+
+    // clear of the shadow
+    write_reg(REG_WIN_CMD, WIN_CMD_GO | (2 << WIN_CMD_OP_LSB) | (pair << WIN_CMD_PAIR_LSB) | shadow,
+              4'hF, 0);
+    run(2 * FRAME_CYCLES + 4);
+    for (int k = 0; k < WIN_TAPS; k += 5) begin
+      read_coef(CLASS_WINDOW, pair, 0, WIN_TAP_STRIDE_ENV * shadow + k, value, 0);
+      expect_field($sformatf("cleared shadow tap %0d", k), value, 0);
+    end
+
+    // manual placement and a command due at one boundary: manual first
+    engine_b = (shadow + 3) % WIN_ENGINES;
+    while (env.sb.model.phi() != 0) tick();
+    placed = env.sb.model.cycle;
+    write_reg(win_lag_reg(pair, engine_b), 800, 4'hF, 0);
+    write_reg(REG_WIN_CMD, WIN_CMD_GO | (2 << WIN_CMD_OP_LSB) | (pair << WIN_CMD_PAIR_LSB) | engine_a,
+              4'hF, 0);
+    if (env.sb.model.cycle > placed + FRAME_CYCLES - 1)
+      env.sb.fail(env.cycle, "placement and command in one frame", "same frame", "crossed a boundary");
+    while (env.sb.model.phi() != 1) tick();
+    read_reg(REG_WIN_CMD, data, 0);
+    expect_field("command waits a boundary", data >> 31, 1);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("settling after the first boundary", (data >> WIN_SETTLING_LSB) & 'h1F, 1 << engine_b);
+    read_reg(win_lag_reg(pair, engine_b), data, 0);
+    expect_field("manual placement first", data, 800);
+    while (env.sb.model.phi() != 1) tick();
+    read_reg(REG_WIN_CMD, data, 0);
+    expect_field("command at the next boundary", data >> 31, 0);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("settling after the second boundary", (data >> WIN_SETTLING_LSB) & 'h1F,
+                 (1 << engine_b) | (1 << engine_a));
+    run(200);
+  endtask
+
+  // ===========================================================================
+  // Soft and hard reset in the middle of a move
+  // ===========================================================================
+  task check_window_reset_values(string which);
+    int unsigned data;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        read_reg(win_lag_reg(p, w), data, 0);
+        expect_field($sformatf("WIN_LAG%0d_%0d after %s", p, w, which), data, WIN_LAG_RESET[w]);
+      end
+      read_reg(win_ctrl_reg(p), data, 0);
+      expect_field($sformatf("WIN_CTRL%0d read-only fields after %s", p, which), data & ~32'h1F,
+                   WIN_SHADOW_RESET << WIN_SHADOW_LSB);
+      read_reg(win_status_reg(p), data, 0);
+      expect_field($sformatf("WIN_STATUS%0d after %s", p, which), data, 0);
+    end
+  endtask
+
+  task test_window_reset();
+    int          pair;
+    int unsigned data;
+    apd_apb_txn  first;
+    apd_apb_txn  release_txn;
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    program_windows();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    write_reg(win_ctrl_reg(pair), 32'h0000_0001, 4'hF, 0);
+    start_fast_moves(8);
+
+    // soft reset while the shadow adapts
+    wait_move(pair, 1200);
+    run(WIN_SETTLE_WAIT + env.rng_test.range(0, 40));
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    first       = new(1'b0, win_ctrl_reg(pair), 0, 4'h0, 3'b000, 0);
+    release_txn = new(1'b1, REG_CTRL, 0, 4'hF, 3'b000, 0);
+    env.apb.push(release_txn);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != release_txn.end_cycle + 2)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after soft reset",
+                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+    expect_field("WIN_CTRL after soft reset, LOCK kept", first.rdata,
+                 (WIN_SHADOW_RESET << WIN_SHADOW_LSB) | 1);
+    check_window_reset_values("soft reset");
+    read_reg(REG_PLACER_CTRL, data, 0);
+    expect_field("PLACER_CTRL.ENABLE kept through soft reset", data & 1, 1);
+
+    // again in the equalizer state, then a hard reset while the shadow adapts
+    wait_live();
+    write_reg(REG_CMD, CMD_GO | ST_EQUALIZER, 4'hF, 0);
+    wait_state(ST_EQUALIZER, 64);
+    wait_move(pair, 1200);
+    run(WIN_SETTLE_WAIT + env.rng_test.range(0, 40));
+    env.hard_reset(env.rng_test.range(1, 6));
+    first = new(1'b0, win_ctrl_reg(pair), 0, 4'h0, 3'b000, 0);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != env.reset_release_cycle + 1)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after hard reset",
+                  $sformatf("cycle %0d", env.reset_release_cycle), $sformatf("cycle %0d", first.access_cycle - 1));
+    expect_field("WIN_CTRL after hard reset", first.rdata, WIN_SHADOW_RESET << WIN_SHADOW_LSB);
+    check_window_reset_values("hard reset");
+    read_reg(REG_PLACER_CTRL, data, 0);
+    expect_field("PLACER_CTRL after hard reset", data, PLACER_CTRL_RESET);
+    wait_live();
+    run(500);
+  endtask
+  // ===========================================================================
+  // FEXT canceller: settings and helpers
+  // ===========================================================================
+  localparam int  MU_FEXT_TRAIN      = 5;
+  localparam int  MU_FEXT_TRACK      = 6;
+  localparam int  FEXT_DWELL_FRAMES  = 2048;
+  localparam int  FEXT_MEASURE       = 8192;
+  localparam real FEXT_SUPPRESS_DB   = 10.0;
+  localparam real FEXT_GAIN_DB       = 1.0;
+  localparam real FEXT_STORED_SCALE  = 65536.0;
+  localparam real FFE_STORED_SCALE   = 262144.0;
+  localparam real GAIN_SCALE         = 16384.0;
+  localparam int  FEXT_CLIP_WINDOW   = 8000;
+  localparam int  FEXT_CLIP_BURST    = 8;
+  // line entries reach back 38 symbols, so a clip window holds every lane
+  // that reads the clipping pair from about 20 cycles after it opens
+  localparam int  FEXT_LINE_DRAIN    = 40;
+  // equalized FEXT by partner-symbol offset delta = k + k' - 7, from -6 on
+  localparam int  FEXT_DELTA_FIRST   = -6;
+  localparam int  FEXT_SPAN          = FFE_TAPS + FAR_LEN;
+
+  real fext_ffe  [NUM_PAIRS][FFE_TAPS];
+  real fext_gain [NUM_PAIRS];
+  int  fext_coef [NUM_PAIRS][OTHER_PAIRS][FEXT_TAPS];
+
+  static function int disturber(int victim, int index);
+    return (index < victim) ? index : index + 1;
+  endfunction
+
+  // a FEXT test on a channel without FEXT checks nothing
+  task require_fext();
+    if (!(env.channel.fext_loss_db > 0.0))
+      env.sb.fail(env.cycle, "FEXT loss of the channel (+FEXT_DB)", "above 0 dB", "FEXT off");
+    $display("FEXT loss %0.1f dB", env.channel.fext_loss_db);
+  endtask
+
+  task program_fext();
+    write_reg(REG_STEP + 4 * CLASS_FEXT, step_word(plusarg_int("MU_FEXT_TRAIN", MU_FEXT_TRAIN),
+                                                   plusarg_int("MU_FEXT_TRACK", MU_FEXT_TRACK)),
+              4'hF, 0);
+    write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES), 4'hF, 0);
+  endtask
+
+  // channel skew per pair and the DESKEW that aligns it
+  task program_skew(int skew [NUM_PAIRS]);
+    int unsigned word;
+    int          largest;
+    largest = 0;
+    foreach (skew[p]) if (skew[p] > largest) largest = skew[p];
+    word = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.channel.skew[p] = skew[p];
+      word |= (largest - skew[p]) << (8 * p);
+    end
+    write_reg(REG_DESKEW, word, 4'hF, 0);
+  endtask
+
+  // cold start with FEXT, then data mode through the FEXT dwell; symbol
+  // errors count from the end of the dwell
+  task fext_to_data(int skew [NUM_PAIRS]);
+    foreach (skew[p]) env.channel.skew[p] = skew[p];
+    setup_channel(100.0);
+    require_fext();
+    wait_live();
+    program_skew(skew);
+    program_fext();
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    run(FRAME_CYCLES * plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES));
+    env.meter.clear();
+  endtask
+
+  // Error power of the final slicer with and without the FEXT term over the
+  // data symbols of the next cycles. The figures come from the bit-exact
+  // model, whose ports match the block in every cycle, because the term
+  // itself is not observed at the ports.
+  task fext_snr(longint cycles, output real with_db [NUM_PAIRS], output real without_db [NUM_PAIRS]);
+    real    sum_with    [NUM_PAIRS];
+    real    sum_without [NUM_PAIRS];
+    longint count       [NUM_PAIRS];
+    int     last;
+    apd_model_pkg::apd_model model;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      sum_with[p]    = 0.0;
+      sum_without[p] = 0.0;
+      count[p]       = 0;
+    end
+    model = env.sb.model;
+    last  = model.cycle;
+    repeat (cycles) begin
+      tick();
+      model = env.sb.model;
+      if (model.cycle == last) continue;
+      last = model.cycle;
+      for (int p = 0; p < NUM_PAIRS; p++)
+        for (int l = 0; l < LANES; l++) begin
+          int m;
+          int v;
+          int e;
+          m = (2 * (last - 12) + l) & apd_model_pkg::SYM_MASK;
+          if (!model.desk_data[p][m] || !model.desk_valid[p][m]) continue;
+          v = apd_model_pkg::sign_extend(model.desk_u[p][m], FOLD_W);
+          e = v - 256 * (2 * (v >>> 9) + 1);
+          sum_with[p]    += (real'(model.final_err[p][m]) / 256.0) ** 2;
+          sum_without[p] += (real'(e) / 256.0) ** 2;
+          count[p]++;
+        end
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (count[p] == 0)
+        env.sb.fail(env.cycle, $sformatf("data symbols of pair %0d in the FEXT measurement", p),
+                    "some", "none");
+      with_db[p]    = apd_measure::snr_of_mse(sum_with[p] / count[p]);
+      without_db[p] = apd_measure::snr_of_mse(sum_without[p] / count[p]);
+    end
+  endtask
+
+  // gain and FFE of every pair, read through the registers
+  task read_equalizers();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int unsigned data;
+      read_reg(REG_GAIN + 4 * p, data, 0);
+      fext_gain[p] = real'(data) / GAIN_SCALE;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        int value;
+        read_coef(CLASS_FFE, p, 0, k, value, 0);
+        fext_ffe[p][k] = real'(value) / FFE_STORED_SCALE;
+      end
+    end
+  endtask
+
+  // every FEXT coefficient through COEF_DATA
+  task read_fext(int victim = -1);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (victim < 0 || victim == p)
+        for (int j = 0; j < OTHER_PAIRS; j++)
+          for (int k = 0; k < FEXT_TAPS; k++) read_coef(CLASS_FEXT, p, j, k, fext_coef[p][j][k], 0);
+  endtask
+
+  // The channel's FEXT of path j of victim p seen through the victim's gain
+  // and FFE, as the response to the disturber's unfolded decisions: the
+  // response to the precoded symbols divided by the disturber's 1 + B. The
+  // channel couples FEXT with the victim's timing, so tap k meets partner
+  // offset delta = k - 2 - d_q + min(d_p, d_q).
+  function void fext_expected(int p, int j, output real taps [FEXT_TAPS], output real total,
+                              output real outside);
+    int  q;
+    int  window;
+    real precoded [FEXT_SPAN];
+    real decided  [FEXT_SPAN];
+    q      = disturber(p, j);
+    window = (env.deskew_reg[p] < env.deskew_reg[q]) ? env.deskew_reg[p] : env.deskew_reg[q];
+    for (int i = 0; i < FEXT_SPAN; i++) begin
+      precoded[i] = 0.0;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        int lag;
+        lag = i + FEXT_DELTA_FIRST + 7 - k;
+        if (lag >= 1 && lag < FAR_LEN)
+          precoded[i] += fext_ffe[p][k] * fext_gain[p] * env.channel.fext_response[q][p][lag];
+      end
+      decided[i] = precoded[i];
+      for (int m = 1; m <= DFE_TAPS && m <= i; m++)
+        decided[i] -= real'(env.partner.thp_taps[env.channel.pair_source[q]][m - 1]) / DFE_TAP_SCALE
+                      * decided[i - m];
+    end
+    foreach (taps[k]) taps[k] = 0.0;
+    total   = 0.0;
+    outside = 0.0;
+    for (int i = 0; i < FEXT_SPAN; i++) begin
+      int k;
+      k      = i + FEXT_DELTA_FIRST + 2 + env.deskew_reg[q] - window;
+      total += decided[i] ** 2;
+      if (k >= 0 && k < FEXT_TAPS) taps[k] = decided[i];
+      else outside += decided[i] ** 2;
+    end
+  endfunction
+
+  // residual of every path against the channel, in dB below the path's FEXT
+  function void fext_suppression(output real suppression [NUM_PAIRS][OTHER_PAIRS],
+                                 output real outside_db [NUM_PAIRS][OTHER_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int j = 0; j < OTHER_PAIRS; j++) begin
+        real taps [FEXT_TAPS];
+        real total;
+        real outside;
+        real residual;
+        fext_expected(p, j, taps, total, outside);
+        residual = outside;
+        for (int k = 0; k < FEXT_TAPS; k++)
+          residual += (real'(fext_coef[p][j][k]) / FEXT_STORED_SCALE - taps[k]) ** 2;
+        suppression[p][j] = (residual <= 0.0) ? 99.0 : 10.0 * $log10(total / residual);
+        outside_db[p][j]  = (outside <= 0.0) ? 99.0 : 10.0 * $log10(total / outside);
+        $display("FEXT path %0d->%0d: deskew %0d/%0d, taps 0-5 %0d %0d %0d %0d %0d %0d (channel %0.0f %0.0f %0.0f %0.0f %0.0f %0.0f), residual %0.1f dB below, outside the window %0.1f dB below",
+                 disturber(p, j), p, env.deskew_reg[disturber(p, j)], env.deskew_reg[p],
+                 fext_coef[p][j][0], fext_coef[p][j][1], fext_coef[p][j][2], fext_coef[p][j][3],
+                 fext_coef[p][j][4], fext_coef[p][j][5], taps[0] * FEXT_STORED_SCALE,
+                 taps[1] * FEXT_STORED_SCALE, taps[2] * FEXT_STORED_SCALE, taps[3] * FEXT_STORED_SCALE,
+                 taps[4] * FEXT_STORED_SCALE, taps[5] * FEXT_STORED_SCALE, suppression[p][j],
+                 outside_db[p][j]);
+      end
+  endfunction
+
+  // worst path against the suppression target
+  function void check_suppression(string name, real suppression [NUM_PAIRS][OTHER_PAIRS]);
+    real worst;
+    int  worst_p;
+    int  worst_j;
+    worst = 99.0;
+    worst_p = 0;
+    worst_j = 0;
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int j = 0; j < OTHER_PAIRS; j++)
+        if (suppression[p][j] < worst) begin
+          worst   = suppression[p][j];
+          worst_p = p;
+          worst_j = j;
+        end
+    $display("FIGURE %s %0.1f dB target %0.1f", name, worst, FEXT_SUPPRESS_DB);
+    if (worst < FEXT_SUPPRESS_DB)
+      env.sb.fail(env.cycle, $sformatf("FEXT residual of path %0d->%0d", disturber(worst_p, worst_j), worst_p),
+                  $sformatf(">= %0.1f dB below the path", FEXT_SUPPRESS_DB), $sformatf("%0.1f dB", worst));
+  endfunction
+
+  task fext_report_snr(string name, real with_db [NUM_PAIRS], real without_db [NUM_PAIRS]);
+    real worst;
+    worst = 99.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("SNR pair %0d: %0.2f dB with the FEXT canceller, %0.2f dB without, gain %0.2f dB",
+               p, with_db[p], without_db[p], with_db[p] - without_db[p]);
+      if (with_db[p] - without_db[p] < worst) worst = with_db[p] - without_db[p];
+    end
+    $display("FIGURE %s %0.2f dB target %0.1f", name, worst, FEXT_GAIN_DB);
+    if (worst < FEXT_GAIN_DB)
+      env.sb.fail(env.cycle, "SNR gain of the FEXT canceller", $sformatf(">= %0.1f dB", FEXT_GAIN_DB),
+                  $sformatf("%0.2f dB", worst));
+  endtask
+
+  // ===========================================================================
+  // FEXT: data-mode entry with the strongest FEXT of the channel class
+  // ===========================================================================
+  task test_fext_entry();
+    int  skew [NUM_PAIRS];
+    real with_db     [NUM_PAIRS];
+    real without_db  [NUM_PAIRS];
+    real suppression [NUM_PAIRS][OTHER_PAIRS];
+    real outside_db  [NUM_PAIRS][OTHER_PAIRS];
+    skew = '{0, 0, 0, 0};
+    fext_to_data(skew);
+    fext_snr(FEXT_MEASURE, with_db, without_db);
+    read_equalizers();
+    read_fext();
+    fext_suppression(suppression, outside_db);
+    fext_report_snr("fext_entry_gain", with_db, without_db);
+    check_suppression("fext_entry_residual", suppression);
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // FEXT: sixteen symbols of skew
+  // ===========================================================================
+  task test_fext_skew();
+    int  skew [NUM_PAIRS];
+    real with_db     [NUM_PAIRS];
+    real without_db  [NUM_PAIRS];
+    real suppression [NUM_PAIRS][OTHER_PAIRS];
+    real outside_db  [NUM_PAIRS][OTHER_PAIRS];
+    skew = '{0, 16, 5, 11};
+    fext_to_data(skew);
+    fext_snr(FEXT_MEASURE, with_db, without_db);
+    read_equalizers();
+    read_fext();
+    fext_suppression(suppression, outside_db);
+    fext_report_snr("fext_skew_gain", with_db, without_db);
+    report_symbols(1'b1);
+    check_suppression("fext_skew_residual", suppression);
+  endtask
+
+  // ===========================================================================
+  // FEXT: unequal deskew, adaptation against the model
+  // ===========================================================================
+  task test_fext_deskew();
+    int  skew [NUM_PAIRS];
+    int  first [NUM_PAIRS][OTHER_PAIRS][FEXT_TAPS];
+    real with_db     [NUM_PAIRS];
+    real without_db  [NUM_PAIRS];
+    real early       [NUM_PAIRS][OTHER_PAIRS];
+    real suppression [NUM_PAIRS][OTHER_PAIRS];
+    real outside_db  [NUM_PAIRS][OTHER_PAIRS];
+    bit  moved;
+    skew = '{0, 6, 0, 2};
+    fext_to_data(skew);
+
+    // every read is compared with the model by the scoreboard
+    read_equalizers();
+    read_fext();
+    first = fext_coef;
+    fext_suppression(early, outside_db);
+    fext_snr(FEXT_MEASURE, with_db, without_db);
+    read_equalizers();
+    read_fext();
+    fext_suppression(suppression, outside_db);
+    moved = 1'b0;
+    foreach (first[p, j, k]) if (first[p][j][k] != fext_coef[p][j][k]) moved = 1'b1;
+    if (!moved) env.sb.fail(env.cycle, "FEXT coefficients under tracking", "adapting", "all held");
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int j = 0; j < OTHER_PAIRS; j++)
+        $display("FEXT path %0d->%0d: residual %0.1f dB after the dwell, %0.1f dB at the end",
+                 disturber(p, j), p, early[p][j], suppression[p][j]);
+    fext_report_snr("fext_deskew_gain", with_db, without_db);
+    check_suppression("fext_deskew_residual", suppression);
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // FEXT: clip burst on one pair
+  // ===========================================================================
+  task test_fext_clip();
+    int  skew [NUM_PAIRS];
+    int  pair;
+    int  held_a [NUM_PAIRS][FEXT_TAPS];
+    int  held_b [NUM_PAIRS][FEXT_TAPS];
+    int  own_a  [OTHER_PAIRS][FEXT_TAPS];
+    int  own_b  [OTHER_PAIRS][FEXT_TAPS];
+    real before_with     [NUM_PAIRS];
+    real before_without  [NUM_PAIRS];
+    real during_with     [NUM_PAIRS];
+    real during_without  [NUM_PAIRS];
+    real after_with      [NUM_PAIRS];
+    real after_without   [NUM_PAIRS];
+    skew = '{0, 0, 0, 0};
+    fext_to_data(skew);
+    write_reg(REG_CLIP_WINDOW, FEXT_CLIP_WINDOW, 4'hF, 0);
+    pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    fext_snr(FEXT_MEASURE / 2, before_with, before_without);
+
+    // burst, then the taps that read the clipping pair twice inside its window
+    env.meter.clear();
+    env.afe.clip_burst(pair, FEXT_CLIP_BURST, env.rng_test.coin() ? 1 : -1);
+    run(FEXT_CLIP_BURST + FEXT_LINE_DRAIN);
+    if (!env.sb.model.clip_open(pair))
+      env.sb.fail(env.cycle, $sformatf("clip window of pair %0d after the burst", pair), "open", "closed");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p == pair) continue;
+      for (int k = 0; k < FEXT_TAPS; k++)
+        read_coef(CLASS_FEXT, p, (pair < p) ? pair : pair - 1, k, held_a[p][k], 0);
+    end
+    for (int j = 0; j < OTHER_PAIRS; j++)
+      for (int k = 0; k < FEXT_TAPS; k++) read_coef(CLASS_FEXT, pair, j, k, own_a[j][k], 0);
+    fext_snr(FEXT_MEASURE / 8, during_with, during_without);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p == pair) continue;
+      for (int k = 0; k < FEXT_TAPS; k++)
+        read_coef(CLASS_FEXT, p, (pair < p) ? pair : pair - 1, k, held_b[p][k], 0);
+    end
+    for (int j = 0; j < OTHER_PAIRS; j++)
+      for (int k = 0; k < FEXT_TAPS; k++) read_coef(CLASS_FEXT, pair, j, k, own_b[j][k], 0);
+    if (!env.sb.model.clip_open(pair))
+      env.sb.fail(env.cycle, $sformatf("clip window of pair %0d at the second reading", pair), "open",
+                  "closed");
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (p == pair) continue;
+      for (int k = 0; k < FEXT_TAPS; k++)
+        if (held_a[p][k] != held_b[p][k])
+          env.sb.fail(env.cycle, $sformatf("FEXT tap %0d of path %0d->%0d inside the clip window", k, pair, p),
+                      $sformatf("%0d", held_a[p][k]), $sformatf("%0d", held_b[p][k]));
+    end
+    for (int j = 0; j < OTHER_PAIRS; j++)
+      for (int k = 0; k < FEXT_TAPS; k++)
+        if (own_a[j][k] != own_b[j][k])
+          env.sb.fail(env.cycle, $sformatf("FEXT tap %0d of path %0d->%0d inside the clip window", k,
+                                           disturber(pair, j), pair),
+                      $sformatf("%0d", own_a[j][k]), $sformatf("%0d", own_b[j][k]));
+
+    // after the window
+    while (env.sb.model.clip_open(pair)) tick();
+    run(FEXT_LINE_DRAIN);
+    fext_snr(FEXT_MEASURE / 2, after_with, after_without);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("SNR pair %0d%s: before %0.2f dB (%0.2f without FEXT correction), in the window %0.2f dB (%0.2f), after %0.2f dB (%0.2f)",
+               p, (p == pair) ? " (clipped)" : "", before_with[p], before_without[p], during_with[p],
+               during_without[p], after_with[p], after_without[p]);
+      if (p == pair) continue;
+      if (during_with[p] < during_without[p])
+        env.sb.fail(env.cycle, $sformatf("SNR of pair %0d in the clip window of pair %0d", p, pair),
+                    $sformatf(">= %0.2f dB without FEXT correction", during_without[p]),
+                    $sformatf("%0.2f dB", during_with[p]));
+      if (env.meter.errors[p] != 0)
+        env.sb.fail(env.cycle, $sformatf("symbol errors of pair %0d around the clip of pair %0d", p, pair),
+                    "0", $sformatf("%0d", env.meter.errors[p]));
+    end
+    if (env.meter.symbols[(pair + 1) % NUM_PAIRS] == 0)
+      env.sb.fail(env.cycle, "data-mode symbols checked around the clip", "some", "none");
+  endtask
+
+  // ===========================================================================
+  // FEXT: class-5 access and FEXT_CTRL
+  // ===========================================================================
+  task test_fext_access();
+    int unsigned data;
+    int          value;
+    int          limit;
+    setup_channel(20.0);
+    wait_live();
+    read_reg(REG_FEXT_CTRL, data, 0);
+    if (data != FEXT_CTRL_RESET)
+      env.sb.fail(env.cycle, "FEXT_CTRL reset value", $sformatf("0x%08h", FEXT_CTRL_RESET),
+                  $sformatf("0x%08h", data));
+    for (int trial = 0; trial < 4; trial++) begin
+      int unsigned word;
+      bit [3:0]    strb;
+      word = 32'(env.rng_test.next());
+      strb = 4'(env.rng_test.range(0, 15));
+      write_reg(REG_FEXT_CTRL, word, strb, 0);
+    end
+    write_reg(REG_FEXT_CTRL, 32'hABCD_0123, 4'hF, 0);
+    read_reg(REG_FEXT_CTRL, data, 0);
+    if (data != 32'h0123)
+      env.sb.fail(env.cycle, "FEXT_CTRL read-back", "0x00000123", $sformatf("0x%08h", data));
+
+    // writes and reads held by FREEZE in the data state
+    write_reg(REG_CTRL, CTRL_FREEZE, 4'hF, 0);
+    write_reg(REG_CMD, CMD_GO | ST_DATA, 4'hF, 0);
+    wait_state(ST_DATA, 64);
+    limit = (1 << (FEXT_COEF_W + COEF_XFRAC - 1)) - 1;
+    for (int trial = 0; trial < 24; trial++) begin
+      int pair;
+      int path;
+      int tap;
+      int written;
+      int expected;
+      pair    = env.rng_test.range(0, NUM_PAIRS - 1);
+      path    = env.rng_test.range(0, OTHER_PAIRS - 1);
+      tap     = env.rng_test.range(0, FEXT_TAPS - 1);
+      case (trial % 4)
+        0:       written = limit + 1 + env.rng_test.range(0, 1000);
+        1:       written = -limit - 2 - env.rng_test.range(0, 1000);
+        default: written = env.rng_test.range(-limit - 1, limit);
+      endcase
+      expected = (written > limit) ? limit : (written < -limit - 1) ? -limit - 1 : written;
+      write_coef(CLASS_FEXT, pair, path, tap, written, 0);
+      read_coef(CLASS_FEXT, pair, path, tap, value, 0);
+      if (value != expected)
+        env.sb.fail(env.cycle, $sformatf("FEXT tap %0d path %0d pair %0d after writing %0d", tap, path, pair,
+                                         written), $sformatf("%0d", expected), $sformatf("%0d", value));
+    end
+
+    // outside the built taps
+    for (int trial = 0; trial < 8; trial++) begin
+      int pair;
+      pair = env.rng_test.range(0, NUM_PAIRS - 1);
+      if (trial % 2 == 0) read_coef(CLASS_FEXT, pair, OTHER_PAIRS, env.rng_test.range(0, FEXT_TAPS - 1), value, 1);
+      else write_coef(CLASS_FEXT, pair, env.rng_test.range(0, OTHER_PAIRS - 1),
+                      env.rng_test.range(FEXT_TAPS, 1023), 5, 1);
+    end
+
+    // adaptation in the data state, then every tap cleared within a frame of leaving it
+    write_reg(REG_CTRL, 0, 4'hF, 0);
+    run(200);
+    read_reg(REG_STATUS, data, 0);
+    $display("STATUS 0x%08h, FEXT saturation bit %0d", data, data[STATUS_SAT_LSB + CLASS_FEXT]);
+    write_reg(REG_CMD, CMD_GO | ST_EQUALIZER, 4'hF, 0);
+    wait_state(ST_EQUALIZER, 64);
+    run(2 * FRAME_CYCLES);
+    read_fext();
+    foreach (fext_coef[p, j, k])
+      if (fext_coef[p][j][k] != 0)
+        env.sb.fail(env.cycle, $sformatf("FEXT tap %0d path %0d pair %0d outside the data state", k, j, p),
+                    "0", $sformatf("%0d", fext_coef[p][j][k]));
+  endtask
+
+  // ===========================================================================
+  // Link monitor
+  // ===========================================================================
+  localparam int MON_DET_W           = 10;
+  localparam int MON_DET_W_FAST      = 8;
+  localparam int MON_DET_START       = 1024;
+  localparam int MON_DET_START_FAST  = 256;
+  localparam int MON_SPREAD_MAX      = 16;
+  localparam int MON_SKEW_FIELD      = 31;
+  localparam int MON_MARGIN_TOL      = 3;
+  localparam int MON_POLL_READS      = 8;
+  localparam longint MON_WAIT_LIMIT  = 200000;
+
+  function int unsigned mon_ctrl_word(int mse_w, bit auto_apply, bit detect, int det_w,
+                                      int det_start);
+    return (32'(det_start) << MON_DET_START_LSB_ENV) | (32'(det_w) << MON_DET_W_LSB_ENV) |
+           (detect ? MON_DETECT : 32'h0) | (auto_apply ? MON_AUTO : 32'h0) | 32'(mse_w);
+  endfunction
+
+  // Results the monitor must report for the channel: pair p carries partner
+  // lane source[p] and arrives skew[p] symbols late; a pair not found counts
+  // as lane offset 0 and skew 0.
+  function void mon_expected(int skew [NUM_PAIRS], int source [NUM_PAIRS], bit found [NUM_PAIRS],
+                             output int unsigned status, output int unsigned lanes,
+                             output int unsigned skew_word, output int unsigned lane_map);
+    int lane  [NUM_PAIRS];
+    int delta [NUM_PAIRS];
+    bit taken [NUM_PAIRS];
+    int lowest;
+    int largest;
+    int smallest;
+    bit lane_err;
+    bit skew_err;
+    lane_err = 1'b0;
+    lowest   = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      bit seen;
+      seen     = (p == 0) || found[p];
+      lane[p]  = seen ? source[p] - source[0] : 0;
+      delta[p] = seen ? skew[p] - skew[0] : 0;
+      if (!seen) lane_err = 1'b1;
+      if (lane[p] < lowest) lowest = lane[p];
+    end
+    foreach (taken[s]) taken[s] = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      lane[p] -= lowest;
+      if (lane[p] >= NUM_PAIRS || taken[lane[p]]) lane_err = 1'b1;
+      else taken[lane[p]] = 1'b1;
+    end
+    largest  = 0;
+    smallest = 0;
+    foreach (delta[p]) begin
+      if (delta[p] > largest) largest = delta[p];
+      if (delta[p] < smallest) smallest = delta[p];
+    end
+    skew_err  = largest - smallest > MON_SPREAD_MAX;
+    status    = MON_DONE | (skew_err ? MON_SKEW_ERR : 0) | (lane_err ? MON_LANE_ERR : 0);
+    lanes     = 0;
+    skew_word = 0;
+    lane_map  = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int deskew;
+      deskew     = largest - delta[p];
+      lanes     |= (lane[p] & 3) << (2 * p);
+      skew_word |= ((deskew > MON_SKEW_FIELD) ? MON_SKEW_FIELD : deskew) << (8 * p);
+      if (lane[p] < NUM_PAIRS) lane_map |= p << (2 * lane[p]);
+    end
+  endfunction
+
+  // back-to-back reads, each one compared with the model by the scoreboard
+  task poll_reg(int unsigned addr, int reads);
+    apd_apb_txn last;
+    for (int i = 0; i < reads; i++) begin
+      last = new(1'b0, addr, 0, 4'h0, 3'(env.rng_test.range(0, 7)), 0);
+      env.apb.push(last);
+    end
+    while (!last.done) tick();
+  endtask
+
+  // the last dwell has ended and its results are on their way
+  function bit mon_result_due();
+    return !env.sb.model.mon.running && env.sb.model.mon.busy;
+  endfunction
+
+  task wait_mon(string what, bit poll_offset);
+    longint start;
+    start = env.cycle;
+    while (!mon_result_due()) begin
+      tick();
+      if (env.cycle - start > MON_WAIT_LIMIT)
+        env.sb.fail(env.cycle, {"end of the last dwell, ", what}, "reached", "still waiting");
+    end
+    if (poll_offset) tick();
+    poll_reg(REG_MON_STATUS, MON_POLL_READS);
+    while (!env.sb.model.mon.done) tick();
+  endtask
+
+  task mon_check(string what, int skew [NUM_PAIRS], int source [NUM_PAIRS], bit found [NUM_PAIRS],
+                 output int unsigned skew_word, output int unsigned lane_map);
+    int unsigned status;
+    int unsigned lanes;
+    int unsigned data;
+    mon_expected(skew, source, found, status, lanes, skew_word, lane_map);
+    read_reg(REG_MON_STATUS, data, 0);
+    $display("MONITOR %s: status 0x%02h lanes 0x%02h (expected 0x%02h 0x%02h)", what, data,
+             env.sb.model.mon.lanes_word, status, lanes);
+    if ((data & ~MON_APPLIED) != status)
+      env.sb.fail(env.cycle, {"MON_STATUS, ", what}, $sformatf("0x%02h", status), $sformatf("0x%02h", data));
+    read_reg(REG_MON_LANES, data, 0);
+    if (data != lanes)
+      env.sb.fail(env.cycle, {"MON_LANES, ", what}, $sformatf("0x%02h", lanes), $sformatf("0x%02h", data));
+    read_reg(REG_MON_SKEW, data, 0);
+    if (data != skew_word)
+      env.sb.fail(env.cycle, {"MON_SKEW, ", what}, $sformatf("0x%08h", skew_word), $sformatf("0x%08h", data));
+  endtask
+
+  // DESKEW and LANE_MAP after a frame boundary, and the testbench view of them
+  task mon_check_lanes(string what, int unsigned deskew, int unsigned lane_map);
+    int unsigned data;
+    read_reg(REG_DESKEW, data, 0);
+    if (data != deskew)
+      env.sb.fail(env.cycle, {"DESKEW, ", what}, $sformatf("0x%08h", deskew), $sformatf("0x%08h", data));
+    read_reg(REG_LANE_MAP, data, 0);
+    if (data != lane_map)
+      env.sb.fail(env.cycle, {"LANE_MAP, ", what}, $sformatf("0x%02h", lane_map), $sformatf("0x%02h", data));
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.deskew_reg[p]   = (deskew >> (8 * p)) & 'h1F;
+      env.lane_map_reg[p] = (lane_map >> (2 * p)) & 3;
+    end
+  endtask
+
+  task set_channel_lanes(int skew [NUM_PAIRS], int source [NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      env.channel.skew[p]        = skew[p];
+      env.channel.pair_source[p] = source[p];
+    end
+  endtask
+
+  // ===========================================================================
+  // Link monitor: sixteen symbols of skew and a pair swap, found and applied
+  // ===========================================================================
+  task test_mon_skew_swap();
+    int          skew   [NUM_PAIRS];
+    int          source [NUM_PAIRS];
+    bit          found  [NUM_PAIRS];
+    int unsigned skew_word;
+    int unsigned lane_map;
+    int unsigned data;
+    longint      start;
+    skew   = '{6, 0, 16, 11};
+    source = '{2, 0, 3, 1};
+    found  = '{1, 1, 1, 1};
+    set_channel_lanes(skew, source);
+    setup_channel(100.0);
+    $display("FEXT loss %0.1f dB", env.channel.fext_loss_db);
+    wait_live();
+    program_fext();
+    program_training();
+    write_reg(REG_MON_CTRL, mon_ctrl_word(10, 1'b1, 1'b1, MON_DET_W,
+                                          plusarg_int("DET_START", MON_DET_START)), 4'hF, 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+
+    // found, then loaded at a frame boundary while the equalizer trains
+    wait_mon("skew and swap", 1'b0);
+    mon_check("skew and swap", skew, source, found, skew_word, lane_map);
+    start = env.cycle;
+    while (!env.sb.model.mon.applied) begin
+      tick();
+      if (env.cycle - start > 4 * FRAME_CYCLES * 4)
+        env.sb.fail(env.cycle, "APPLIED after the results", "within two frames", "not set");
+    end
+    poll_reg(REG_DESKEW, 2);
+    read_reg(REG_MON_STATUS, data, 0);
+    if (data != (MON_DONE | MON_APPLIED))
+      env.sb.fail(env.cycle, "MON_STATUS after the apply", "0x09", $sformatf("0x%02h", data));
+    mon_check_lanes("skew and swap", skew_word, lane_map);
+    if (env.model_state != ST_EQUALIZER)
+      env.sb.fail(env.cycle, "training state at the apply", "equalizer", $sformatf("%0d", env.model_state));
+
+    // every output lane carries its partner lane, aligned, in data mode
+    for (int i = 0; i < NUM_PAIRS; i++)
+      if (source[env.lane_map_reg[i]] != i)
+        env.sb.fail(env.cycle, $sformatf("partner lane on output lane %0d", i), $sformatf("%0d", i),
+                    $sformatf("%0d", source[env.lane_map_reg[i]]));
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    run(FRAME_CYCLES * plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES));
+    env.meter.clear();
+    run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Link monitor: SKEW_ERR and LANE_ERR, nothing applied
+  // ===========================================================================
+  // The near end is silent and the partner sends PAM2 from the start, so the
+  // equalizer state is entered by CMD without canceller training.
+  task mon_fast_link();
+    env.auto_tx      = 1'b0;
+    env.near_tx.mode = TX_OFF;
+    env.partner.mode = TX_PAM2;
+    write_reg(REG_CTRL, plusarg_int("MODE", 0) << CTRL_MODE_LSB, 4'hF, 0);
+    wait_live();
+    program_training();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+  endtask
+
+  task mon_restart(int unsigned ctrl);
+    run(64);
+    write_reg(REG_MON_CTRL, ctrl, 4'hF, 0);
+  endtask
+
+  task test_mon_errors();
+    int          skew   [NUM_PAIRS];
+    int          source [NUM_PAIRS];
+    bit          found  [NUM_PAIRS];
+    int unsigned skew_word;
+    int unsigned lane_map;
+    int unsigned data;
+    int unsigned ctrl;
+    longint      start;
+    skew   = '{10, 0, 24, 5};
+    source = '{0, 1, 2, 3};
+    found  = '{1, 1, 1, 1};
+    set_channel_lanes(skew, source);
+    setup_channel(50.0);
+    mon_fast_link();
+    ctrl = mon_ctrl_word(10, 1'b1, 1'b1, MON_DET_W_FAST, MON_DET_START_FAST);
+    write_reg(REG_MON_CTRL, ctrl, 4'hF, 0);
+    write_reg(REG_CMD, CMD_GO | ST_EQUALIZER, 4'hF, 0);
+    wait_state(ST_EQUALIZER, 64 * (1 << plusarg_int("MODE", 0)));
+
+    // spread of 24 symbols: SKEW_ERR
+    wait_mon("spread 24", 1'b0);
+    mon_check("spread 24", skew, source, found, skew_word, lane_map);
+    run(2 * FRAME_CYCLES * (1 << plusarg_int("MODE", 0)));
+    mon_check_lanes("after SKEW_ERR", 0, 32'hE4);
+
+    // polarity swap on pair 2: not found, LANE_ERR
+    skew = '{0, 0, 0, 0};
+    set_channel_lanes(skew, source);
+    env.channel.invert[2] = 1'b1;
+    found[2] = 1'b0;
+    mon_restart(ctrl);
+    wait_mon("inverted pair 2", 1'b1);
+    mon_check("inverted pair 2", skew, source, found, skew_word, lane_map);
+    env.channel.invert[2] = 1'b0;
+    found[2] = 1'b1;
+
+    // pairs 1 and 2 on one partner lane: LANE_ERR
+    skew   = '{0, 3, 0, 0};
+    source = '{0, 1, 1, 3};
+    set_channel_lanes(skew, source);
+    mon_restart(ctrl);
+    wait_mon("lane twice", 1'b0);
+    mon_check("lane twice", skew, source, found, skew_word, lane_map);
+    run(2 * FRAME_CYCLES * (1 << plusarg_int("MODE", 0)));
+    mon_check_lanes("after LANE_ERR", 0, 32'hE4);
+
+    // a clean swap without AUTO: found, nothing loaded
+    skew   = '{2, 0, 5, 1};
+    source = '{3, 2, 1, 0};
+    set_channel_lanes(skew, source);
+    mon_restart(mon_ctrl_word(10, 1'b0, 1'b1, MON_DET_W_FAST, MON_DET_START_FAST));
+    wait_mon("no AUTO", 1'b1);
+    mon_check("no AUTO", skew, source, found, skew_word, lane_map);
+    run(2 * FRAME_CYCLES * (1 << plusarg_int("MODE", 0)));
+    read_reg(REG_MON_STATUS, data, 0);
+    mon_check_lanes("without AUTO", 0, 32'hE4);
+
+    // with AUTO, restarted in its fourth dwell, then applied
+    mon_restart(ctrl);
+    start = env.cycle;
+    while (!(env.sb.model.mon.running && env.sb.model.mon.run_cycle > 3 * (1 << (MON_DET_W_FAST - 1))))
+      tick();
+    poll_reg(REG_MON_STATUS, 2);
+    write_reg(REG_MON_CTRL, ctrl, 4'hF, 0);
+    poll_reg(REG_MON_STATUS, 2);
+    wait_mon("AUTO after a restart", 1'b0);
+    poll_reg(REG_DESKEW, 6 * (1 << plusarg_int("MODE", 0)));
+    mon_check("AUTO after a restart", skew, source, found, skew_word, lane_map);
+    read_reg(REG_MON_STATUS, data, 0);
+    if (data != (MON_DONE | MON_APPLIED))
+      env.sb.fail(env.cycle, "MON_STATUS after the apply", "0x09", $sformatf("0x%02h", data));
+    mon_check_lanes("applied", skew_word, lane_map);
+
+    // a state change in a dwell abandons the detection
+    mon_restart(ctrl);
+    while (!(env.sb.model.mon.running && env.sb.model.mon.run_cycle > (1 << (MON_DET_W_FAST - 1))))
+      tick();
+    write_reg(REG_CMD, CMD_GO | ST_DFE_EXPORT, 4'hF, 0);
+    wait_state(ST_DFE_EXPORT, 64 * (1 << plusarg_int("MODE", 0)));
+    poll_reg(REG_MON_STATUS, 4);
+    run(8 * (1 << (MON_DET_W_FAST - 1)) * (1 << plusarg_int("MODE", 0)));
+    read_reg(REG_MON_STATUS, data, 0);
+    if (data != 0)
+      env.sb.fail(env.cycle, "MON_STATUS after an abandoned detection", "0x00", $sformatf("0x%02h", data));
+  endtask
+
+  // ===========================================================================
+  // Link monitor: MSEp and MARGINp
+  // ===========================================================================
+  // Under FREEZE, with GAIN_INIT 2048 and no transmitter, a constant ADC word
+  // a gives u = 32 a (LSB 2^-8 unit) and every symbol decides +1, so the
+  // error e = 32 a - 2048 is constant and MSE = 16 e_q^2 whatever MSE_W:
+  // a = 0, 60, 64, 56 give e_q = -128, -32, 0, -64 and MSE = 262,144,
+  // 16,384, 0 and 65,536.
+  localparam int MON_ADC_WORD [NUM_PAIRS] = '{0, 60, 64, 56};
+  localparam int MON_MSE_HAND [NUM_PAIRS] = '{262144, 16384, 0, 65536};
+
+  task mon_read_all(int w, int unsigned mon_ref, bit hand);
+    int          period;
+    int unsigned mse;
+    int unsigned data;
+    int          margin;
+    real         exact;
+    period = (1 << plusarg_int("MODE", 0)) * (1 << (((w < 4) ? 4 : w) - 1));
+    write_reg(REG_MON_REF, mon_ref, 4'hF, 0);
+    write_reg(REG_MON_CTRL, mon_ctrl_word(w, 1'b0, 1'b0, 10, 64), 4'hF, 0);
+    run(2 * period + 16);
+    poll_reg(mon_mse_reg(0), MON_POLL_READS);
+    tick();
+    poll_reg(mon_margin_reg(0), MON_POLL_READS);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      read_reg(mon_mse_reg(p), mse, 0);
+      read_reg(mon_margin_reg(p), data, 0);
+      margin = int'(data);
+      if (hand && mse != MON_MSE_HAND[p])
+        env.sb.fail(env.cycle, $sformatf("MSE%0d at MSE_W %0d", p, w), $sformatf("%0d", MON_MSE_HAND[p]),
+                    $sformatf("%0d", mse));
+      exact = (mse == 0 || mon_ref == 0) ? 0.0 : 80.0 * $log10(real'(mon_ref) / real'(mse));
+      $display("FIGURE mon_margin pair %0d MSE_W %0d MON_REF %0d: MSE %0d margin %0d/8 dB, exact %0.2f/8 dB",
+               p, w, mon_ref, mse, margin, exact);
+      if (mse != 0 && mon_ref != 0 && (real'(margin) - exact > MON_MARGIN_TOL ||
+                                         exact - real'(margin) > MON_MARGIN_TOL))
+        env.sb.fail(env.cycle, $sformatf("MARGIN%0d at MON_REF %0d, MSE %0d", p, mon_ref, mse),
+                    $sformatf("%0.2f +- %0d", exact, MON_MARGIN_TOL), $sformatf("%0d", margin));
+    end
+  endtask
+
+  task test_mon_mse();
+    int          ws   [4] = '{4, 2, 9, 6};
+    int unsigned refs [4] = '{11115, 1, 32'hF_FFFF, 0};
+    setup_channel(30.0);
+    env.adc_override = 1'b1;
+    foreach (env.adc_forced[p, l]) env.adc_forced[p][l] = MON_ADC_WORD[p];
+    env.auto_tx      = 1'b0;
+    env.near_tx.mode = TX_OFF;
+    env.partner.mode = TX_PAM2;
+    write_reg(REG_CTRL, CTRL_FREEZE | (plusarg_int("MODE", 0) << CTRL_MODE_LSB), 4'hF, 0);
+    wait_live();
+    program_training();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    write_reg(REG_MON_CTRL, mon_ctrl_word(4, 1'b0, 1'b0, 10, 64), 4'hF, 0);
+    write_reg(REG_CMD, CMD_GO | ST_EQUALIZER, 4'hF, 0);
+    wait_state(ST_EQUALIZER, 64 * (1 << plusarg_int("MODE", 0)));
+
+    // constant errors, hand values
+    foreach (ws[i]) mon_read_all(ws[i], refs[i], 1'b1);
+
+    // the partner's PAM2 through the training equalizer
+    env.adc_override = 1'b0;
+    write_reg(REG_CTRL, plusarg_int("MODE", 0) << CTRL_MODE_LSB, 4'hF, 0);
+    mon_read_all(5, 11115, 1'b0);
+    mon_read_all(11, 300, 1'b0);
+    mon_read_all(7, 32'hF_FFFF, 1'b0);
+    mon_read_all(8, 11115, 1'b0);
   endtask
 endclass

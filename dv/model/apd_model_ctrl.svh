@@ -30,6 +30,7 @@ class apd_model_ctrl;
   int unsigned     deskew_word;
   int unsigned     lane_map_word;
   int unsigned     coef_addr;
+  int              fext_dwell;
 
   // ===========================================================================
   // Status
@@ -86,6 +87,7 @@ class apd_model_ctrl;
     deskew_word   = 0;
     lane_map_word = 'hE4;
     coef_addr     = 0;
+    fext_dwell    = FEXT_DWELL_RESET;
     mode_active   = 0;
     clear_control();
   endfunction
@@ -142,11 +144,30 @@ class apd_model_ctrl;
   virtual function void on_reset_release();
   endfunction
 
+  // registers of the datapath models outside the control part
+  virtual function bit datapath_reg_writable(input int unsigned addr);
+    return 0;
+  endfunction
+
+  virtual function bit datapath_reg_readable(input int unsigned addr);
+    return 0;
+  endfunction
+
+  virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
+                                           input bit [3:0] strb);
+  endfunction
+
+  // a monitor apply at this edge wins over a DESKEW or LANE_MAP write
+  virtual function bit monitor_holds_lanes();
+    return 0;
+  endfunction
+
   function bit reg_writable(input int unsigned addr);
     if (addr == REG_ADDR_CTRL || addr == REG_ADDR_CMD || addr == REG_ADDR_SCHED_CTRL ||
         addr == REG_ADDR_SCHED_SYMBOL || addr == REG_ADDR_STATUS || addr == REG_ADDR_COEF_ADDR ||
-        addr == REG_ADDR_COEF_DATA)
+        addr == REG_ADDR_COEF_DATA || addr == REG_ADDR_FEXT_CTRL)
       return 1;
+    if (datapath_reg_writable(addr)) return 1;
     if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES && addr % 4 == 0)
       return 1;
     if (addr >= REG_ADDR_STEP && addr < REG_ADDR_STEP + 4 * NUM_CLASSES && addr % 4 == 0)
@@ -158,6 +179,7 @@ class apd_model_ctrl;
   function bit reg_readable(input int unsigned addr);
     if (addr % 4 != 0) return 0;
     if (reg_writable(addr)) return 1;
+    if (datapath_reg_readable(addr)) return 1;
     if (addr == REG_ADDR_ID || addr == REG_ADDR_STATE || addr == REG_ADDR_SYMBOL_COUNT) return 1;
     if (addr >= REG_ADDR_CLIP_COUNT && addr < REG_ADDR_CLIP_COUNT + 4 * NUM_PAIRS) return 1;
     if (addr >= REG_ADDR_GAIN && addr < REG_ADDR_GAIN + 4 * NUM_PAIRS) return 1;
@@ -203,7 +225,8 @@ class apd_model_ctrl;
         mode_select    = int'(value[3:2]);
         master         = value[4];
         if (soft_reset_bit && !was_reset) enter_soft_reset();
-        if (!soft_reset_bit && was_reset) datapath_reset();
+        // Clearing the bit releases the datapath reset in the second clock
+        // after the write; the environment makes that call at the clock edge.
       end
       REG_ADDR_CMD: begin
         value      = merge({cmd_go, 28'd0, cmd_target[2:0]}, data, strb, 'h8000_0007);
@@ -226,8 +249,10 @@ class apd_model_ctrl;
       REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
       REG_ADDR_SOFT_SCALE:   soft_scale    = int'(merge(soft_scale, data, strb, 'hFF));
       REG_ADDR_PI_CODE:      pi_code       = int'(merge(pi_code, data, strb, 'h7F));
-      REG_ADDR_DESKEW:       deskew_word   = merge(deskew_word, data, strb, 'h1F1F_1F1F);
-      REG_ADDR_LANE_MAP:     lane_map_word = merge(lane_map_word, data, strb, 'hFF);
+      REG_ADDR_DESKEW:
+        if (!monitor_holds_lanes()) deskew_word = merge(deskew_word, data, strb, 'h1F1F_1F1F);
+      REG_ADDR_LANE_MAP:
+        if (!monitor_holds_lanes()) lane_map_word = merge(lane_map_word, data, strb, 'hFF);
       REG_ADDR_STATUS: begin
         value       = merge(0, data, strb, 'h0001_3F0F);
         clip_sticky &= ~value[3:0];
@@ -236,6 +261,7 @@ class apd_model_ctrl;
       end
       REG_ADDR_COEF_ADDR:    coef_addr = merge(coef_addr, data, strb, 'h0007_3FFF);
       REG_ADDR_COEF_DATA:    ;
+      REG_ADDR_FEXT_CTRL:    fext_dwell = int'(merge(fext_dwell, data, strb, FEXT_DWELL_MASK));
       default: begin
         if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES) begin
           index               = int'(addr - REG_ADDR_DWELL) / 4;
@@ -246,6 +272,8 @@ class apd_model_ctrl;
           mu_train[index]   = int'(value[4:0]);
           mu_track[index]   = int'(value[12:8]);
           leak_shift[index] = int'(value[20:16]);
+        end else begin
+          write_datapath_reg(addr, data, strb);
         end
       end
     endcase
@@ -280,6 +308,7 @@ class apd_model_ctrl;
       REG_ADDR_LANE_MAP:     return lane_map_word;
       REG_ADDR_STATUS:       return {15'd0, cmd_err, 2'd0, sat_sticky, 4'd0, clip_sticky};
       REG_ADDR_COEF_ADDR:    return coef_addr;
+      REG_ADDR_FEXT_CTRL:    return fext_dwell;
       default: begin
         if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES)
           return dwell_frames[(addr - REG_ADDR_DWELL) / 4];
@@ -347,6 +376,7 @@ class apd_model_ctrl;
       NEXT_CLASS: return train_state >= XTALK_STATE && train_state <= DATA_STATE;
       FFE_CLASS:  return train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
       DFE_CLASS:  return train_state == EQUALIZER_STATE;
+      FEXT_CLASS: return train_state == DATA_STATE;
       default:    return 0;
     endcase
   endfunction
@@ -357,6 +387,7 @@ class apd_model_ctrl;
       ECHO_CLASS: train = train_state == ECHO_STATE || train_state == XTALK_STATE;
       NEXT_CLASS: train = train_state == XTALK_STATE;
       FFE_CLASS:  train = train_state == EQUALIZER_STATE || train_state == EXPORT_STATE;
+      FEXT_CLASS: train = frames_in_state < fext_dwell;
       default:    train = 1;
     endcase
     return train ? mu_train[cls] : mu_track[cls];
@@ -368,6 +399,11 @@ class apd_model_ctrl;
 
   function bit canc_uses_final();
     return train_state >= EQUALIZER_STATE;
+  endfunction
+
+  // offset loop, only while the partner is silent
+  function bit offset_on();
+    return train_state <= XTALK_STATE;
   endfunction
 
   function bit agc_active();

@@ -89,6 +89,21 @@ class apd_model extends apd_model_ctrl;
   int access_finish;
   bit access_serving;
 
+  // ===========================================================================
+  // Floating echo windows and placer
+  // ===========================================================================
+  apd_model_window window;
+
+  // ===========================================================================
+  // FEXT canceller
+  // ===========================================================================
+  apd_model_fext fext;
+
+  // ===========================================================================
+  // Link monitor
+  // ===========================================================================
+  apd_model_mon mon;
+
   function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
     super.new();
     booth_table_init();
@@ -102,6 +117,9 @@ class apd_model extends apd_model_ctrl;
     end
     access_busy = 0;
     access_done = 0;
+    window      = new(this);
+    fext        = new(this);
+    mon         = new(this);
     hard_reset();
   endfunction
 
@@ -167,6 +185,9 @@ class apd_model extends apd_model_ctrl;
     valid_out = 0;
     for (int s = 0; s < 4; s++) write_count[s] = 0;
     if (access_busy) finish_access(1);
+    window.clear();
+    fext.clear();
+    mon.clear();
   endfunction
 
   virtual function void on_soft_reset_set();
@@ -185,6 +206,8 @@ class apd_model extends apd_model_ctrl;
       ECHO_CLASS: return echo_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
       NEXT_CLASS: return next_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
       FFE_CLASS:  return FFE_COEF_W + COEF_XFRAC;
+      WINDOW_CLASS: return WIN_STORED_W;
+      FEXT_CLASS: return FEXT_STORED_W;
       default:    return DFE_COEF_W + COEF_XFRAC;
     endcase
   endfunction
@@ -196,6 +219,8 @@ class apd_model extends apd_model_ctrl;
       NEXT_CLASS: return path >= 0 && path < OTHER_PAIRS && tap >= 0 && tap < num_next_taps;
       FFE_CLASS:  return tap >= 0 && tap < FFE_TAPS;
       DFE_CLASS:  return tap >= 1 && tap <= DFE_TAPS;
+      WINDOW_CLASS: return apd_model_window::tap_exists(path, tap);
+      FEXT_CLASS: return apd_model_fext::tap_exists(path, tap);
       default:    return 0;
     endcase
   endfunction
@@ -206,6 +231,8 @@ class apd_model extends apd_model_ctrl;
       ECHO_CLASS: return canc_coef[pair][0][tap];
       NEXT_CLASS: return canc_coef[pair][1 + path][tap];
       FFE_CLASS:  return ffe_coef[pair][tap];
+      WINDOW_CLASS: return window.get_coef(pair, tap);
+      FEXT_CLASS: return fext.get_coef(pair, path, tap);
       default:    return dfe_coef[pair][tap];
     endcase
   endfunction
@@ -219,6 +246,8 @@ class apd_model extends apd_model_ctrl;
       ECHO_CLASS: canc_coef[pair][0][tap] = stored;
       NEXT_CLASS: canc_coef[pair][1 + path][tap] = stored;
       FFE_CLASS:  ffe_coef[pair][tap] = stored;
+      WINDOW_CLASS: window.set_coef(pair, tap, stored);
+      FEXT_CLASS: fext.set_coef(pair, path, tap, stored);
       default:    dfe_coef[pair][tap] = stored;
     endcase
   endfunction
@@ -228,8 +257,15 @@ class apd_model extends apd_model_ctrl;
     return (tap % BLOCK_TAPS) / LANES;
   endfunction
 
+  // the lane of the addressed tap reads it in this cycle
+  function bit access_reads_now();
+    if (access_class == WINDOW_CLASS) return window.lane_reads(access_pair, access_tap);
+    return access_phase(access_class, cycle) == tap_phase(access_tap);
+  endfunction
+
   function int access_phase(input int cls, input int e);
-    if (cls == ECHO_CLASS || cls == NEXT_CLASS) return (e - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    if (cls == ECHO_CLASS || cls == NEXT_CLASS || cls == FEXT_CLASS)
+      return (e - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     return e & (FRAME_CYCLES - 1);
   endfunction
 
@@ -283,7 +319,27 @@ class apd_model extends apd_model_ctrl;
       return dfe_coef[index / DFE_TAPS][index % DFE_TAPS + 1] >>> COEF_XFRAC;
     end
     if (addr == REG_ADDR_COEF_DATA) return access_rdata;
+    if (apd_model_window::reg_readable(addr)) return window.read_reg(addr);
+    if (apd_model_mon::reg_readable(addr)) return mon.read_reg(addr);
     return 0;
+  endfunction
+
+  virtual function bit datapath_reg_writable(input int unsigned addr);
+    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr);
+  endfunction
+
+  virtual function bit datapath_reg_readable(input int unsigned addr);
+    return apd_model_window::reg_readable(addr) || apd_model_mon::reg_readable(addr);
+  endfunction
+
+  virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
+                                           input bit [3:0] strb);
+    if (apd_model_mon::reg_writable(addr)) mon.write_reg(addr, data, strb);
+    else window.write_reg(addr, data, strb);
+  endfunction
+
+  virtual function bit monitor_holds_lanes();
+    return mon.holds_lanes();
   endfunction
 
   // ===========================================================================
@@ -395,7 +451,7 @@ class apd_model extends apd_model_ctrl;
     int level;
     for (int l = 0; l < LANES; l++) begin
       m = (2 * (cycle - 11) + l) & SYM_MASK;
-      u = desk_u[p][m];
+      u = fext.corrected(p, m);
       if (desk_data[p][m]) begin
         v     = sign_extend(u, FOLD_W);
         level = 2 * (v >>> FOLD_SHIFT) + 1;
@@ -469,12 +525,7 @@ class apd_model extends apd_model_ctrl;
       end
     end
 
-    // replica sum of echo and NEXT
-    slot = t & CYC_MASK;
-    for (int l = 0; l < LANES; l++) begin
-      replica[p][l][slot]     = int'(sat_signed(longint'(replica_acc[p][l][slot]), RES_W));
-      replica_acc[p][l][slot] = 0;
-    end
+    // the replica sum with the window engines follows in window.stage_engines()
   endfunction
 
   // ===========================================================================
@@ -558,6 +609,7 @@ class apd_model extends apd_model_ctrl;
           canc_code = errq(final_err[p][m], SLICER_ERR_SHIFT);
           canc_ok   = final_valid[p][m];
         end
+        window.take_error(p, par, canc_code, canc_ok);
         canc_ok &= pair_ok;
 
         // dense echo and NEXT lanes
@@ -611,6 +663,8 @@ class apd_model extends apd_model_ctrl;
         ECHO_CLASS: canc_coef[pair][0][tap] = stored;
         NEXT_CLASS: canc_coef[pair][1 + write_path[slot][w]][tap] = stored;
         FFE_CLASS:  ffe_coef[pair][tap] = stored;
+        WINDOW_CLASS: window.set_coef(pair, tap, stored);
+        FEXT_CLASS: fext.set_coef(pair, write_path[slot][w], tap, stored);
         default:    dfe_coef[pair][tap] = stored;
       endcase
     end
@@ -625,7 +679,7 @@ class apd_model extends apd_model_ctrl;
     int sum;
     int z0;
     int level;
-    if (!freeze && !clip_open(p)) begin
+    if (offset_on() && !freeze && !clip_open(p)) begin
       n   = 2 * (cycle - 2);
       sum = residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK];
       if (offset_shift > 0) sum += 1 << (offset_shift - 1);
@@ -673,7 +727,7 @@ class apd_model extends apd_model_ctrl;
     end
 
     access_serving = access_busy && access_finish < 0 && cycle >= access_first &&
-                     access_phase(access_class, cycle) == tap_phase(access_tap);
+                     access_reads_now();
     if (access_serving) access_finish = cycle + LMS_WR_LAT;
 
     // receive path, downstream readers see the registers held now
@@ -683,13 +737,19 @@ class apd_model extends apd_model_ctrl;
       stage_gain(p);
       stage_ffe(p);
       stage_tentative(p);
+      fext.stage_line(p);
       stage_deskew(p);
+      fext.stage_products(p);
       stage_final(p);
       stage_canceller(p);
+      window.stage_engines(p);
     end
     stage_crossbar();
     stage_lms();
+    window.stage_lms();
+    fext.stage_lms();
     access_serving = 0;
+    mon.stage();
 
     // port words of this cycle
     for (int p = 0; p < NUM_PAIRS; p++)
@@ -705,11 +765,18 @@ class apd_model extends apd_model_ctrl;
       stage_loops(p);
       load_tap_registers(p);
     end
+    window.end_of_cycle();
     apply_writes();
     if (access_busy && access_finish == cycle) finish_access(0);
 
     for (int p = 0; p < NUM_PAIRS; p++) lfsr[p] = lfsr_next(lfsr[p]);
     end_of_cycle();
+    mon.after_cycle();
+  endfunction
+
+  // end of every clock cycle, enabled or not, after the writes of that clock
+  function void end_of_clock();
+    mon.end_of_clock();
   endfunction
 
   // ===========================================================================

@@ -7,6 +7,10 @@ package apd_model_pkg;
   import apd_pkg::*;
 
   `include "apd_model_util.svh"
+  `include "apd_model_window.svh"
+  `include "apd_model_placer.svh"
+  `include "apd_model_fext.svh"
+  `include "apd_model_mon.svh"
   `include "apd_model_ctrl.svh"
   `include "apd_model_fixed.svh"
   `include "apd_model_real.svh"

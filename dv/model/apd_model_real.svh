@@ -26,7 +26,8 @@ class apd_real_model extends apd_model_ctrl;
   // ===========================================================================
   // Histories in the fixed-point model's units
   // ===========================================================================
-  int  adc_hist    [NUM_PAIRS][SYM_RING];
+  int  adc_code    [NUM_PAIRS][SYM_RING];
+  real adc_hist    [NUM_PAIRS][SYM_RING];
   int  dac_hist    [NUM_PAIRS][SYM_RING];
   real dac_regr    [NUM_PAIRS][FRAME_RING];
   real residual    [NUM_PAIRS][SYM_RING];
@@ -94,7 +95,8 @@ class apd_real_model extends apd_model_ctrl;
         dfe_held[p][k] = 0.0;
       end
       for (int n = 0; n < SYM_RING; n++) begin
-        adc_hist[p][n]    = 0;
+        adc_code[p][n]    = 0;
+        adc_hist[p][n]    = 0.0;
         dac_hist[p][n]    = 0;
         residual[p][n]    = 0.0;
         gained[p][n]      = 0.0;
@@ -141,6 +143,11 @@ class apd_real_model extends apd_model_ctrl;
   // ===========================================================================
   // Coefficient peek and poke, stored units
   // ===========================================================================
+  // DFE tap k in the 2^-11 LSB of the DFE_TAP registers, unrounded
+  function real dfe_tap(int pair, int k);
+    return dfe_coef[pair][k] / real'(1 << COEF_XFRAC);
+  endfunction
+
   function real get_coef(int cls, int pair, int path, int tap);
     case (cls)
       ECHO_CLASS: return canc_coef[pair][0][tap];
@@ -171,7 +178,7 @@ class apd_real_model extends apd_model_ctrl;
     // residual and gain
     for (int l = 0; l < LANES; l++) begin
       n = 2 * (cycle - 1) + l;
-      residual[p][n & SYM_MASK] = real'(adc_hist[p][n & SYM_MASK]) * (1 << RES_FRAC) -
+      residual[p][n & SYM_MASK] = adc_hist[p][n & SYM_MASK] * (1 << RES_FRAC) -
                                   offset[p] - replica[p][l][slot];
       n = 2 * (cycle - 2) + l;
       z = residual[p][n & SYM_MASK] * gain[p] / real'(1 << GAIN_SHIFT);
@@ -271,7 +278,7 @@ class apd_real_model extends apd_model_ctrl;
     real pb;
     real pc;
     real scale;
-    scale = 1.0 / real'(1 << (CANC_TRUNC + COEF_XFRAC));
+    scale = 1.0 / real'(1 << (CANC_COEF_FRAC + COEF_XFRAC - RES_FRAC));
     t     = cycle - 3;
     for (int path = 0; path < CANC_PATHS; path++) begin
       source = path_source[p][path];
@@ -392,7 +399,15 @@ class apd_real_model extends apd_model_ctrl;
   // ===========================================================================
   // One enabled cycle
   // ===========================================================================
-  function void step(input int adc[4][2], input int dac[4][2]);
+  virtual function void step(input int adc[4][2], input int dac[4][2]);
+    real sample[4][2];
+    foreach (sample[p, l]) sample[p][l] = real'(sign_extend(adc[p][l], ADC_W));
+    step_samples(adc, sample, dac);
+  endfunction
+
+  // The clip detector takes the port words and the datapath takes the samples,
+  // which a reference link may give with a fraction.
+  function void step_samples(input int adc[4][2], input real sample[4][2], input int dac[4][2]);
     int  n;
     real z0;
     if (in_reset) begin
@@ -418,7 +433,8 @@ class apd_real_model extends apd_model_ctrl;
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int l = 0; l < LANES; l++) begin
         n = 2 * cycle + l;
-        adc_hist[p][n & SYM_MASK] = sign_extend(adc[p][l], ADC_W);
+        adc_code[p][n & SYM_MASK] = sign_extend(adc[p][l], ADC_W);
+        adc_hist[p][n & SYM_MASK] = sample[p][l];
         dac_hist[p][n & SYM_MASK] = sign_extend(dac[p][l], DAC_W);
         if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
           dac_regr[p][(n >>> 4) & FRAME_MASK] =
@@ -427,7 +443,7 @@ class apd_real_model extends apd_model_ctrl;
 
     // offset loop, AGC and clip windows
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (!freeze && !clip_open(p)) begin
+      if (offset_on() && !freeze && !clip_open(p)) begin
         n = 2 * (cycle - 2);
         offset[p] += (residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK]) /
                      (2.0 ** offset_shift);
@@ -437,7 +453,7 @@ class apd_real_model extends apd_model_ctrl;
         gain[p] -= (((z0 < 0.0) ? -z0 : z0) - AGC_TARGET) / (2.0 ** agc_shift);
       end
       n = 2 * (cycle - 1);
-      clip_update(p, adc_hist[p][n & SYM_MASK], adc_hist[p][(n + 1) & SYM_MASK]);
+      clip_update(p, adc_code[p][n & SYM_MASK], adc_code[p][(n + 1) & SYM_MASK]);
     end
 
     // registers loaded from the taps held now, then the write-back

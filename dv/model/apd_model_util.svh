@@ -112,12 +112,15 @@ function automatic int regq(input int value, input int shift);
   return int'(regq_code(value, shift));
 endfunction
 
-// one Galois step of the dither generator
+// dither generator of the next enabled cycle: LFSR_STEPS Galois steps
 function automatic logic [LFSR_W-1:0] lfsr_next(input logic [LFSR_W-1:0] state);
-  return (state >> 1) ^ (state[0] ? LFSR_TAPS : '0);
+  logic [LFSR_W-1:0] next;
+  next = state;
+  for (int step = 0; step < LFSR_STEPS; step++) next = (next >> 1) ^ (next[0] ? LFSR_TAPS : '0);
+  return next;
 endfunction
 
-// dither of lane k: low bits of the state rotated right by 7k
+// dither of lane k: low bits of the state rotated right by 8k
 function automatic int lane_dither(input logic [LFSR_W-1:0] state, input int lane);
   int                rotate;
   logic [LFSR_W-1:0] rotated;
