@@ -3,9 +3,9 @@
    interface.rst : Apus-DSP ports, registers and access outcomes
    ==========================================================================
 
-===========================
+============================
 Apus-DSP Interface Datasheet
-===========================
+============================
 
 .. sectnum::
 
@@ -78,19 +78,27 @@ states. Read data is taken in the setup cycle of the access (PSEL high,
 PENABLE low), so a live value such as GAINn, OFFSETn, STATE or SYMBOL_COUNT is
 the value held in that cycle. A write takes effect in the clock after the
 access completes. Setting CTRL.SOFT_RST stops o_soft_valid from that clock,
-and the datapath reset follows one clock later.
+and the datapath reset follows one clock later. Clearing it releases the
+datapath reset one clock later in the same way, so the flush begins in the
+second clock after the access completes.
 
 PSTRB masks the bytes of a write to a read-write register and of a W1C clear
-of STATUS. CMD.GO and SCHED_CTRL.ARMED sit in byte 3. COEF_DATA ignores PSTRB.
-An access to an unmapped or misaligned address, a write to a read-only
-register, and the COEF_DATA cases of Section 7.6 of the functional
-specification end with PSLVERR and have no effect. PPROT is not checked.
+of STATUS or WIN_STATUS. CMD.GO, SCHED_CTRL.ARMED and WIN_CMD.GO sit in byte 3.
+COEF_DATA ignores PSTRB. An access to an unmapped or misaligned address, a
+write to a read-only register, and the COEF_DATA cases of Section 7.6 of the
+functional specification end with PSLVERR and have no effect. PPROT is not
+checked.
 
 The soft reset clears STATUS and the clip counters and holds them at zero
 while SOFT_RST is set. It keeps CMD and SCHED_CTRL, so a pending command or
 schedule is taken at the first frame boundary after the flush. A command or
 schedule that names the current state enters it again and restarts its dwell
 and AGC frame counts.
+
+The soft reset also clears WIN_STATUS and holds it at zero while SOFT_RST is
+set. The placer registers, WIN_CTRL.LOCK, WIN_CMD and the pending manual
+placements are kept, and a pending command or placement is taken after the
+flush as CMD is.
 
 Map
 ---
@@ -127,12 +135,71 @@ Offset  Name            Access  Fields (reset value)
 0x0C4   COEF_DATA       RW      stored coefficient, sign-extended (Section 7.6)
 0x100   DFE_TAP         RO      64 registers at 0x100 + 4 (16 p + k - 1), k = 1 to 16,
                                 filter value b_k sign-extended
+0x200   PLACER_CTRL     RW      0 ENABLE (0), 15:8 DWELL frames (32), 23:16 SWEEP_DWELL
+                                frames (8), 31:24 SHADOW_DWELL frames (64)
+0x204   PLACER_THRESH   RW      23:0 bin energy level (4096)
+0x208   PLACER_KEEP     RW      15:0 window magnitude level (256)
+0x20C   PLACER_MISC     RW      3:0 SHIFT (6), 11:8 HOLD passes (2)
+0x210   WIN_CMD         RW      2:0 DST (0), 6:4 SRC (0), 9:8 PAIR (0), 13:12 OP (0),
+                                31 GO (0), GO clears when taken
+0x214   FEXT_CTRL       RW      15:0 DWELL frames at the FEXT training step (256)
+0x220   MON_CTRL        RW      4:0 MSE_W (10), 8 AUTO (0), 9 DETECT (1), 15:12 DET_W (10),
+                                31:16 DET_START frames (64)
+0x224   MON_REF         RW      19:0 reference MSE for the margin (11115)
+0x228   MON_STATUS      RO      0 DONE, 1 SKEW_ERR, 2 LANE_ERR, 3 APPLIED, 4 BUSY
+0x22C   MON_LANES       RO      1:0, 3:2, 5:4, 7:6 partner lane found on pairs 0 to 3
+0x230   MON_SKEW        RO      4:0, 12:8, 20:16, 28:24 deskew found for pairs 0 to 3
+0x240   WIN_LAGp_w      RW      9:0 start lag of engine w of pair p at 0x240 + 0x40 p + 4 w,
+                                w = 0 to 4; reads the lag in use, a write requests a
+                                manual placement (reset 192 + 24 w)
+0x254   WIN_CTRLp       RW      4:0 LOCK per engine (0); read-only 10:8 SHADOW,
+                                20:16 SETTLING per engine, 24 MOVE_BUSY, 30:28 VICTIM,
+                                at 0x254 + 0x40 p
+0x258   WIN_STATUSp     W1C     0 CMD_ERR, 1 MOVE_CANCEL; read-only 31:16 MOVE_COUNT
+                                (swaps, wraps), at 0x258 + 0x40 p
+0x260   PLACER_BINp_i   RO      5:0 BIN, 31:8 ENERGY (saturated) of the i-th kept bin
+                                of the last pass, i = 0 to 3, at 0x260 + 0x40 p + 4 i
+0x340   MSEp            RO      19:0 MSE of pair p at 0x340 + 8 p, LSB 2^-16 unit^2
+0x344   MARGINp         RO      11:0 SNR margin of pair p in 1/8 dB, sign-extended,
+                                at 0x344 + 8 p
 ======  ==============  ======  ===========================================================
 
+WIN_CMD.OP is 1 for a copy from engine SRC to engine DST of pair PAIR and 2 for
+a clear of engine DST. The register file presents the command to pair PAIR as
+written. OP 0 and 3 and an engine index above 4 set WIN_STATUS.CMD_ERR of that
+pair when GO is taken, as a copy into an active engine does. A command is
+taken at the first frame boundary at which the rules of Section 11.2 allow it,
+and GO then clears. A write to WIN_CMD while GO is set replaces the pending
+command, and a write of 0 to GO withdraws it.
+
+A write of WIN_LAGp_w requests a manual placement of engine w of pair p
+(Section 11.2). The request is pending until the window pair takes it at a
+frame boundary, and a later write of the same register before then replaces
+the pending lag. Bytes that PSTRB leaves out are taken from the lag in use,
+and a write that strobes neither byte 0 nor byte 1 has no effect. A lag above
+1,000 is taken as 1,000. A write of WIN_CTRLp changes only LOCK.
+
+CMD_ERR and MOVE_CANCEL stay set until a W1C write clears them. MOVE_CANCEL is
+set when a manual placement or PLACER_CTRL.ENABLE cancels a move in flight
+(Section 12.4). MOVE_COUNT counts swaps and wraps at 2^16, and writes leave it
+unchanged. ENERGY saturates at 2^24 - 1.
+
+MON_CTRL and MON_REF configure the link monitor of Section 14 and are kept by
+the soft reset. A write of MON_CTRL that strobes byte 1 with DETECT set
+restarts the skew and lane detection when the state is the equalizer state.
+MSE_W values below 4 act as 4 and values above 20 as 20, and DET_W values
+below 8 act as 8. MON_STATUS, MON_LANES and MON_SKEW hold the results of the
+last detection and are valid while DONE is set. When AUTO is set and neither
+SKEW_ERR nor LANE_ERR is, DESKEW and LANE_MAP take the found values at the
+next frame boundary, a read of them shows those values, and APPLIED is set.
+MARGINp is loaded three clock cycles after its MSEp. Either reset clears the
+results, the status, MSEp and MARGINp.
+
 The class numbers are 0 dense echo, 1 NEXT, 2 FFE, 3 DFE, 4 window and 5
-FEXT. Classes 4 and 5 are not built yet, and an access to them ends with
-PSLVERR. For NEXT, PAIR is the victim and PATH the index of the disturber
-among the other pairs in ascending order. DFE taps are numbered 1 to 16.
+FEXT. For NEXT and FEXT, PAIR is the victim and PATH the index of the
+disturber among the other pairs in ascending order, and a FEXT TAP is 0 to
+15. DFE taps are numbered 1 to 16. For windows, TAP is 32 w + k for tap k (0
+to 23) of engine w (0 to 4) and PATH is 0.
 
 Requests That Meet
 ==================
@@ -140,19 +207,29 @@ Requests That Meet
 Where two requests meet on one register or resource in one cycle, the outcome
 is as follows.
 
-=========================================  ===========================================
-Case                                       Outcome
-=========================================  ===========================================
-STATUS bit set by hardware and cleared by  the bit stays set
-a W1C write in one cycle
-CMD written while a command is pending     the new command replaces the old one
-SCHED_CTRL written in the cycle the        the write wins; the new value stands
-schedule is taken
-Command, schedule and dwell expiry due at  command first, then schedule, then dwell
-one frame boundary
-COEF_DATA access and an LMS update in one  the access replaces the update
-lane slot
-Two SRAM accesses of the history store     never happen; each has its own slot
-CTRL.SOFT_RST written during a COEF_DATA   the access ends with PSLVERR, no effect
-access
-=========================================  ===========================================
+======================================================  ===============================================
+Case                                                    Outcome
+======================================================  ===============================================
+STATUS or WIN_STATUS bit set as a W1C write clears it   the bit stays set
+CMD or WIN_CMD written while its command is pending     the new command replaces the old one
+SCHED_CTRL written in the cycle the schedule is taken   the write wins and the new value stands
+WIN_CMD written with GO in the cycle GO is taken        the written command stands and is pending
+WIN_LAGp_w written in the cycle its placement is taken  the written lag stands and is pending
+Command, schedule and dwell expiry at one boundary      command first, then schedule, then dwell
+COEF_DATA access and an LMS update in one lane slot     the access replaces the update
+Two SRAM accesses of the history store                  never happen, as each has its own slot
+CTRL.SOFT_RST written during a COEF_DATA access         the access ends with PSLVERR and has no effect
+Window change due while a window access is pending      the swap, copy, clear or placement waits for
+                                                        the first frame boundary after the access
+                                                        completes
+Manual placement and a placer move in flight on a pair  the move is cancelled, MOVE_CANCEL is set and
+                                                        the placement is taken
+COEF_DATA access and a window copy or clear write       the access replaces the copy or clear write in
+                                                        that lane slot
+Several window changes of a pair due at one boundary    one kind is taken per pair and boundary, in the
+                                                        order manual placement, command, swap, placer,
+                                                        and the rest wait
+DESKEW or LANE_MAP written as the monitor applies       the found values stand
+MON_CTRL written with DETECT during a detection         the detection and a pending apply are dropped,
+                                                        and detection starts again from its first dwell
+======================================================  ===============================================

@@ -203,16 +203,15 @@ cycle later than A and B.
 Graded Widths
 -------------
 
-Canceller coefficients share the LSB 2^-16 and are graded by 16-tap block.
-The widths were set with 6 dB of headroom over the largest coefficient
-magnitudes expected from the channel class of the testbench (hybrid echo and
-NEXT coupling). The table gives the filter widths; the stored widths are four
-bits more.
+Canceller coefficients share the LSB 2^-16 ADC code per DAC code and are
+graded by 16-tap block. Each width must keep 6 dB of headroom over the
+largest coefficient magnitude of the channel class of the testbench. The
+table gives the filter widths; the stored widths are four bits more.
 
 ========  ===============  ===========
 Block     Dense echo bits  NEXT bits
 ========  ===============  ===========
-0         16               13
+0         16               14
 1         14               12
 2         13               11
 3         13               10
@@ -220,6 +219,43 @@ Block     Dense echo bits  NEXT bits
 6, 7      11               --
 8 to 11   10               --
 ========  ===============  ===========
+
+The optimal coefficient of a tap equals the channel's sampled echo or NEXT
+response at that lag, referred to the ADC in codes per DAC code, so the
+response arrays of the channel class are the measurement. ``make widths``
+builds 480 channels (48 seeds, 1 to 100 m, every third seed with 10 dB hybrid
+rejection, 25 dB NEXT loss and four reflections 30 dB below the hybrid
+reference) and fails when a block lacks the headroom. Its result is listed
+below, with margin the ratio of the largest word value to the largest
+coefficient.
+
+==========  =====  ===========  ======  ======  ===========
+Filter      Block  Largest LSB  Needed  Graded  Margin (dB)
+==========  =====  ===========  ======  ======  ===========
+Dense echo  0      10,362.2     16      16      10.00
+Dense echo  1      1,214.3      13      14      16.58
+Dense echo  2      871.5        12      13      13.44
+Dense echo  3      575.4        12      13      17.05
+Dense echo  4      390.3        11      12      14.40
+Dense echo  5      288.8        11      12      17.01
+Dense echo  6      178.3        10      11      15.18
+Dense echo  7      117.1        9       11      18.83
+Dense echo  8      83.3         9       10      15.76
+Dense echo  9      60.3         8       10      18.57
+Dense echo  10     37.9         8       10      22.60
+Dense echo  11     27.9         7       10      25.25
+NEXT        0      2,589.7      14      14      9.99
+NEXT        1      261.1        11      12      17.89
+NEXT        2      72.3         9       11      23.01
+NEXT        3      18.4         7       10      28.89
+NEXT        4      4.6          5       10      40.93
+NEXT        5      1.2          3       10      52.52
+Reflection  --     1,036.2      13      13      11.94
+==========  =====  ===========  ======  ======  ===========
+
+NEXT block 0 needed 14 bits and the windows 13, and both were widened to
+that. The largest reflection sets the window width (WIN_COEF_W). The echo
+and NEXT responses of the channel class do not depend on cable length.
 
 Replica Pipeline and L_AFE
 --------------------------
@@ -377,26 +413,37 @@ Dither LFSR
 -----------
 
 Each pair has one 32-bit Galois LFSR, held at its seed during reset and flush
-and stepped once per enabled cycle. One step is
+and advanced by LFSR_STEPS = 8 steps in every enabled cycle. One step is
 s = (s >> 1) ^ (s[0] ? 0x80200003 : 0), the polynomial
-x^32 + x^22 + x^2 + x + 1, which has the maximal period 2^32 - 1. The seeds
-of pairs 0 to 3 are 0x0000ACE1, 0x12345678, 0x9E3779B9 and 0x7F4A7C15. Lane
-k of a pair takes d = low 8 bits of s rotated right by (7k mod 32), with s the
-state held in the lane's read cycle. The Galois form and the dither argument
-follow *Multichannel coherent arbitrary waveform generator* (thesis),
-Section 2.4.5.
+x^32 + x^22 + x^2 + x + 1, which has the maximal period 2^32 - 1, and the
+eight steps are one XOR network. The seeds of pairs 0 to 3 are 0x0000ACE1,
+0x12345678, 0x9E3779B9 and 0x7F4A7C15. Lane k of a pair takes d = low 8 bits
+of s rotated right by (8k mod 32), with s the state held in the lane's read
+cycle. The Galois form and the dither argument follow *Multichannel coherent
+arbitrary waveform generator* (thesis), Section 2.4.5.
+
+Neighbouring lanes therefore take disjoint bytes of one state, and a lane's
+successive updates, one frame apart, are 64 steps apart, so their dither
+values share no bit. Lanes k and k + 4 take the same byte in one cycle. They
+serve taps 32 lags apart, whose rounding errors then agree, which adds no
+error power to the replica because their regressors are uncorrelated. A
+single step per cycle, as first built, gave neighbouring fields a shared bit
+and successive values of a tap only 8 steps apart, and the unit test measured
+their correlation above its bound.
 
 The lanes of a pair are numbered from 0, at their full-size positions, so a
 reduced build keeps the same dither fields.
 
-============  ==================================  =========
-Class         Lane k                              Range
-============  ==================================  =========
-Dense echo    2b + par                            0 to 23
-NEXT          24 + 12j + 2b + par, j-th disturber 24 to 59
-FFE           60 + 2b + par                       60 to 63
-DFE           64 + par                            64, 65
-============  ==================================  =========
+============  ===================================  =========
+Class         Lane k                               Range
+============  ===================================  =========
+Dense echo    2b + par                             0 to 23
+NEXT          24 + 12j + 2b + par, j-th disturber  24 to 59
+FFE           60 + 2b + par                        60 to 63
+DFE           64 + par                             64, 65
+Window        66 + 4w + 2b + tp, engine w          66 to 85
+FEXT          86 + 2j + par, j-th disturber        86 to 91
+============  ===================================  =========
 
 The NEXT disturbers of pair p are the other pairs in ascending order.
 
@@ -430,13 +477,22 @@ Offset and Residual
 -------------------
 
 The residual stage forms s = sat18(a * 2^6 - o - r) from the ADC input
-register, the offset and the replica. In every enabled cycle in which the
+register, the offset and the replica. In every enabled cycle E in which the
 offset loop runs,
 
    o <- sat16( o + ((s_0 + s_1 + 2^(k-1)) >>> k) ),   k = OFFSET_CTRL.SHIFT
 
-using the two residual lanes held in that cycle. The loop runs in every
-state, and stops during a reset, flush, FREEZE or the pair's clip window.
+using the two residual lanes held in cycle E, which carry the ADC symbols
+2(E - 2) and 2(E - 2) + 1. The rounding term is zero for k = 0.
+
+The loop runs only in cycles in which the training state held in that cycle
+is silent, echo-only or crosstalk. The partner does not transmit in these
+states, so the residual carries the offset, the noise and the canceller
+residual only. From the first enabled cycle of the equalizer state on, the
+residual also carries the far-end signal, and o holds its value. A command
+or schedule back to one of the three states resumes the loop. It also stops
+during a reset, a flush, FREEZE and the pair's clip window. The offset
+register is cleared by either reset.
 
 Clip Detection
 --------------
@@ -453,7 +509,7 @@ Digital Gain and AGC
 z = sat16((s * G + 2^11) >>> 12). G is loaded from GAIN_INIT at reset and
 flush. During the first AGC_DWELL frames of the equalizer state, in each
 enabled cycle with phi = 0 in which neither FREEZE nor the pair's clip window
-stops it, G <- clamp(G - ((|z0| - 2048) >>> AGC_SHIFT), 0,
+stops it, G <- clamp(G - ((abs(z0) - 2048) >>> AGC_SHIFT), 0,
 16383), where z0 is lane 0 of the gained-sample register in that cycle. G is
 held otherwise.
 
@@ -502,8 +558,8 @@ aligned. The deskew value is taken at a frame boundary.
 FEXT Stages
 -----------
 
-Three stages hold the FEXT look-ahead, product and subtraction. The FEXT bank
-is not built yet, so the value passes unchanged.
+Three stages hold the FEXT look-ahead, product and subtraction (Section
+13), so the final slicer takes u' = sat16(u - F).
 
 Final Slicer, Fold and Soft Output
 ----------------------------------
@@ -511,7 +567,7 @@ Final Slicer, Fold and Soft Output
 In data mode the final slicer folds v = u' wrapped to 13 bits (range [-16,
 16) units), decides L = 2 (v >>> 9) + 1, and outputs the hard index
 (v >>> 9) + 8. The fold is symmetric and lossless for in-range symbols:
-every |u'| < 16 units is unchanged. In training, the decision is the
+every u' with abs(u') < 16 units is unchanged. In training, the decision is the
 tentative one, hard bit 0 is 1 for d = +1 and the other bits are 0, and
 v = u'. The final error is e = v - 256 L in data mode and e = u' - 2048 d in
 training. The soft symbol is sat8((v * SOFT_SCALE + 2^11) >>> 12).
@@ -547,6 +603,491 @@ is due when SCHED_CTRL.ARMED is set and the symbol counter has reached
 SCHED_SYMBOL; taking it clears ARMED. A command or schedule for state 6 or
 7 sets STATUS.CMD_ERR and is dropped, because fast retrain and the save store
 are not built yet.
+
+Floating Echo Windows
+=====================
+
+Engines and Roles
+-----------------
+
+Each pair has WIN_ENGINES = 5 window engines of WIN_TAPS = 24 taps. Four are
+active and one is the shadow. Engine w takes history stream w of its pair
+(Section 6.2) at its start lag L_w, from 0 to WIN_LAG_MAX = 1,000, so tap k
+of engine w sits at canceller lag L_w + k. An engine is the same two-parallel
+fast FIR as the dense echo (Section 5), with 12 sub-filter taps, and its
+output Y_w for symbol n is
+
+   Y_w[n] = sum_k P(c_{w,k}, x_p[n - 24 - L_w - k])
+
+formed with the three sub-filters of Section 5.1. Engine outputs are
+registered at the same point as the dense echo output, so the replica for
+ADC symbol n adds, ahead of the replica pipeline,
+
+   r[n] = sat18( E_p[n] + sum_q N_qp[n] + sum_{w active, not settling} Y_w[n] )
+
+and L_AFE and the 20-cycle latency do not change. The replica sum uses the
+roles and settle flags held in the cycle in which it adds the engine
+outputs. The shadow is never added.
+
+The shadow index is held per pair (reset value 4). A swap makes the shadow
+active and the engine it replaces the new shadow. The reset start lags are
+192, 216, 240, 264 and 288 for engines 0 to 4.
+
+Window coefficients have WIN_COEF_W = 13 bits at the common canceller LSB of
+2^-16, stored with 4 more fraction bits like every adaptive tap. The channel
+class puts a reflection at most 30 dB below the hybrid reference of 0.5 code
+per DAC code, whose largest sampled coefficient is 1,036 LSB (Section 5.4),
+so 13 bits keep 11.9 dB of headroom and 12 bits would keep only 5.9 dB.
+
+Windows may overlap the dense span or each other. Overlapping taps then adapt
+on the same error, so their sum converges to the response and the split
+between them is arbitrary. The placer can make such an overlap, for example
+when two neighbouring bins are placed in one pass, and the same rule
+applies.
+
+Placement and Settling
+----------------------
+
+An engine is placed by taking a new start lag at a frame boundary, from a
+register write (manual placement), from the placer's direct placement, or as
+the start of a shadow move. The engine then settles for WIN_SETTLE_FRAMES = 4
+frames (32 enabled cycles, counted from the first cycle after the boundary).
+While it settles, its output is left out of the replica sum and of the shadow
+difference, its lanes do not update, and in the first 8 enabled cycles its
+lanes write zero to every tap (a clear). The new lag reaches the history
+store at the boundary that takes it, so the stream is exact from the 17th
+enabled cycle after that boundary. The engine output held in cycle c depends
+on the stream of cycles c - 15 to c - 3 (three pipeline stages, 12 sub-filter
+taps and the z^-1 of B), so it is exactly the response to the stored
+coefficients from the 32nd cycle, the last cycle of the settle. A placement
+adds nothing to the replica until the engine has adapted.
+
+A window copy (source s, destination d) and a window clear (destination d)
+are commands through the register file. A copy sets L_d = L_s at the frame
+boundary and, in the 8 enabled cycles after it, every lane of d writes the
+value that the same lane of s reads in that slot in place of its update. A
+copy is accepted only into the shadow engine. A copy into an active engine
+sets WIN_STATUS.CMD_ERR and is dropped, as is a command with another
+operation or an engine index above 4. A dropped command is answered at the
+boundary at which a command would be taken, and it uses that boundary. A
+clear keeps the lag and writes zero in those 8 cycles. Both then settle as a
+placement does.
+
+Placements, copies, clears and swaps are taken only at a frame boundary at
+which no window-coefficient access is pending (an access of class 4 that has
+begun and not completed), and never during a reset or flush. Otherwise they
+wait for the next such boundary. At one boundary a pair takes one kind of
+change, in the order of precedence manual placement, copy or clear, swap,
+placer placements. The placer placements of one pass are taken together, and
+each manual placement pending for the pair is taken together with the
+others. The start of a shadow move is a placer placement and waits while
+direct placements are pending. The rest wait.
+
+Lanes read and write with the lag held in their read cycle, and the write
+two cycles later goes to the tap that was read.
+
+Shadow Moves
+------------
+
+In the equalizer, DFE-export and data states the placer moves a window by
+shadow adaptation. It places the shadow at the new start lag and names the
+victim, the active engine that the shadow will replace. After the shadow has
+settled it adapts for PLACER_SHADOW_DWELL frames on the shadow error. The
+swap is due at every boundary from the one that ends the dwell on, that is
+from boundary WIN_SETTLE_FRAMES + PLACER_SHADOW_DWELL counted from the one
+that started the move, with PLACER_SHADOW_DWELL as held at the boundary. It
+is taken at the first of them that the interlock and the precedence allow,
+and the shadow adapts until then. At the swap the shadow and the victim
+exchange roles. The victim keeps its lag and coefficients and is not added to
+the replica from that boundary on. The swap changes the replica only by what
+the shadow has learnt.
+
+The shadow updates only while a move is in flight and the shadow does not
+settle, in the equalizer, DFE-export and data states. A move in flight ends
+without a swap when a manual placement is requested (in the cycle of the
+request), when the placer is disabled, and when a copy, clear or placer
+placement of the shadow or the victim is taken. The shadow then keeps its
+lag and coefficients.
+
+The shadow error of symbol n is
+
+   e_s[n] = sat8( e_q[n] - w[n] )
+
+where e_q is the canceller error of Section 7.3 and w is the shadow
+difference after a reduced copy of the FFE:
+
+   D[n]  = Y_shadow[n] - Y_victim[n]       (0 while no move is in flight or the shadow settles)
+   Dq[n] = sat8( D[n] >>> 4 )
+   t[n]  = sum_{k=0..7} fq_k Dq[n + 4 - k],  fq_k = f_k >>> 8
+   w[n]  = sat8( (t[n] Gq + 2^9) >>> 10 ),    Gq = G >>> 6
+
+D is taken in the cycle in which the replica sum adds the engine outputs of
+symbol n. The FFE coefficients f_k (filter value, 16 bits) and the gain G are
+those held in enabled cycle floor(n/2) + 4. The copy covers the FFE taps 0 to
+7 (four precursors, the main tap and three postcursors) at 8 bits, because
+the far postcursors change the shadow error by less than its quantization.
+e_s reaches the engine with e_q in cycle floor(n/2) + 20. In the echo-only
+and crosstalk states the placer places directly and the shadow does not
+update.
+
+Window LMS Lanes
+----------------
+
+Each engine has four lanes: block b (0 for taps 0 to 15, 1 for taps 16 to
+23) and tap parity tp. Lane (w, b, tp) serves taps k = 16b + 2j + tp, with
+j = 0 to 7 for block 0 and 0 to 3 for block 1. With L_w = 2h + r and the
+canceller LMS phase p of Section 7.1, in every enabled cycle the lane
+
+* takes the error of symbol parity par = (tp + r) mod 2,
+* reads tap j = (p - h - (tp AND r)) mod 8 (a block-1 lane with j > 3 has no
+  tap in that slot and does nothing),
+* takes the regressor o_regr[B] of its own pair's chain with
+  B = floor((L_w + k) / 16).
+
+This is the schedule of Section 7.1 at absolute lag L_w + k, so a start lag
+only rotates the lane's tap order. The read, write-back delay, update, step
+and dither follow Section 7.2. The step shift is the window class's training
+shift for the shadow and for active engines in the echo-only and crosstalk
+states, and its tracking shift for active engines from the equalizer state
+on. Active engines take e_q and the shadow takes e_s. Window lanes adapt in
+the echo-only, crosstalk, equalizer, DFE-export and data states, and stop as
+Section 7.5 states for the canceller classes. The dither lane numbers are
+LANE_BASE_WIN + 4w + 2b + tp, from 66 to 85.
+
+A COEF_DATA access of class 4 addresses tap k of engine w as TAP = 32w + k
+(PATH is 0). It is served in the slot in which lane (w, floor(k/16), k mod 2)
+reads tap k, and it replaces the lane's write in that slot, including a copy
+or clear write.
+
+Window Placer
+=============
+
+Energy Search
+-------------
+
+The placer of each pair correlates the pair's canceller error with the
+decimated regressors of its own chain. The span is divided into
+PLACER_BINS = 64 bins of 16 lags, bin b holding lags 16b to 16b + 15. A pass
+visits the bins in pairs (2i, 2i + 1), i = 0 to 31, and dwells on each pair
+for DWELL canceller LMS frames. In every enabled cycle of the dwell, with LMS
+phase p and the two errors e_q[par] that the canceller lanes take,
+
+   acc[b][2p + par] += e_q[par] * o_regr[b]     for both bins b of the pair
+
+using the error validity of the window lanes (an invalid error or a clip
+window adds nothing). Every accumulator starts at zero in the first frame of
+a dwell. It is 19 bits wide, which holds the largest dwell of 255 frames
+without overflow, because abs(e_q x_q) is at most 896. The bin energy is
+
+   E_b = sum_{m=0..15} sat8( acc[b][m] >>> PLACER_SHIFT )^2
+
+with the PLACER_SHIFT held at the canceller LMS frame boundary that begins
+the last frame of the dwell. E_b is below 2^19.
+
+DWELL is PLACER_SWEEP_DWELL in the echo-only and crosstalk states and
+PLACER_DWELL in the equalizer, DFE-export and data states. A dwell and a pass
+start at a canceller LMS frame boundary. At every boundary the placer decides
+whether the frame that follows is the last of its dwell, which it is when its
+number in the dwell, counted from 1, is at least the DWELL held in the
+boundary cycle. A DWELL of 0 counts as 1. The last dwell of bin pair 31 ends
+the pass, and the next pass starts with bin pair 0 at the same boundary.
+
+The placer runs while PLACER_CTRL.ENABLE is set in those five states. An
+enabled cycle in which ENABLE is 0, the state is none of the five, or the
+state differs from that of the previous enabled cycle abandons the pass, with
+its accumulators, its kept bins and any end of pass still to come, and
+withdraws the placer's pending requests. A new pass starts with bin pair 0 at
+the first canceller LMS frame boundary whose cycle does not abandon it.
+
+Choice of Bins
+--------------
+
+A bin is covered when its lags meet the dense span (16b < ECHO_TAPS), the
+taps L_w to L_w + 23 of an active engine, or those of the shadow while a move
+is in flight. During a pass the placer keeps the four uncovered bins of
+highest energy in a list sorted by falling energy. The list starts every pass
+with four entries of bin 0 and energy 0. An uncovered bin enters ahead of the
+first entry whose energy is below its own, and the last entry drops out. A
+bin of energy 0 therefore never enters, and of two bins of equal energy the
+lower one stays ahead. A window position for bin b is L = 16b - 4, clamped to
+the range ECHO_TAPS to WIN_LAG_MAX.
+
+The magnitude M_w of engine w is the sum of abs(C >>> 4) over the values that
+its lanes read in the slots that have a tap, during the eight enabled cycles
+of one canceller LMS frame. Each of the 24 taps is read once in that frame,
+and M_w saturates at 2^16 - 1.
+
+An active engine is a victim candidate when it is not locked, its M_w is
+below PLACER_KEEP and its hold count is 0. Each engine has a hold count. It
+is set to PLACER_HOLD when the engine takes a direct placement from the
+placer, and for the shadow and the victim of a swap at the swap. Every count
+above 0 falls by one at each end of pass, after the candidates are chosen, so
+an engine sits out PLACER_HOLD passes. An abandoned pass leaves the counts
+unchanged. The two levels PLACER_THRESH (a bin must exceed it) and
+PLACER_KEEP (a window at or above it is kept) are the hysteresis that stops a
+window from moving between two bins.
+
+At the end of a pass:
+
+* in the echo-only and crosstalk states, each of the kept bins, highest
+  first, whose energy exceeds PLACER_THRESH is given to the victim candidate
+  of least M_w (lowest engine on a tie) that is still free, as a direct
+  placement,
+* in the equalizer, DFE-export and data states, when no move is in flight,
+  the highest kept bin above PLACER_THRESH starts a shadow move with the
+  victim candidate of least M_w (lowest engine on a tie).
+
+A pass that ends with no bin above PLACER_THRESH or no victim changes
+nothing, and so does a pass that ends while a request of the placer is still
+pending. The chosen bins of the last pass, their energies, the lags and the
+move count are readable through the registers.
+
+Pass Timing
+-----------
+
+The energies of a dwell whose last frame is canceller LMS frame F are formed
+in frame F + 1, while the next dwell accumulates. The placer acts in the
+following enabled cycles of frame F + 1, given by their LMS phase.
+
+=====  =====================================================================
+Phase  Action
+=====  =====================================================================
+4      bin 2i enters the kept list if it is uncovered
+5      bin 2i + 1 enters the kept list if it is uncovered
+6      after bin pair 31, the inputs of the end of pass are sampled
+7      after bin pair 31, the end of pass
+=====  =====================================================================
+
+Coverage is decided from the lags, the shadow index and the move-busy flag
+held in the cycle in which the bin enters. The end of pass takes the kept
+list, the M_w of frame F, the lock bits, the shadow index, the move-busy flag,
+the hold counts, PLACER_THRESH, PLACER_KEEP, the state and the pending
+requests as held in phase 6. At the end of phase 7 the kept list becomes the
+list of the last pass and the next pass's list starts empty, the hold counts
+above 0 fall by one, and the requests rise. A pass abandoned in phase 7 or earlier has no end
+of pass.
+
+A request stays raised until the window engines take it, the placements of
+one pass together. A move in flight is cancelled in the clock cycle after the
+first one in which ENABLE reads 0 while the move is busy.
+
+Requests That Meet
+------------------
+
+A manual placement written while a shadow move is in flight cancels the move
+(the shadow keeps its lag and is left settled with no updates, MOVE_CANCEL
+is set), then is taken at the next boundary. A locked engine is never chosen
+as a victim but can be placed manually. Writing PLACER_CTRL.ENABLE to 0
+cancels an in-flight move in the same way.
+
+FEXT Canceller
+==============
+
+Replica
+-------
+
+Each pair p is the victim of three FEXT paths, one from each other pair q
+(the disturber), of FEXT_TAPS = 16 taps. A path multiplies the disturber's
+tentative unfolded decisions, taken before the disturber's deskew, by its
+coefficients. FEXT coupled near the receiver arrives with the disturber's
+timing and FEXT coupled near the partner with the victim's, so a path's
+window starts up to the relative skew plus two symbols ahead of the victim's
+symbol.
+
+Every pair keeps a decision line of its last FEXT_LINE = 40 tentative
+decisions, age 0 being the newest (lane 1 of its tentative register in that
+cycle). In data mode the entry is the unfolded decision L_t of Section 9.1
+(an odd value from -127 to 127). It is 0 when the pair's tentative slicer is
+not in data mode or when the pair's clip window (Section 8.2) is open, both
+taken in the cycle in which the tentative slicer decides, whose end loads
+the tentative register that holds ages 0 and 1 in the next cycle. A clipping
+pair's decisions therefore leave the FEXT replicas and updates of the other
+pairs. Products use the coefficients held in the product cycle.
+
+The FEXT stages follow the deskew stage. A symbol formed by the deskew stage
+in cycle c waits in the look-ahead register in cycle c + 1, meets the
+products in cycle c + 2, and holds u' = sat16(u - F) in cycle c + 3, where the
+final slicer of Section 9.4 takes it. In the product cycle c + 1 the products
+of lane l of victim p are
+
+   F = ( sum_{q != p} sum_{k=0..15} g_{qp,k} L_q(A) + 2^3 ) >>> 4
+   A = 1 - l + k + min(d_p, d_q)
+
+where L_q(A) is the entry of age A in disturber q's line in cycle c + 1, g
+is the filter coefficient of tap k (FEXT_COEF_W = 12 bits, LSB 2^-12 unit
+per unit, stored with 4 more fraction bits), and d_p and d_q are the deskew
+values held in cycle c + 1. F is registered in cycle c + 2 and subtracted
+there. With equal deskew, tap k multiplies the disturber's decision of the
+victim's symbol index plus 2 - k, and a disturber that arrives d symbols
+early has its window moved d symbols further ahead.
+
+FEXT coefficients are 12 bits because the channel class couples FEXT at
+least 25 dB below the far-end signal, so no tap exceeds about 0.06 unit per
+unit (250 LSB), which leaves more than 18 dB of headroom.
+
+Adaptation
+----------
+
+FEXT lanes take the final error of the victim on aligned timing, before the
+complement delay: e_q = errq_code(e, 2) of the symbol in the final register,
+which holds aligned symbol a in cycle floor(a/2) + 12. The LMS phase is the
+canceller phase of Section 7.1, since (E - 12) mod 8 = (E - 20) mod 8. Lane
+(j, par) of victim p serves the path from its j-th disturber (the other pairs
+in ascending order) and reads tap k = 2p + par in the cycle with LMS phase p.
+Its regressor is the disturber's decision of age
+
+   A_lms = 7 - par + k + min(d_p, d_q)
+
+in that cycle, which is the decision that tap k multiplied for the same
+symbol, coded as x_q = sgn(L) min((abs(L) + 1) >> 1, 7), so a zero entry gives a
+zero regressor. The update is that of Section 7.2 with sigma = +1. The dither
+lane numbers are LANE_BASE_FEXT + 2j + par, from 86 to 91.
+
+FEXT adapts only in the data state. A lane uses the training shift of its
+class when, in its read cycle, the data state has lasted fewer than
+FEXT_DWELL frames (the sequencer's frame count of the state, 0 in its first
+frame, as for AGC_DWELL), and the tracking shift after.
+In every other state the FEXT lanes write zero in place of their update in
+every enabled cycle outside reset and flush, whatever FREEZE, the clip window
+or the error validity, so the coefficients are zero within one frame of
+leaving the data state and stay zero until it is entered again. A lane skips its update
+while its victim's clip window is open, as every lane with that pair's error
+does.
+
+A COEF_DATA access of class 5 addresses tap k (TAP 0 to 15) of the path from
+the PATH-th disturber of victim PAIR. It is served in the slot in which lane
+(PATH, k mod 2) of PAIR reads tap k.
+
+Link Monitor
+============
+
+MSE and SNR Margin
+------------------
+
+Each pair accumulates the squares of its aligned final error e_q =
+errq_code(e, 2) (the value in the final register, LSB 2^-6 unit) over blocks
+of 2^W symbols that the final slicer decides while it is on, W =
+MON_CTRL.MSE_W from 4 to 20. At the end of a block
+
+   MSE = sat20( (sum e_q^2) >>> (W - 4) )      LSB 2^-16 unit^2
+
+is loaded into MSEp and the sum restarts at zero. The two symbols of a cycle
+are taken lane 0 first. A symbol that the slicer does not decide restarts the
+block, and so does an enabled cycle whose MSE_W differs from that of the
+previous enabled cycle. MSE_W values below 4 act as 4 and values above 20 as
+20. MSEp is loaded at the end of clock cycle E + 2, where E is the enabled
+cycle in which the final register holds the last symbol of the block. The sum
+is 35 bits wide, which holds 2^20 squares of -128. The SNR margin against the
+reference MON_REF (same units) is formed with a base-2 logarithm of 1/64
+steps,
+
+   LG(x)  = 64 floor(log2 x) + T[f],   f = the four bits below the leading one
+   MARGIN = ( (LG(MON_REF) - LG(MSE)) * 385 + 2^9 ) >>> 10     1/8 dB, signed
+
+with T[f] = round(64 log2(1 + (2f + 1)/32)) for f = 0 to 15 (the table 3, 8,
+13, 18, 23, 27, 31, 35, 39, 43, 47, 50, 53, 56, 60, 63) and LG(0) = 0. Below
+16 the bits below bit 0 are taken as zeros. The
+factor 385/1024 is 8 x 10 log10(2) / 64 to 0.1 percent. MARGINp is loaded
+three clock cycles after its MSEp, with the MON_REF held in the first clock
+cycle after the MSEp load. The reset value of MON_REF, 11,115, is the MSE of
+a PAM16 slicer at 27 dB SNR.
+
+Skew and Lane Detection
+-----------------------
+
+In the equalizer state the partner's lane i sends the training PRBS
+(x^15 + x^14 + 1, period 32,767) advanced by 4,096 i symbols, so lanes differ
+by at least 4,096 symbols modulo the period. A physical pair p that carries
+lane s_p with an arrival skew of t_p symbols therefore decides b_p[n] =
+b_0[n - (t_p - t_0) + 4,096 (s_p - s_0)], where b is 1 for a decision of +1.
+
+Detection starts when the equalizer state has lasted MON_CTRL.DET_START
+frames, if MON_CTRL.DETECT is set. It tests the relative lanes r = s_p - s_0
+from -3 to 3 in turn, one dwell of 2^DET_W tentative decisions of every pair
+per value (DET_W = MON_CTRL.DET_W from 8 to 15). For a value r the reference
+is
+
+   ref[n] = b_0[n + 4,096 r],
+
+formed from the last 15 decisions of pair 0 by a constant XOR mask, because
+every shift of the sequence is a sum of 15 consecutive bits. For pairs 1 to
+3 and j = 0 to 32, with Delta = j - 16,
+
+   c[p][j] += (b_p[n - 16] == ref[n - 16 - Delta]) ? +1 : -1
+
+over the dwell. A correct hypothesis gives c near 2^DET_W and a wrong one
+near zero. Pair p is found at (r, Delta) for the lowest j whose count reaches
+2^(DET_W - 1) at the end of the dwell. Pairs are found on decisions taken
+before deskew, so the result does not depend on the deskew in use.
+
+After the seven dwells:
+
+* every pair 1 to 3 must be found exactly once, otherwise LANE_ERR,
+* the lanes s_0 = -min(0, r_1, r_2, r_3) and s_p = s_0 + r_p must be a
+  permutation of 0 to 3, otherwise LANE_ERR,
+* with Delta_0 = 0, the spread max Delta - min Delta must be at most 16,
+  otherwise SKEW_ERR,
+* the deskew of pair p is max_q Delta_q - Delta_p, and output lane s_p
+  carries pair p (LANE_MAP[s_p] = p).
+
+MON_STATUS.DONE is then set with the results in MON_LANES and MON_SKEW. When
+neither error is set and MON_CTRL.AUTO is set, the found deskew and lane map
+replace DESKEW and LANE_MAP at the next frame boundary and APPLIED is set.
+Otherwise nothing is loaded. Detection runs once per entry into the
+equalizer state, and again from its start when MON_CTRL is written with
+DETECT set during the equalizer state.
+
+A polarity swap inside a pair gives negative counts and is reported as not
+found.
+
+Detection Timing
+----------------
+
+The monitor counts the frames of the equalizer state from its first enabled
+cycle. Detection starts in the first enabled cycle with phi = 0 at which at
+least DET_START frames have passed, if DETECT is set in that cycle. DET_W is
+taken at the start, and values below 8 act as 8, because below 8 a wrong
+hypothesis of the sequence can reach the threshold on a clean link. Every dwell is 2^(DET_W - 1)
+enabled cycles, so the dwells start at frame boundaries and follow each other
+without a gap. The decisions of a dwell are those of the tentative register
+in its enabled cycles. The formula reaches back to decisions taken before the
+dwell, which the monitor keeps in its decision lines in every enabled cycle.
+
+A write of MON_CTRL that strobes byte 1 with DETECT set restarts the
+detection when the state is the equalizer state. The monitor takes the
+restart in the clock cycle in which MON_CTRL takes the written value. It
+drops a detection in progress, its pending results and a pending apply, and
+the new detection starts at the next enabled cycle with phi = 0 after the
+restart that meets the rule above. An enabled cycle of a dwell whose state is
+not the equalizer state abandons the detection. BUSY is set from the start of
+the first dwell until DONE, a restart or an abandon. DONE, SKEW_ERR, LANE_ERR
+and APPLIED clear when a detection starts and at a restart.
+
+The following rules complete the evaluation:
+
+* a pair found in more than one dwell keeps its first finding, the one of
+  lowest r,
+* a pair that is not found counts as r = 0 and Delta = 0,
+* MON_LANES holds s_p modulo 4, and a deskew above 31 reads as 31 (only with
+  SKEW_ERR).
+
+MON_STATUS, MON_LANES and MON_SKEW are loaded at the end of clock cycle c + 6,
+where c is the last enabled cycle of the last dwell. AUTO is taken in that
+clock cycle. The apply then happens in the next enabled cycle with phi = 7,
+in which DESKEW and LANE_MAP take the found values and APPLIED is set. The
+slicer takes the new deskew at the following frame boundary, as it does after
+a register write. When a register write and an apply meet in one cycle, the
+found values stand. The detection results, the status and the MSE and margin
+values are cleared by either reset.
+
+With a lane step of 4,096 the seven hypotheses r = -3 to 3 lie at least
+4,096 symbols apart modulo the period, because 6 x 4,096 is less than the
+period, and no two of them can explain the same decisions. Two other steps
+fail. With 8,192, 4 x 8,192 is one more than the period, so the hypotheses r
+and r - 4 differ by one symbol and every pair off lane 0 is found twice. With
+a seventh of the period (4,681), x^4,681 lies in the subfield of 8 elements,
+so lane 3 is the sum of lanes 0 and 1 modulo 2 at both ends of the link, and
+a cold start at 100 m ends with symbol errors on pair 3.
 
 Units Not Built Yet
 ===================
@@ -584,4 +1125,7 @@ Training Pattern
 The link partner's four lanes carry one PRBS with lane delays that differ,
 modulo the PRBS period, by more than 1,120 symbols (the full canceller reach
 plus L_AFE). The local transmitter is required to do the same, so that no
-echo tap and NEXT tap of a pair see identical regressors.
+echo tap and NEXT tap of a pair see identical regressors. The testbench
+sends lane i of the partner advanced by 4,096 i symbols (Section 14.2) and
+lane i of the local transmitter by 2,048 + 4,096 i, so any two lanes of
+either end differ by at least 2,048 symbols.

@@ -29,7 +29,7 @@ apd_env_pkg are listed below.
 ===============  ===============================================================
 Class            Role
 ===============  ===============================================================
-apd_rng          seeded xorshift generator, one stream per class
+apd_rng          pool of words from randomize() on a seeded object
 apd_prbs         PRBS15 table of the training pattern
 apd_channel      cable, hybrid echo, NEXT, FEXT, reflections, skew, noise
 apd_afe          ADC quantizer, ADC offset, clip bursts, loop latency
@@ -54,9 +54,9 @@ All channel responses are referred to the ADC input in codes, and the AFE
 gain is folded into them. The far-end pulse response is a two-pole cable
 model driven by a one-symbol DAC pulse and sampled at its peak. The first
 time constant is 0.25 + 0.022 L symbols for a cable of L metres and the flat
-loss is 0.04 dB/m. The AFE gain scales the cursor to 6 codes per unit, and
-the background noise is referred to the cable so that it grows with the AFE
-gain on short cables. The responses and their defaults are listed below.
+loss is 0.035 to 0.045 dB/m. The AFE gain scales the cursor to 6 codes per
+unit, and the background noise is referred to the cable so that it grows with
+the AFE gain on short cables. The responses and their defaults are listed below.
 
 =================  ============================================================  ==========================
 Item               Model                                                         Default
@@ -70,18 +70,28 @@ Return loss        Gaussian taps decaying with a constant of 40 symbols at      
 NEXT               two-pole impulse and decaying tail, peak                      25 to 35 dB per path
                    0.5 x 10^(-N/20) code per DAC code, within NEXT_TAPS
 FEXT               derivative of the disturbing pair's far-end response          off (+FEXT_DB)
-Reflections        single taps at random lags from ECHO_TAPS to 1,000            off (+REFLECTIONS)
+Reflections        0 to 4 per pair of 8-tap cable pulses, peak 30 to 60 dB       off (+REFLECTIONS)
+                   below 0.5 code per DAC code, lag ECHO_TAPS + 1 to 1,000
 Skew, pair swap    per-pair far-end delay, source pair map                       0, identity
-Background noise   Gaussian, ADC codes rms at 100 m                              0.3 (+NOISE)
+Background noise   Gaussian, ADC codes rms at 100 m                              0.28 to 0.32 (+NOISE)
 =================  ============================================================  ==========================
 
 Echo and NEXT responses start at canceller lag 0, which the channel places
 exactly at the AFE loop latency (L_AFE = 24 symbols unless the AFE adds
-more), and end inside the built canceller span. Every tap is clamped to half
-of the full range of its canceller block, which is the headroom the graded
-widths assume. At the reduced size the return-loss and NEXT tails are
-compressed to the built span. FEXT and reflections stay off by default,
-because the FEXT canceller and the window engines are not built.
+more), and end inside the built canceller span. No tap is clamped to the
+canceller widths, so the graded widths are measured against the real
+responses (functional specification, Graded Widths). At the reduced size the
+return-loss and NEXT tails are compressed to the built span. Reflections
+are off unless a test adds them. FEXT is off except in the FEXT tests, which
+set +FEXT_DB=40, the strongest coupling of the channel class. The channel
+couples FEXT with the victim pair's timing, so it arrives with the victim's
+skew.
+
+The channel parameters are rand fields drawn by one randomize() per channel
+on a seed derived from the test seed. A test pins a field by an inline
+constraint or by overriding the derived value before build(), and
+add_reflection() places a reflection (peak lag, level in dB below 0.5)
+before the build or, during a run, from the next symbol on.
 
 AFE
 ---
@@ -95,9 +105,12 @@ Transmitters
 ------------
 
 The training pattern is PRBS15 (x^15 + x^14 + 1, period 32,767). The far-end
-lanes start 8,192 symbols apart and the local lanes 4,096 symbols further
-on, so every two lanes differ by at least 4,095 symbols modulo the period,
-which exceeds the 1,120 symbols the specification asks for.
+lanes start 4,096 symbols apart and the local lanes 2,048 symbols further
+on, so every two lanes differ by at least 2,048 symbols modulo the period,
+which exceeds the 1,120 symbols the specification asks for. Pair p of the
+channel carries partner lane pair_source[p] with a delay of skew[p]
+symbols, and invert[p] reverses the polarity of everything the pair
+receives from the far end.
 
 The local transmitter sends PAM2 at +-320 DAC codes (8 units of 40 codes).
 This level falls on a bin centre of the regressor quantizer, so the echo and
@@ -141,6 +154,38 @@ datapath_reset().
 6. A served COEF_DATA access must complete in the clock after the enabled
    cycle in which the model reports it done. A refused access must end with
    PSLVERR whenever it ends, and both must match the model's data and error.
+
+The window engines and the placer are modelled in their own classes, which
+the fixed-point model calls at fixed points of its enabled cycle. Their parts
+are listed below.
+
+=====================  ==================================================================
+Part                   Model
+=====================  ==================================================================
+Engines                five fast-FIR engines per pair on a 4,096-symbol transmit history,
+                       Booth-row products as the dense echo, outputs added to the replica
+                       sum with the roles and settle flags of the cycle that adds them
+Settle, copy, clear    32 cycles from the boundary, the first 8 writing zero or the value
+                       the source lane reads, a COEF_DATA write replacing either
+Window LMS lanes       four lanes per engine with the rotated tap order of the start lag,
+                       error parity, regressor block of the absolute lag, dither fields
+                       66 to 85, training and tracking shifts, saturation status
+Shadow error           difference of the shadow and victim outputs, the 8-tap reduced FFE
+                       copy with the taps and gain of cycle floor(n/2) + 4, e_s = e_q - w
+Boundaries             manual placement, command, swap and placer changes in that order,
+                       none while a class-4 access is pending
+Placer                 accumulators per bin pair and LMS phase, bin energies, the kept
+                       list, coverage, magnitudes M_w, hold counts, direct placements in
+                       echo-only and crosstalk, shadow moves from the equalizer state on,
+                       MOVE_COUNT and MOVE_CANCEL
+=====================  ==================================================================
+
+The link monitor has its own class too. MSEp, MARGINp and the detection
+results are loaded a given number of clock cycles after an enabled cycle,
+which matters at 5G and 2.5G, so the clock loop of the test calls
+end_of_clock() on the model at the end of every clock, after the writes of
+that clock. An apply by the monitor and a DESKEW or LANE_MAP write that land
+at the same edge leave the found values.
 
 Registers
 ---------
@@ -188,6 +233,8 @@ DWELL1, DWELL2     700, 600         echo-only and crosstalk, four times longer a
 DWELL3             2500             equalizer, doubled in the target runs
 DWELL4             0                DFE-export ends by schedule after 400 cycles
 OFFSET_CTRL        15               written on entry to the equalizer state
+STEP5 (FEXT)       0x0000_0605      FEXT tests only, MU_TRAIN 5, MU_TRACK 6
+FEXT_CTRL          2048             FEXT tests only, frames at the training shift
 =================  ===============  =================================================
 
 One LMS update of a canceller tap changes the error of later symbols through
@@ -237,7 +284,76 @@ coef_access          160 random COEF_DATA reads and writes during echo training,
                      taps outside the built range and classes 4 and 5
 cadence_5g           MODE 1 taken in the silent state, STATE.MODE_ACTIVE, one strobe in two
 cadence_2g5          MODE 2, one strobe in four
+window_manual        one reflection per pair beyond the dense span (33 dB below the hybrid
+                     reference), a manual placement over it in the silent state, the lag read
+                     back after the settle, and each placed engine within 10 dB of the
+                     reflection taps (read through COEF_DATA) at the end of crosstalk training
+window_cold_start    100 m, one reflection per pair 30 dB below the reference beyond the dense
+                     span and NEXT at 40 dB, the placer enabled after 300 frames of echo-only
+                     training for one sweep pass of 128 frames per bin pair, every reflection
+                     under an active engine and no two active engines overlapping at the end
+                     of the pass, the placer then off, data mode with a symbol error rate
+                     below 1e-3 and the convergence figure of the target runs (under 400,000
+                     symbols)
+window_move          cold start at 100 m without reflections, then in data mode a reflection
+                     40 dB below the reference on one pair and the placer enabled (128 frames
+                     per bin pair, shadow dwell 255 frames): the shadow is placed over it,
+                     trained on the shadow error and swapped in, MOVE_COUNT rises by one, zero
+                     symbol errors from the shadow placement on, and the SNR at the end within
+                     1 dB of the SNR before the reflection (the log gives the three figures
+                     and the symbol errors while the reflection was uncancelled)
+window_meet          fast placer moves in the equalizer state: a swap due while a window
+                     COEF_DATA access is pending waits one boundary, a manual placement
+                     cancels a move in flight (MOVE_CANCEL, shadow lag kept), a copy into the
+                     shadow, a copy into an active engine (CMD_ERR and its W1C), a clear, and
+                     a manual placement and a clear command due at one boundary (manual first)
+fext_entry           100 m with FEXT at 40 dB, cold start and data mode through the FEXT dwell:
+                     SNR of every pair with and without the FEXT term over the 16,384 symbols
+                     after the dwell (gain of 1 dB or more), every path's coefficients read
+                     through COEF_DATA at least 10 dB below the channel's FEXT seen through
+                     the equalizer, zero symbol errors after the dwell
+fext_skew            the same with channel skews 0, 16, 5 and 11 symbols and DESKEW programmed
+                     by hand from them, every path against the channel and the SNR gain
+fext_deskew          the same with skews 0, 6, 0 and 2 (unequal DESKEW on two pairs), every
+                     FEXT, FFE and gain value read twice through the registers against the
+                     model, the taps moving under tracking and within 10 dB at the end
+fext_clip            a rail burst of 8 conversions on one pair in data mode with CLIP_WINDOW
+                     8,000: the taps of the paths from that pair and the pair's own taps read
+                     twice inside the window and unchanged, the other pairs' SNR inside the
+                     window above their SNR without the FEXT term, no symbol error on them
+fext_access          FEXT_CTRL reset value, strobed writes and read-back, 24 class-5 writes
+                     and reads under FREEZE in the data state (in range, above and below the
+                     stored range), PATH 3 and TAP 16 to 1,023 refused with PSLVERR, every tap
+                     zero two frames after leaving the data state
+window_reset         a soft reset and a hard reset while a shadow adapts, each followed by a
+                     read of WIN_CTRL whose setup phase is the first cycle after the reset,
+                     and every window register at its reset value (LOCK and PLACER_CTRL kept
+                     through the soft reset)
+mon_skew_swap        100 m with FEXT at 40 dB, channel skews 6, 0, 16 and 11 symbols and
+                     partner lanes 2, 0, 3, 1 on pairs 0 to 3, MON_CTRL.AUTO with DET_W 10
+                     and DET_START 1,024 frames: MON_STATUS, MON_LANES and MON_SKEW against
+                     the channel, DESKEW and LANE_MAP loaded in the equalizer state, output
+                     lane i carrying partner lane i, then DFE export, data mode through the
+                     FEXT dwell and zero symbol errors over 8,000 cycles
+mon_errors           equalizer state by CMD with a silent near end, DET_W 8: skews 10, 0, 24,
+                     5 (SKEW_ERR), pair 2 inverted (not found, LANE_ERR), pairs 1 and 2 on one
+                     partner lane (LANE_ERR), each with DESKEW and LANE_MAP left alone; a
+                     swap without AUTO (nothing loaded), the same with AUTO restarted in its
+                     fourth dwell (applied), and a detection abandoned by a command to the
+                     DFE-export state; back-to-back reads of MON_STATUS and DESKEW around
+                     the result load and the apply; again at 5G (mon_errors_5g)
+mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 and 65,536
+                     by hand) at MSE_W 4, 2, 9 and 6 with MON_REF 11,115, 1, 2^20 - 1 and 0,
+                     then the partner's PAM2 through the training equalizer at MSE_W 5, 11,
+                     7 and 8; every MARGINp within 3/8 dB of 80 log10(MON_REF / MSE) and
+                     back-to-back reads of MSE0 and MARGIN0 across their loads; again at
+                     2.5G (mon_mse_2g5)
 ===================  ========================================================================
+
+The window tests start from a cold start of the block. None of them loads a
+state trained by the model through the coefficient access channel. The tests
+window_meet and window_reset enter the equalizer state by CMD without
+training, because only the timing of the moves matters there.
 
 Target Measurements
 ===================
@@ -246,21 +362,51 @@ The target runs of dv/tb/targets.txt use the full-size build. Each prints
 one line ``FIGURE <name> <value> <unit> target <target>`` and fails when the
 target is missed. The runs are listed below.
 
-===========  ===================================================================  ================
-Run          Method                                                               Target
-===========  ===================================================================  ================
-latency      data state by CMD with FREEZE set, ADC words forced to zero, one     at most 20
-             word of pair 0 raised by 64 codes, cycles from its presentation      cycles
-             to the first soft symbol of 16 or more, with DESKEW 0 and 16
-accuracy     100 m at 10G, cold start, SNR of the slicer error over the second    within 0.5 dB
-             half of 40,000 data cycles against the real-valued model run in      of the real
-             lockstep on the same words, the real model below 27 dB and a         model
-             symbol error rate above 1e-3 failing the run
-convergence  100 m at 10G, cold start, steady state from the last quarter of the  under 400,000
-             data windows of the port soft symbols, symbols from the first        symbols per pair
-             enabled cycle until the SNR over 16,384 symbols stays within 1 dB
-             of it
-===========  ===================================================================  ================
+======================  ===================================================================  ================
+Run                     Method                                                               Target
+======================  ===================================================================  ================
+latency                 data state by CMD with FREEZE set, ADC words forced to zero, one     at most 20
+                        word of pair 0 raised by 64 codes, cycles from its presentation      cycles
+                        to the first soft symbol of 16 or more, with DESKEW 0 and 16
+accuracy                100 m at 10G, cold start, SNR of the slicer error over the second    within 0.5 dB
+                        half of 40,000 data cycles against the real-valued model run in      of the real
+                        lockstep on the same words, the real model below 27 dB and a         model
+                        symbol error rate above 1e-3 failing the run
+convergence             100 m at 10G, cold start, steady state from the last quarter of the  under 400,000
+                        data windows of the port soft symbols, symbols from the first        symbols per pair
+                        enabled cycle until the SNR over 16,384 symbols stays within 1 dB
+                        of it
+window_cold_start_full  the window_cold_start test at full size with 8,000 data cycles,      under 400,000
+                        the reflections placed by the sweep pass in the echo-only state      symbols per pair
+======================  ===================================================================  ================
+
+Measurements Outside the Test Runs
+----------------------------------
+
+The measurement and unit check below use the testbench classes or the unit
+models and are run by their own make targets.
+
+===================  =======================================================  ============
+Check                Method                                                    Make target
+===================  =======================================================  ============
+Graded widths        largest coefficient per 16-tap block over 480 channels    ``widths``
+                     of the channel class, 6 dB headroom per block
+Dither statistics    mean of the rounded increments within 5 sigma            ``unit_lms``
+                     sqrt(f (1 - f) / N) of the exact increment, correlation
+                     of successive dither values of one tap and of
+                     neighbouring fields within 5 / sqrt(N)
+FEXT model cases     hand-computed FEXT terms with deskew and the clip         ``unit_model``
+                     zero rule, first LMS updates with their dither fields
+                     and regressor ages, the zero writes outside the data
+                     state, class-5 access slots and FEXT_CTRL
+Monitor model cases  the log2 table against its formula, LG and MARGIN by      ``unit_model``
+                     hand, MSEp and MARGINp load clocks and the MON_REF they
+                     take, the shift masks of r = -3 to 3 against the PRBS,
+                     and detection on synthetic PAM2 lanes (skew and swap
+                     applied over a DESKEW write, spread of 24, inverted
+                     pair, lane step 5,000, two pairs on one lane, no AUTO,
+                     restart, abandon)
+===================  =======================================================  ============
 
 Cover Points
 ============
@@ -295,20 +441,16 @@ C18     data-mode fold of symbols beyond +-16 units                      cold_st
 Units Not Built Yet
 ===================
 
-The window engines, tap placer, FEXT bank, timing loop, link monitor, save
-store and fast retrain are not built. Their tests are planned as follows.
+The timing loop, save store and fast retrain are not built. Their tests are
+planned as follows.
 
 =====================  ===========================================================================
 Unit                   Planned test
 =====================  ===========================================================================
 Windows, placer        reflections on (+REFLECTIONS) beyond the dense span, window placement and
                        cancellation of each reflection, placer moves under live traffic
-FEXT bank              FEXT couplings on (+FEXT_DB), SNR gain of the FEXT canceller in data mode
 Timing loop            PI code driven into the AFE sampling phase, phase steps under traffic,
                        master and slave loop timing, elastic-buffer wrap of the AFE
-Link monitor           MSE and SNR margin readout against apd_real_model, skew of up to 16
-                       symbols per pair and pair swap detection, with LANE_MAP and DESKEW
-                       programmed from it
 Save store, retrain    state 6 and 7 commands, restore of a saved set, retrain time
 =====================  ===========================================================================
 
@@ -331,7 +473,7 @@ S4      fast retrain from 10G to 5G after the PI code has moved by half a UI and
         since the 5G save, replica aligned before adaptation restarts
 S5      training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
-        of Section 2.3 already keeps every lane 4,095 symbols apart
+        of Section 2.3 already keeps every lane 2,048 symbols apart
 S6      slave with the partner 100 ppm fast and an AFE with a finite elastic buffer, no
         overflow over 200,000 symbols
 ======  ======================================================================================
@@ -355,6 +497,58 @@ Soft reset outputs       o_soft_valid is low from the first cycle in which CTRL.
 Unaligned address        an address with bits 1:0 not zero is unmapped and ends with PSLVERR
 NEXT path 3              outside the built taps, ends with PSLVERR
 Echo, FFE, DFE path      the PATH field is left at 0 for these classes
+Window access pending    a class-4 access is pending at a frame boundary from the cycle in which
+                         its access phase begins until the cycle before PREADY, so the boundary
+                         at the end of the served cycle E + 2 still waits
+Refused window command   a copy into an active engine or a bad OP or engine index sets CMD_ERR
+                         and clears GO, and is no change, so a swap or placer placement can
+                         still be taken at that boundary
+Copy and clear writes    written in the 8 cycles after the boundary whatever the state, FREEZE
+                         or clip window, since they are not LMS updates
+Shadow updates           the shadow adapts only while a move is in flight and it has settled,
+                         including the boundaries a swap waits; with no move it holds
+Shadow dwell             counted in frame boundaries whose last cycle the settled shadow
+                         adapted in; the swap is due at the boundary that completes the dwell
+Move in flight           from the boundary that places the shadow to the swap or the cancel;
+                         a cancel also drops a placer move chosen but not yet placed
+Cancelled shadow         keeps its lag and runs out its settle count, with no updates
+Placer error validity    the canceller error valid and the pair's clip window closed; FREEZE
+                         does not stop the accumulation
+M_w at a pass end        the sum over the reads of the canceller LMS frame that ends with the
+                         pass
+Coverage                 taken when the two bins of a dwell close; an active engine or the
+                         shadow of a move in flight covers a bin its taps meet
+HOLD                     every engine's pass count rises at each pass end before the choice;
+                         an engine placed directly, both engines of a move when it starts and
+                         both at the swap restart it; an engine is a candidate at a count of
+                         HOLD or more, and the reset count is 15
+Overlap at a pass end    the kept bins are taken in the order of the list, and a bin that a
+                         position chosen earlier in the same pass meets is skipped without
+                         using a victim, so the placer never chooses an overlapping position
+VICTIM field             keeps the victim of the last move after the swap or cancel
+Soft reset and windows   lags, roles, settle counts, coefficients, moves, pending placements,
+                         WIN_STATUS and the placer state return to reset; LOCK, WIN_CMD and
+                         the placer registers are kept
+FEXT line zero rule      the slicer mode and the clip window held in the cycle in which the
+                         tentative slicer decides, which loads the decision into the line
+FEXT taps in a product   the taps held in the product cycle, with the deskew values
+FEXT zero writes         outside the data state every FEXT lane writes zero in each of its read
+                         slots whatever FREEZE, the clip window or the error validity, since
+                         they are not LMS updates; a COEF_DATA write replaces one
+FEXT dwell               counted in sequencer frames from the entry to the data state, as
+                         AGC_DWELL is, so a new entry restarts it
+FEXT error validity      the slicer-on flag of the symbol in the final register
+MSE block restart        an enabled cycle whose MSE_W field differs from that of the previous
+                         enabled cycle, compared before the limits to 4 and 20
+Monitor clock loads      MSEp, MARGINp and the detection results count clock cycles from the
+                         enabled cycle that holds the last symbol or dwell cycle; AUTO and
+                         MON_REF are those held in the clock named by the specification
+Detection start          BUSY is set and DONE, SKEW_ERR, LANE_ERR and APPLIED clear at the end
+                         of the first dwell cycle, so a read in that cycle sees the old status
+Equalizer entry          a command or schedule that names the equalizer state while in it is
+                         an entry, so the monitor counts DET_START frames again
+Restart state            the training state held in the cycle in which the MON_CTRL write
+                         completes
 =======================  ==========================================================================
 
 Running
@@ -376,5 +570,13 @@ Plusarg             Meaning
 +DWELL_SCALE        multiplier of the dwell times in the target runs
 +DATA_CYCLES        data-mode cycles of the cold start and target runs
 +MU_*, +DWELL_*     training settings of Section 4
++FEXT_DWELL         FEXT_CTRL of the FEXT tests
 +VERBOSE            error power of every window
++REFL_DB            level of the reflections of the window tests, dB below the reference
++MU_WIN_*           training and tracking shifts of the window class
++SWEEP_DWELL        placer sweep dwell of window_cold_start, frames per bin pair
++PLACER_*           placer level, shift, keep level and dwell of the window tests
++PROBE_SHADOW       window_meet reads the 24 shadow taps during the first shadow dwell
++PROBE_SWAP         window_move reads WIN_CTRL of the pair across the swap
++FEXT_DWELL         FEXT_CTRL written by window_move before training
 ==================  =================================================================
