@@ -7,8 +7,14 @@ BUILD        ?= build
 JOBS         ?= $(shell nproc)
 SEED         ?= 1
 COPT         ?= -O1
+TEST_JOBS    ?= 4
 export TMPDIR := /tmp
 export TERM   ?= xterm
+
+# Mutant builds differ from the baseline in one module, so a compiler cache
+# shared by every copy of the tree serves most of their objects.
+export OBJCACHE   ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
 VERILATOR    ?= verilator
 VFLAGS       := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
@@ -20,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets synth mutants clean
+.PHONY: all lint elab test units tb tb_full test_top targets widths synth mutants clean
 
 all: lint elab test
 
@@ -70,12 +76,22 @@ tb: $(BUILD)/tb/Vtb
 tb_full: $(BUILD)/tb_full/Vtb
 
 test_top: $(BUILD)/tb/Vtb
-	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/tests.txt $(BUILD)/tb
+	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/tests.txt $(BUILD)/tb $(TEST_JOBS)
 
 targets: $(BUILD)/tb_full/Vtb
-	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full
+	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full $(TEST_JOBS)
 
 test: units test_top targets
+
+# -----------------------------------------------------------------------------
+# Graded widths: largest coefficient per block over the channel class
+# -----------------------------------------------------------------------------
+widths:
+	@mkdir -p $(BUILD)/widths
+	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/widths -f dv/widths/files.f \
+	  -o Vtb > $(BUILD)/widths/build.log 2>&1 || (tail -40 $(BUILD)/widths/build.log; exit 1)
+	$(BUILD)/widths/Vtb $(RUNFLAGS) | tee $(BUILD)/widths/run.log
+	@grep -q '^PASS' $(BUILD)/widths/run.log
 
 # -----------------------------------------------------------------------------
 # Synthesis on ASAP7 (outside CI)
@@ -89,5 +105,5 @@ clean:
 # -----------------------------------------------------------------------------
 # Mutants: deliberate one-line faults, each run on a copy against its test
 # -----------------------------------------------------------------------------
-mutants:
+mutants: units
 	scripts/run_mutants.py

@@ -23,6 +23,9 @@ UNIT_TEST = {
     "lms": "unit_lms",
     "regs": "unit_regs",
     "common": "unit_hist",
+    "win": "unit_win unit_placer",
+    "fext": "unit_fext",
+    "mon": "unit_mon",
 }
 
 # fixed operator list: (pattern, replacement), first match wins
@@ -49,9 +52,9 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|for\s*\(|assert|a_\w+\s*:|`|\$|import|module|endmodule|parameter|localparam|input|output)")
 
 
-def candidates():
+def candidates(folders):
     rows = []
-    for folder in sorted(UNIT_TEST):
+    for folder in sorted(folders):
         for path in sorted(pathlib.Path("rtl", folder).glob("*.sv")):
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -84,6 +87,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed-file", default="dv/mutants/random_source.txt")
+    parser.add_argument("--folders", nargs="*", default=sorted(UNIT_TEST),
+                        help="RTL folders to draw from (all units by default)")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -91,7 +96,7 @@ def main():
     rows = [line for line in existing if not line.startswith("#")]
     taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
 
-    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(args.folders) if (row[1], str(row[2])) not in taken]
     keys = [f"{index}" for index in range(len(pool))]
     control = [key for key in keys if pool[int(key)][5] == "control"]
     data = [key for key in keys if pool[int(key)][5] == "data"]

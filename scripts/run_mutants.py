@@ -75,7 +75,11 @@ def run_row(row):
     copy_tree(target)
     if not apply(row, target):
         return row["id"], "line-gone"
-    verdicts = [run_test(target, test) for test in row["test"].split()]
+    verdicts = []
+    for test in row["test"].split():
+        verdicts.append(run_test(target, test))
+        if verdicts[-1] == "fail":
+            break
     if "build-error" in verdicts:
         return row["id"], "build-error"
     if "fail" in verdicts:

@@ -2,28 +2,55 @@
 # =============================================================================
 # run_tests.sh : run a list of top-level tests on one build
 # =============================================================================
-# Usage: run_tests.sh BINARY LIST LOGDIR
-# Each LIST line is "name plusargs...", the plusargs selecting the test. A test
-# named in dv/tb/known_failures.txt is reported but does not fail the run; every
-# other test must exit cleanly and print a line starting with PASS.
+# Usage: run_tests.sh BINARY LIST LOGDIR [JOBS]
+# Each LIST line is "name plusargs...", the plusargs selecting the test. Up to
+# JOBS tests run at once. A test named in dv/tb/known_failures.txt is reported
+# but does not fail the run; every other test must exit cleanly and print a
+# line starting with PASS.
 set -u
 binary=$1
 list=$2
 logdir=$3
+jobs=${4:-1}
 known_file=dv/tb/known_failures.txt
 mkdir -p "$logdir"
 
+run_one() {
+  local name=$1
+  shift
+  local start status
+  start=$(date +%s)
+  "$binary" "$@" +verilator+rand+reset+2 > "$logdir/$name.log" 2>&1
+  status=$?
+  echo "$status $(( $(date +%s) - start ))" > "$logdir/$name.status"
+}
+
+# launch
+names=()
+while read -r name args; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  names+=("$name")
+  rm -f "$logdir/$name.status"
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  # shellcheck disable=SC2086
+  run_one "$name" $args &
+done < "$list"
+wait
+
+# report in list order
 passed=0
 failed=0
 known=0
-while read -r name args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
+for name in "${names[@]}"; do
   log="$logdir/$name.log"
-  start=$(date +%s)
-  # shellcheck disable=SC2086
-  "$binary" $args +verilator+rand+reset+2 > "$log" 2>&1
-  status=$?
-  secs=$(( $(date +%s) - start ))
+  if [[ -f "$logdir/$name.status" ]]; then
+    read -r status secs < "$logdir/$name.status"
+  else
+    status=255
+    secs=0
+  fi
   grep '^FIGURE' "$log" || true
   if [[ $status -eq 0 ]] && grep -q "^PASS" "$log"; then
     echo "pass  $name (${secs} s)"
@@ -37,7 +64,7 @@ while read -r name args; do
     tail -15 "$log" | sed 's/^/      /'
     failed=$((failed + 1))
   fi
-done < "$list"
+done
 
 echo "$passed passed, $failed failed, $known known failures"
 [[ $passed -gt 0 && $failed -eq 0 ]]

@@ -23,14 +23,21 @@ ECHO_TAPS = 192
 NEXT_TAPS = 96
 BLOCK_TAPS = 16
 NEXT_PATHS = NUM_PAIRS * (NUM_PAIRS - 1)
+WIN_ACTIVE = 4
+WIN_ENGINES = 5
+WIN_TAPS = 24
+FEXT_TAPS = 16
 
 # LMS lanes by class
 ECHO_LANES = NUM_PAIRS * (ECHO_TAPS // BLOCK_TAPS) * LANES
 NEXT_LANES = NEXT_PATHS * (NEXT_TAPS // BLOCK_TAPS) * LANES
 FFE_LANES = NUM_PAIRS * 2 * LANES
 DFE_LANES = NUM_PAIRS * LANES
+WIN_LANES = NUM_PAIRS * WIN_ENGINES * 2 * LANES
+FEXT_LANES = NEXT_PATHS * LANES
 
-CANCELLER_UNITS = ("echo_bank", "ffir_echo", "next_bank", "ffir_next", "hist_store")
+CANCELLER_UNITS = ("echo_bank", "ffir_echo", "next_bank", "ffir_next", "hist_store",
+                   "window_pair", "ffir_window", "placer", "fext_bank")
 
 
 def load_units():
@@ -168,9 +175,12 @@ def main():
     # ------------------------------------------------------------------------
     print("Canceller area per tap (built taps)")
     print()
-    lanes = ECHO_LANES + NEXT_LANES + FFE_LANES + DFE_LANES
-    share = (ECHO_LANES + NEXT_LANES) / lanes
-    taps = NUM_PAIRS * ECHO_TAPS + NEXT_PATHS * NEXT_TAPS
+    canc_lanes = ECHO_LANES + NEXT_LANES + WIN_LANES + FEXT_LANES
+    lanes = canc_lanes + FFE_LANES + DFE_LANES
+    share = canc_lanes / lanes
+    win_taps = NUM_PAIRS * WIN_ACTIVE * WIN_TAPS
+    fext_taps = NEXT_PATHS * FEXT_TAPS
+    taps = NUM_PAIRS * ECHO_TAPS + NEXT_PATHS * NEXT_TAPS + win_taps + fext_taps
     engine = by_name["lms_engine"]
     needed = list(CANCELLER_UNITS) + ["lms_engine"]
     if any(by_name[name]["area"] is None or by_name[name]["count"] is None for name in needed):
@@ -185,19 +195,21 @@ def main():
             print(f"  {name:<12} {unit['count']:>3} x {unit['area']:>10.1f} um2 {part:>12.1f} um2")
         engine_part = engine["area"] * share
         canceller += engine_part
-        print(f"  {'lms_engine':<12} {ECHO_LANES + NEXT_LANES:>3} of {lanes} lanes x "
+        print(f"  {'lms_engine':<12} {canc_lanes:>3} of {lanes} lanes x "
               f"{engine['area']:.1f} um2 {engine_part:>12.1f} um2")
         print(f"  {'sum':<12} {'':>31} {canceller:>12.1f} um2 = {canceller / nand2:,.0f} NAND2-eq")
         per_tap = canceller / nand2 / taps
         verdict = "meets" if per_tap < TARGET_PER_TAP else "misses"
-        print(f"  taps         {NUM_PAIRS} x {ECHO_TAPS} echo + {NEXT_PATHS} x {NEXT_TAPS} NEXT "
-              f"= {taps}")
+        print(f"  taps         {NUM_PAIRS} x {ECHO_TAPS} echo + {NEXT_PATHS} x {NEXT_TAPS} NEXT + "
+              f"{win_taps} window + {fext_taps} FEXT = {taps}")
         print(f"  per tap      {per_tap:,.1f} NAND2-eq ({verdict} the target of under "
               f"{TARGET_PER_TAP:,})")
-        print(f"  The LMS lanes are {ECHO_LANES} echo, {NEXT_LANES} NEXT, {FFE_LANES} FFE and "
-              f"{DFE_LANES} DFE, so the engine counts at {share:.4f} of its area.")
-        print("  The history stores count whole, with their SRAM macros. Windows, placer,")
-        print("  FEXT and save store are not built and are not in the figure.")
+        print(f"  The LMS lanes are {ECHO_LANES} echo, {NEXT_LANES} NEXT, {WIN_LANES} window, "
+              f"{FEXT_LANES} FEXT, {FFE_LANES} FFE and {DFE_LANES} DFE,")
+        print(f"  so the engine counts at {share:.4f} of its area. The history stores count whole,")
+        print("  with their SRAM macros. The window taps are the active ones; the shadow")
+        print("  engines, the shadow error path and the placers count in the area. The save")
+        print("  store is not built and is not in the figure.")
     print()
 
     # ------------------------------------------------------------------------
