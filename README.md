@@ -7,11 +7,13 @@ RTL is SystemVerilog, with the testbench, reference models and scripts that
 build, lint and test it.
 
 ```
- DAC words ──┬──► history store (SRAM per pair) ──► LMS regressor chains, window streams
+ DAC words ──┬──► history store (SRAM per pair) ──► window streams, LMS regressor chains ──► placer
              ├──► dense echo (192 taps per pair) ──┐
-             └──► NEXT bank (12 x 96 taps) ────────┴─► replica sum ─► select/interpolator slot ─┐
- ADC words ─► offset, clip ───────────────────────────────────────────────────────────────► (−) ─► gain/AGC ─► FFE (24)
-     ─► tentative slicer + DFE (16) ─► deskew ─► FEXT stages ─► fold, final slicer, soft scaling ─► lane crossbar ─► soft out
+             ├──► NEXT bank (12 x 96 taps) ────────┼─► replica sum ─► select/interpolator slot ─┐
+             └──► window engines (5 x 24 per pair) ┘                                           │
+ ADC words ─► offset, clip ─────────────────────────────────────────────────────────────► (−) ─► gain/AGC ─► FFE (24)
+     ─► tentative slicer + DFE (16) ─► deskew ─► (− FEXT, 12 x 16 taps) ─► fold, final slicer, soft scaling ─► lane crossbar ─► soft out
+                  └─► decision lines ─► FEXT bank            link monitor (MSE, margin, skew, lanes) ─► DESKEW, LANE_MAP
  slicer and residual errors ─► shared LMS engine ◄──► every coefficient        APB4 ─► registers, sequencer
 ```
 
@@ -19,27 +21,43 @@ build, lint and test it.
 
 Built and tested:
 
-- Four pairs end to end at 10G: ADC input, offset loop, clip detection with a
-  per-pair window, offset and replica subtraction in one stage, digital gain
-  with AGC, 24-tap two-parallel FFE, tentative PAM2 slicer with a 16-tap
-  speculative DFE, PAM16 data mode with the modulo-32 fold, deskew, soft
-  scaling, hard decisions and the lane crossbar.
+- Four pairs end to end at 10G, 5G and 2.5G: ADC input, offset loop (silent,
+  echo-only and crosstalk states, held from the equalizer state on), clip
+  detection with a per-pair window, offset and replica subtraction in one
+  stage, digital gain with AGC, 24-tap two-parallel FFE, tentative PAM2
+  slicer with a 16-tap speculative DFE, PAM16 data mode with the modulo-32
+  fold, deskew, FEXT subtraction, soft scaling, hard decisions and the lane
+  crossbar.
 - Dense echo canceller (192 taps per pair) and NEXT bank (12 paths of 96 taps)
   on one two-parallel fast-FIR block with Booth-recoded graded coefficients
   and a registered H0+H1.
+- Floating echo windows: five 24-tap engines per pair (four active, one
+  shadow) fed by the history streams at start lags up to 1,000, manual
+  placement, copy and clear, and hitless moves by shadow adaptation and a
+  swap at a frame boundary, with the shadow error formed through a reduced
+  copy of the FFE.
+- Window placer: correlation energy search over the span in passes of 32 bin
+  pairs, the four strongest uncovered bins, direct placement in the
+  echo-only and crosstalk states and shadow moves from the equalizer state
+  on, with two-level hysteresis and hold counts.
+- FEXT bank: 12 paths of 16 taps on the other pairs' unfolded tentative
+  decisions taken before deskew, held at zero until data mode, trained for a
+  dwell and then tracked.
+- Link monitor: MSE and SNR margin per pair, and skew and pair-swap detection
+  from the partner's training PRBS with auto-apply of DESKEW and LANE_MAP.
 - Transmit history store: one single-port SRAM per pair behind a RAM wrapper,
   six read streams with forwarding, and the decimated LMS regressor chain.
 - Shared LMS engine: partial update (every tap once per 16 symbols), leakage,
-  saturation, dithered rounding from per-pair Galois LFSRs, freezes, and the
-  coefficient access channel for APB indirect access.
+  saturation, dithered rounding from per-pair Galois LFSRs advanced eight
+  steps per cycle, freezes, and the coefficient access channel for APB
+  indirect access to every class.
 - APB4 register file, cadence generator for all three rates, training
   sequencer (silent, echo-only, crosstalk, equalizer, DFE-export, data) with
   commands, dwell timers and scheduled transitions, and a C register header
   (`sw/apd_regs.h`).
 
-Not built yet (see the known issues): floating echo windows and the placer,
-the FEXT bank, timing recovery and the replica interpolator, the link
-monitor, the save store and fast retrain.
+Not built yet (see the known issues): timing recovery and the replica
+interpolator, the save store and fast retrain.
 
 ## Layout
 
@@ -64,9 +82,12 @@ synthesis, the OpenROAD flow with ASAP7.
 | `make test` | unit tests, top-level tests at reduced size and the target measurements at full size |
 | `make synth` | synthesis on ASAP7, area per canceller tap and timing in `build/synth/area.txt` (outside CI) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` against the unit tests |
+| `make widths` | largest canceller coefficient per 16-tap block over the channel class against the graded widths (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and
-`make mutants`.
+CI runs `.ci/run`, which installs ccache if it is missing and calls
+`make lint`, `make elab`, and `make test` together with `make mutants`. The
+mutant builds share a compiler cache under `build/ccache`, because each
+differs from the baseline in one module.
 
 ## Measured Results
 
@@ -77,35 +98,33 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Slicer SNR in data mode, 100 m, full size | none | 34.7 to 36.3 dB per pair, 0 symbol errors in 119,477 symbols per pair | `make targets` (convergence) |
-| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | pairs 0 to 2 within 1 dB after 210,310 to 234,886 symbols, pair 3 not settled (known issue) | `make targets` (convergence) |
-| Accuracy against the real-valued model, 100 m | within 0.5 dB | no valid figure (known issue) | `make targets` (accuracy) |
-| Canceller area per built tap (768 echo and 1,152 NEXT taps, LMS share and history store included), ASAP7 | under 1,800 NAND2-eq | 1,668.3 NAND2-eq | `make synth` |
-| Whole block area, ASAP7 cells and SRAM macros | none | 228,095 um2 (3.91 M NAND2-eq) | `make synth` |
-| Worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +367.7 ps (LMS engine), every module positive | `make synth` |
-| Mutants killed (deliberate one-line faults, each on a copy) | 30 of 30, at most two waived | 30 of 30, none waived | `make mutants` |
-| CI time on 8 cores, clean clone | about 30 minutes | 2,036 s (34 min), of which the mutants take about 13 min | `.ci/run` |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue) | `make targets` (window_cold_start_full) |
+| Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
+| Canceller area per tap | under 1,800 NAND2-eq | not formed on this tree (see the known issues) | `make synth` |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | see the CI log; 30 earlier rows and 12 new rows for the windows, placer, FEXT and monitor | `make mutants` |
 
 ## Known Issues
 
 Every item below is a known miss, an unbuilt feature or a known weakness.
-Failing tests in the list are reported by `make test` without failing it.
+Failing tests in the list are reported by `make test` without failing it
+(`dv/tb/known_failures.txt` gives each reason).
 
 | Item | Reason |
 |---|---|
-| Floating echo windows and the window placer are not built | the history store serves their six streams, which have no consumer yet |
-| FEXT bank is not built | its three pipeline stages pass the value unchanged |
 | Timing recovery, the replica interpolator and the whole-symbol select are not built | the PI code is the PI_CODE register and the select stages are plain delays |
-| Link monitor is not built | DESKEW and LANE_MAP are programmed by firmware, and skew and pair swap are not detected |
 | Save store and fast retrain are not built | a command or schedule for state 6 or 7 sets STATUS.CMD_ERR |
-| Accuracy target has no valid figure | the real-valued model diverges in data mode (24 dB against 35 dB for the block) |
-| Convergence target missed on pair 3 of the 100 m run | the offset loop averages the residual, which carries the far-end signal, so the estimate wanders by about one ADC code and the SNR of pair 3 moves by 1.4 dB |
+| Accuracy target missed, 2.81 to 3.34 dB loss at 100 m | the canceller rounds each Booth row half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held; the real-valued model with the same row rounding lands within 0.4 dB of the block. Rounding at column 8 to even and rounding the replica sum once brought the loss to 0.15 to 0.89 dB in a trial, not enough on every seed, so the arithmetic is unchanged. The idle window and FEXT lanes also adapt on noise, which the real-valued model does not have |
+| window_cold_start and window_cold_start_full fail their error-rate limit | the long echo-only dwell that a sweep pass needs to find a reflection 30 dB down leaves data mode with a symbol error rate of 1e-2 (reduced size) and 2.5e-3 (full size); a plain cold start with a 6,000-frame echo-only dwell and no reflection also ends with symbol errors |
+| window_move fails | the placer moves the shadow onto the residual echo tail at the end of the reduced dense span rather than onto the 40 dB reflection, so the hitless move onto a strong reflection is not shown at reduced size |
+| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 4.9 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
+| mon_skew_swap leaves the model after the apply | the specification does not fix which canceller error the complement delay gives in the cycles around a deskew change, and canceller errors stay marked valid for up to 8 cycles after it |
+| Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
+| reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
+| Window replica sum adds eight terms in one stage | the window pair's sum of its four engines meets the replica sum combinationally; timing of that path is not yet checked after placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
-| Area per tap for the full product (2,496 taps) cannot be formed yet | windows, placer, FEXT and the save store are not built |
-| Timing is pre-placement only, and `make pnr` is not run | the figures come from Yosys and OpenSTA on unplaced netlists |
-| Graded canceller widths are not yet checked against the coefficient statistics of the channel class | no run has measured the largest coefficient per block |
-| Canceller errors stay marked valid for up to 8 cycles after a deskew change | the complement delay and the deskew line change at one frame boundary |
-| Dither fields of one pair come from one LFSR state | the LMS unit test accepts a drift within 25 percent of the exact value |
-| Yosys elaboration in CI runs at the reduced size | full size was run once and found no problem in 3 min 43 s |
+| Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
+| Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
-| CI takes 34 min on 8 cores, above the 10-minute aim | the full-size build for the targets and the 30 mutant builds dominate, and a 2-core machine will take about three times as long |
+| Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
