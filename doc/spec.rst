@@ -244,7 +244,7 @@ Dense echo  8      83.3         9       10      15.76
 Dense echo  9      60.3         8       10      18.57
 Dense echo  10     37.9         8       10      22.60
 Dense echo  11     27.9         7       10      25.25
-NEXT        0      2,589.7      14      14      9.99
+NEXT        0      2,589.7      14      14      10.00
 NEXT        1      261.1        11      12      17.89
 NEXT        2      72.3         9       11      23.01
 NEXT        3      18.4         7       10      28.89

@@ -309,6 +309,9 @@ module tb;
     check("reset state", model.read_reg(REG_ADDR_STATE), 0);
     check("dwell kept", model.read_reg(REG_ADDR_DWELL + 4), 3);
     model.write_reg(REG_ADDR_CTRL, 32'h2);
+    check("held until the release", model.read_reg(REG_ADDR_STATE), 0);
+    // the environment releases the datapath in the second clock after the write
+    model.datapath_reset();
     check("flush after soft reset", model.read_reg(REG_ADDR_STATE), 32'h100);
     model.write_reg(REG_ADDR_DESKEW, 32'h0305_0709, 4'b0101);
     check("deskew bytes", model.read_reg(REG_ADDR_DESKEW), 32'h0005_0009);

@@ -121,6 +121,7 @@ Failing tests in the list are reported by `make test` without failing it
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 4.9 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
 | mon_skew_swap leaves the model after the apply | the specification does not fix which canceller error the complement delay gives in the cycles around a deskew change, and canceller errors stay marked valid for up to 8 cycles after it |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
+| The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
 | Window replica sum adds eight terms in one stage | the window pair's sum of its four engines meets the replica sum combinationally; timing of that path is not yet checked after placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
