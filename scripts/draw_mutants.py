@@ -107,7 +107,9 @@ def main():
         "# Deliberate test bugs: each row is a one-line RTL fault applied to a copy of the tree,"
         " never to the product.",
         "id\tfile\tline\tkind\ttest\told\tnew"]
-    next_id = len(rows) if rows else 1
+    # rows whose line is gone leave the table, so numbering continues after the
+    # highest id in use
+    next_id = max((int(line.split("\t")[0][1:]) for line in rows[1:]), default=0) + 1
     for key in chosen:
         folder, path, number, old, new, kind = pool[int(key)]
         lines.append("\t".join([f"M{next_id:02d}", path, str(number), kind, UNIT_TEST[folder],

@@ -102,8 +102,9 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue) | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap | under 1,800 NAND2-eq | not formed on this tree (see the known issues) | `make synth` |
-| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | see the CI log; 30 earlier rows and 12 new rows for the windows, placer, FEXT and monitor | `make mutants` |
+| Canceller area per tap | under 1,800 NAND2-eq | not formed on this tree: every unit but the FEXT bank was synthesized, and the FEXT bank's ABC mapping had not finished after more than an hour | `make synth` |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
+| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 2,597 s (43 min), with one synthesis job running beside it; the mutants finish last | `.ci/run` |
 
 ## Known Issues
 
@@ -128,4 +129,6 @@ Failing tests in the list are reported by `make test` without failing it
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
+| CI takes 43 min on 8 cores, above the half-hour aim | the mutants of the LMS, window and FEXT units build their unit tests at -O0 and run them to the end; the full-size target runs take two rounds of four |
+| Area per canceller tap over 2,496 taps is not formed | the FEXT bank's synthesis does not finish in the time available; the other units have results in `build/synth/area.txt` |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
