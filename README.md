@@ -130,5 +130,5 @@ Failing tests in the list are reported by `make test` without failing it
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
 | CI takes 43 min on 8 cores, above the half-hour aim | the mutants of the LMS, window and FEXT units build their unit tests at -O0 and run them to the end; the full-size target runs take two rounds of four |
-| Area per canceller tap over 2,496 taps is not formed | the FEXT bank's synthesis does not finish in the time available; the other units have results in `build/synth/area.txt` |
+| Area per canceller tap over 2,496 taps is not formed | the FEXT bank's synthesis (ABC mapping of its flat products and sums) had not finished after more than an hour, so `make synth` reports the run incomplete |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
