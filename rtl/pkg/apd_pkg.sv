@@ -69,6 +69,23 @@ package apd_pkg;
   localparam int FEXT_DROP   = 4;
 
   // ===========================================================================
+  // Timing state held in a saved set
+  // ===========================================================================
+  localparam int TIM_PHASE_W  = 16;
+  localparam int TIM_INTEG_W  = 24;
+  localparam int TIM_ORIGIN_W = 4;
+  localparam int TIM_WRAP_W   = 8;
+
+  typedef struct packed {
+    logic [6:0]                     pi_code;
+    logic signed [TIM_WRAP_W-1:0]   wrap_count;
+    logic signed [TIM_PHASE_W-1:0]  phase_count;
+    logic signed [TIM_PHASE_W-1:0]  ref_phase;
+    logic signed [TIM_ORIGIN_W-1:0] lag_origin;
+    logic signed [TIM_INTEG_W-1:0]  integrator;
+  } tim_state_t;
+
+  // ===========================================================================
   // Port words
   // ===========================================================================
   localparam int ADC_W          = 10;
