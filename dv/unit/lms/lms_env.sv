@@ -468,6 +468,7 @@ module lms_env #(
   function automatic void fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR env%0d cycle %0d: %s", ENV_ID, cycle, msg);
+    if (errors == 20) $fatal(1, "FAIL env%0d: stopped at 20 mismatches", ENV_ID);
   endfunction
 
   function automatic void build_lanes();
