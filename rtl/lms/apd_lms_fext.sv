@@ -35,15 +35,6 @@ module apd_lms_fext
   localparam int FRAMES_W = 16;
   localparam logic [FRAMES_W-1:0] FRAMES_MAX = '1;
 
-  function automatic logic [DITHER_W-1:0] dither_field(input logic [LFSR_W-1:0] state,
-                                                       input int lane);
-    logic [DITHER_W-1:0] field;
-    for (int bit_index = 0; bit_index < DITHER_W; bit_index++) begin
-      field[bit_index] = state[(LFSR_LANE_STEP*lane+bit_index)%LFSR_W];
-    end
-    return field;
-  endfunction
-
   // ===========================================================================
   // Data-state frame count
   // ===========================================================================
