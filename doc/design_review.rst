@@ -112,8 +112,12 @@ The findings of the first review are listed below.
      - Windows placed only in data mode miss the convergence budget
      - placer sweeps in echo-only and places windows directly
      - window_cold_start (reduced size in the test list, full size in the
-       targets)
-     - built; both runs are known failures
+       targets) for the sweep and the direct placement, window_move for a
+       shadow move in data mode
+     - built; window_move passes. Both window_cold_start runs converge
+       within the budget (163,910 and 268,550 symbols) and are known
+       failures on their symbol error rate, which a plain cold start with
+       the same long echo-only dwell also misses
    * - R11
      - moderate
      - A window swap during a save mixes positions
@@ -121,7 +125,7 @@ The findings of the first review are listed below.
      - access part: window_meet (swap due while a window COEF_DATA access is
        pending) and unit_win; save part: save during a window move, then
        restore
-     - access part built, window_meet a known failure; save part not built
+     - access part built and window_meet passes; save part not built
    * - R12
      - moderate
      - A clip burst on one pair corrupts the others' FEXT

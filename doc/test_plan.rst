@@ -296,7 +296,7 @@ window_cold_start    100 m, one reflection per pair 30 dB below the reference be
                      below 1e-3 and the convergence figure of the target runs (under 400,000
                      symbols)
 window_move          cold start at 100 m without reflections, then in data mode a reflection
-                     40 dB below the reference on one pair and the placer enabled (128 frames
+                     40 dB below the reference on one pair and the placer enabled (255 frames
                      per bin pair, shadow dwell 255 frames): the shadow is placed over it,
                      trained on the shadow error and swapped in, MOVE_COUNT rises by one, zero
                      symbol errors from the shadow placement on, and the SNR at the end within

@@ -5,6 +5,7 @@ rtl/canc/apd_ffir.sv
 rtl/canc/apd_echo_bank.sv
 rtl/canc/apd_next_bank.sv
 rtl/canc/apd_replica.sv
+rtl/fext/apd_fext_path.sv
 rtl/fext/apd_fext_bank.sv
 rtl/win/apd_shadow_err.sv
 rtl/win/apd_window_pair.sv

@@ -37,7 +37,7 @@ WIN_LANES = NUM_PAIRS * WIN_ENGINES * 2 * LANES
 FEXT_LANES = NEXT_PATHS * LANES
 
 CANCELLER_UNITS = ("echo_bank", "ffir_echo", "next_bank", "ffir_next", "hist_store",
-                   "window_pair", "ffir_window", "placer", "fext_bank")
+                   "window_pair", "ffir_window", "placer", "fext_bank", "fext_path")
 
 
 def load_units():
@@ -89,6 +89,18 @@ def timing(path):
     return {"slack": float(slacks[0]), "start": starts[0], "end": ends[0],
             "reg": float(slacks[1]) if len(slacks) > 1 else None,
             "failing": violations.read_text().count("(VIOLATED)")}
+
+
+def cross_timing(path):
+    if not path.exists():
+        return None
+    text = path.read_text()
+    starts = re.findall(r"^Startpoint:\s+(\S+)", text, re.M)
+    ends = re.findall(r"^Endpoint:\s+(\S+)", text, re.M)
+    slacks = re.findall(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", text, re.M)
+    if not (starts and ends and slacks):
+        return None
+    return {"slack": float(slacks[0]), "start": starts[0], "end": ends[0]}
 
 
 def main():
@@ -236,6 +248,20 @@ def main():
     print()
     print("Slack is the worst setup path of the module, reg-reg the worst between its")
     print("own registers, and failing the number of endpoints with negative slack.")
+    print()
+
+    # ------------------------------------------------------------------------
+    # Window replica sum across two modules
+    # ------------------------------------------------------------------------
+    print("Window replica sum, engine output register through apd_window_pair into")
+    print("the replica sum register of apd_replica")
+    print()
+    cross = cross_timing(out / "win_sum" / "sta.txt")
+    if cross is None:
+        print("  not run")
+        missing.append("win_sum timing")
+    else:
+        print(f"  slack {cross['slack']:.1f} ps, {cross['start']} to {cross['end']}")
     print()
 
     print("Run time in seconds")

@@ -4,8 +4,10 @@
 # Run from the repository root: yosys -c syn/synth_module.tcl
 #   SYN_TOP        module to synthesize (apd_ffir)
 #   SYN_OPTIONS    extra options of synth (-noshare)
+#   SYN_ABC        extra options of the ASAP7 abc mapping (-fast)
 #   SYN_PARAMS     parameter overrides (-G IS_NEXT=0 -G NUM_TAPS=192)
 #   SYN_BLACKBOX   child modules kept as black boxes (apd_ffir)
+#   SYN_FILES      extra sources read after the RTL (syn/apd_win_sum_timing.sv)
 #   SYN_OUT        output folder
 #   SYN_LIBS       ASAP7 RVT slow-corner liberty files, uncompressed
 
@@ -15,6 +17,8 @@ set top    $::env(SYN_TOP)
 set opts   [expr {[info exists ::env(SYN_OPTIONS)] ? $::env(SYN_OPTIONS) : ""}]
 set params [expr {[info exists ::env(SYN_PARAMS)] ? $::env(SYN_PARAMS) : ""}]
 set boxes  [expr {[info exists ::env(SYN_BLACKBOX)] ? $::env(SYN_BLACKBOX) : ""}]
+set abcopt [expr {[info exists ::env(SYN_ABC)] ? $::env(SYN_ABC) : ""}]
+set extra  [expr {[info exists ::env(SYN_FILES)] ? $::env(SYN_FILES) : ""}]
 set out    $::env(SYN_OUT)
 set libs   $::env(SYN_LIBS)
 file mkdir $out
@@ -35,7 +39,7 @@ foreach box $boxes { lappend box_args --blackboxed-module $box }
 # Children listed in SYN_BLACKBOX are synthesized in their own runs and kept
 # here as instances, so every distinct module is mapped exactly once.
 read_slang --ignore-assertions {*}$params {*}$box_args --top $top \
-  -f rtl/apd.f syn/fakeram7_64x256_bb.sv
+  -f rtl/apd.f syn/fakeram7_64x256_bb.sv {*}$extra
 hierarchy -check -top $top
 
 # ------------------------------------------------------------------------------
@@ -57,7 +61,7 @@ set file [open $constr w]
 puts $file "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $file "set_load 3.898"
 close $file
-abc {*}$lib_args {*}$dont_args -constr $constr -D 2500
+abc {*}$lib_args {*}$dont_args {*}$abcopt -constr $constr -D 2500
 opt_clean -purge
 hilomap -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero

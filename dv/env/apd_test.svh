@@ -919,6 +919,9 @@ class apd_test;
   localparam int PLACER_SETTLE     = 64;
   localparam int PLACER_BIN_PAIRS_N = 32;
   localparam int HOLD_FIELD_LSB    = 8;
+  // At a dwell of 128 frames the bins of a reflection 40 dB down stay inside
+  // the spread of the noise bins, so the move dwells the longest allowed.
+  localparam int MOVE_DWELL        = 255;
 
   function int win_train_shift();
     return canc_train_shift() + 1;
@@ -1234,7 +1237,7 @@ class apd_test;
     program_training();
     program_windows(plusarg_int("MU_WIN_TRAIN", 0), plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK));
     if (plusarg_int("FEXT_DWELL", -1) >= 0) write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", 0), 4'hF, 0);
-    program_placer(plusarg_int("PLACER_DWELL", 128), 8, plusarg_int("SHADOW_DWELL", 255),
+    program_placer(plusarg_int("PLACER_DWELL", MOVE_DWELL), 8, plusarg_int("SHADOW_DWELL", 255),
                    plusarg_int("PLACER_THRESH", 4096), 256, plusarg_int("PLACER_SHIFT", 6), 2, 1'b0);
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
     run(EXPORT_CYCLES);
@@ -1260,7 +1263,7 @@ class apd_test;
     dip_windows = env.meter.window_mse[0].size();
 
     // the move: shadow placed, trained on the shadow error, swapped in
-    pass_cycles = FRAME_CYCLES * PLACER_BIN_PAIRS_N * plusarg_int("PLACER_DWELL", 128);
+    pass_cycles = FRAME_CYCLES * PLACER_BIN_PAIRS_N * plusarg_int("PLACER_DWELL", MOVE_DWELL);
     wait_move(pair, 2 * pass_cycles);
     errors_uncancelled = env.meter.total_errors();
     $display("MOVE shadow placed on pair %0d at cycle %0d, lag %0d", pair, env.cycle,

@@ -1,4 +1,5 @@
 rtl/pkg/apd_pkg.sv
+rtl/fext/apd_fext_path.sv
 rtl/fext/apd_fext_bank.sv
 rtl/lms/apd_lfsr.sv
 rtl/lms/apd_lms_lane.sv

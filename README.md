@@ -102,9 +102,15 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue) | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap | under 1,800 NAND2-eq | not formed on this tree: every unit but the FEXT bank was synthesized, and the FEXT bank's ABC mapping had not finished after more than an hour | `make synth` |
+| Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 2,597 s (43 min), with one synthesis job running beside it; the mutants finish last | `.ci/run` |
+
+`make synth` maps every distinct module once with the hierarchy kept, two
+at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
+FEXT bank is mapped as 12 instances of its path module. The window replica
+sum, which crosses the window pair and the replica, is timed as one path on
+the linked unit netlists.
 
 ## Known Issues
 
@@ -117,18 +123,18 @@ Failing tests in the list are reported by `make test` without failing it
 | Timing recovery, the replica interpolator and the whole-symbol select are not built | the PI code is the PI_CODE register and the select stages are plain delays |
 | Save store and fast retrain are not built | a command or schedule for state 6 or 7 sets STATUS.CMD_ERR |
 | Accuracy target missed, 2.81 to 3.34 dB loss at 100 m | the canceller rounds each Booth row half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held; the real-valued model with the same row rounding lands within 0.4 dB of the block. Rounding at column 8 to even and rounding the replica sum once brought the loss to 0.15 to 0.89 dB in a trial, not enough on every seed, so the arithmetic is unchanged. The idle window and FEXT lanes also adapt on noise, which the real-valued model does not have |
-| window_cold_start and window_cold_start_full fail their error-rate limit | the long echo-only dwell that a sweep pass needs to find a reflection 30 dB down leaves data mode with a symbol error rate of 1e-2 (reduced size) and 2.5e-3 (full size); a plain cold start with a 6,000-frame echo-only dwell and no reflection also ends with symbol errors |
-| window_move fails | the placer moves the shadow onto the residual echo tail at the end of the reduced dense span rather than onto the 40 dB reflection, so the hitless move onto a strong reflection is not shown at reduced size |
+| window_cold_start and window_cold_start_full fail their error-rate limit | data mode ends with a symbol error rate of 1.1e-2 (reduced size) and 2.5e-3 (full size). A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell and not the windows or the placer is the cause. The offsets, gains and window coefficients stay steady through the dwell, and a slower window training step (shift 3) does not help. The cause is not found |
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 4.9 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
 | mon_skew_swap leaves the model after the apply | the specification does not fix which canceller error the complement delay gives in the cycles around a deskew change, and canceller errors stay marked valid for up to 8 cycles after it |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
-| Window replica sum adds eight terms in one stage | the window pair's sum of its four engines meets the replica sum combinationally; timing of that path is not yet checked after placement |
+| Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 187 ps of slack before placement (`make synth`, win_sum), so it is not pipelined |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
 | CI takes 43 min on 8 cores, above the half-hour aim | the mutants of the LMS, window and FEXT units build their unit tests at -O0 and run them to the end; the full-size target runs take two rounds of four |
-| Area per canceller tap over 2,496 taps is not formed | the FEXT bank's synthesis (ABC mapping of its flat products and sums) had not finished after more than an hour, so `make synth` reports the run incomplete |
+| Canceller area per tap is 1,967.8 NAND2-eq, above the 1,800 target | the 12 FEXT paths add 521,280 NAND2-eq. Their 32 plain products stalled the SAT sweeps of the default abc script for over an hour, so the path is mapped with a lighter script (`syn/abc_light.script`), which gives a larger area than the full script would. The units without the FEXT paths come to 1,759 NAND2-eq per tap |
+| FEXT path misses 2.5 ns by 503 ps before placement | the deskew offset selects the window, which feeds 16 products and their sum in one cycle (39 failing endpoints, ports at 20 percent of the period, register to register 610 ps of slack). Pipelining the products needs a change to the FEXT stage timing, which is not made |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
