@@ -51,12 +51,13 @@ The findings of the first review are listed below.
        after deskew
      - tentative slicer before deskew, FEXT reads pre-deskew decisions with a
        look-ahead window
-     - fext_skew (16 symbols of skew at 40 dB FEXT, DESKEW programmed by
+     - fext_skew (16 symbols of skew at 40 dB FEXT coupled along the cable
+       between the victim's and the disturber's timing, DESKEW programmed by
        hand); skew detection: mon_skew_swap (skews 6, 0, 16 and 11 with a
        pair swap, found and applied by AUTO), mon_errors and the monitor
        cases of unit_model
-     - built; fext_skew and mon_skew_swap are known failures, mon_errors
-       passes
+     - built; fext_skew is a known failure on its SNR-gain figure,
+       mon_skew_swap and mon_errors pass
    * - R3
      - serious
      - A 7-bit offset cannot tell a wrapped master phase from a whole-symbol
@@ -104,9 +105,11 @@ The findings of the first review are listed below.
      - FEXT uses aligned errors and regressors at the path's lag offset
      - fext_deskew (unequal deskew on two pairs, FEXT taps read against the
        model), the FEXT cases of unit_fext and unit_model; deskew from skew
-       detection: mon_skew_swap, mon_errors
+       detection: mon_skew_swap, mon_errors; canceller errors across a
+       deskew change: unit_slicer (increases and decreases, dropped errors)
+       and mon_skew_swap (apply while the cancellers adapt)
      - built; fext_deskew is bit-exact and a known failure on its SNR-gain
-       figure
+       figure; mon_skew_swap passes bit-exact across the apply
    * - R10
      - moderate
      - Windows placed only in data mode miss the convergence budget
@@ -128,7 +131,7 @@ The findings of the first review are listed below.
      - the clipping pair leaves FEXT replicas and updates for its window
      - clip_burst (adaptation stop), fext_clip (taps reading the clipping
        pair held in its window, the other pairs' SNR) and unit_fext
-     - adaptation stop passes; fext_clip is a known failure
+     - adaptation stop and fext_clip pass
    * - R13
      - moderate
      - Tap 2 of lane 0 and taps 2, 3 of lane 1 of the DFE cannot be summed
@@ -220,7 +223,8 @@ for the plan and is listed below.
        apart, local lanes 2,048 further on); the monitor tests its lane
        hypotheses with the same step (unit_model, mon_errors,
        mon_skew_swap); test plan case with the old 64-symbol delay
-     - rule and testbench; lane detection passes in mon_errors
+     - rule and testbench; lane detection passes in mon_errors and in
+       mon_skew_swap
    * - S6
      - serious
      - A slave with a frequency offset overflows an AFE elastic buffer built

@@ -409,6 +409,33 @@ as the final error. The final error of symbol n passes a complement delay of
 16 - d symbols after the final slicer, so every pair's canceller error
 arrives in cycle floor(n/2) + 20 whatever its deskew.
 
+A deskew change makes one canceller frame of the pair straddle two deskew
+values. Let the deskew stage use d0 up to a frame boundary and d1 from the
+next enabled cycle c0 on. The canceller LMS frame that starts in cycle c0 + 4
+takes the symbols n = 2(c0 - 16) + k, k = 2p + par from 0 to 15, of which
+those with n + d0 < 2(c0 - 8) passed the deskew stage with d0 and the others
+with d1. The complement delay and the validity of symbol k in that frame are
+given in the table below. Every other frame uses 16 - d with the deskew d of
+the frame boundary before it.
+
+=========================  ================  ==========================
+Symbol k of the frame      Complement delay  Canceller error
+=========================  ================  ==========================
+k < 16 - d0                16 - d0           valid if the slicer was on
+16 - d0 <= k < 16 - d1     16 - d1           not valid
+otherwise                  16 - d1           valid if the slicer was on
+=========================  ================  ==========================
+
+Without a change the table gives 16 - d for every symbol. An increase
+(d1 > d0) makes the deskew stage pass d1 - d0 symbols twice. Their errors are
+taken from the first pass and every error stays valid. A decrease (d1 < d0)
+skips the d0 - d1 symbols k = 16 - d0 to 15 - d1, which never reach the final
+slicer, and exactly their canceller errors are not valid. The lanes with an
+invalid error skip their update as in Section 7.5. The echo, NEXT and window
+lanes all take this error. FEXT lanes take the final error on aligned timing
+(Section 13.2), which passes no complement delay, so the rule does not apply
+to them.
+
 Dither LFSR
 -----------
 
@@ -552,8 +579,11 @@ Deskew
 ------
 
 Each pair delays u, its decision and its mode flag by DESKEW symbols (0 to
-16, values above 16 act as 16) so that the four pairs reach the FEXT stage
-aligned. The deskew value is taken at a frame boundary.
+16) so that the four pairs reach the FEXT stage aligned. The deskew value is
+taken at a frame boundary. A DESKEW field above 16 reads back as written and
+acts as 16 in the deskew stage, the complement delay and the FEXT windows.
+The link monitor never applies such a value, because a spread above 16 sets
+SKEW_ERR (Section 14.2).
 
 FEXT Stages
 -----------
@@ -576,6 +606,10 @@ Lane Crossbar
 -------------
 
 Output lane i carries physical pair LANE_MAP[i]. The default is the identity.
+A LANE_MAP written by software that is not a permutation is used as written.
+A pair named on two lanes appears on both, and a pair that is not named is not
+output. o_soft_valid follows the slicer state of the named pairs. The link
+monitor never applies such a map, because it sets LANE_ERR instead.
 
 Training Sequencer
 ==================

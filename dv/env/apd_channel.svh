@@ -12,6 +12,8 @@ class apd_channel;
   localparam int  REFLECTION_PRE  = 1;
   localparam int  REFLECTION_TAPS = 8;
   localparam int  SKEW_MAX        = 2 * DESKEW_MAX;
+  localparam int  FEXT_SEGMENTS   = 32;
+  localparam int  FEXT_OFFSETS    = SKEW_MAX + 1;
   // round-trip cable length per symbol of echo lag at 800 MBd
   localparam real METRES_PER_LAG  = 0.25;
 
@@ -440,6 +442,55 @@ class apd_channel;
   endfunction
 
   // ===========================================================================
+  // FEXT coupling along the cable
+  // ===========================================================================
+  // FEXT couples evenly along the cable. A segment near the partner reaches
+  // the ADC with the victim's skew and one near the receiver with the
+  // disturber's, because the coupled wave travels the rest of the length on
+  // the victim pair. The cable loss is the full length either way, so every
+  // segment has the same response and only its delay differs.
+
+  // physical pair that carries a partner lane, or -1 if none does
+  function int carrier(int lane);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (pair_source[p] == lane) return p;
+    return -1;
+  endfunction
+
+  // disturber skew minus victim skew
+  function int fext_relative(int p, int q);
+    int pair;
+    pair = carrier(q);
+    return (pair < 0) ? 0 : skew[pair] - skew[p];
+  endfunction
+
+  // delay of the coupling term with the given offset from the earlier timing
+  function int fext_delay(int p, int q, int offset);
+    int relative;
+    relative = fext_relative(p, q);
+    return ((relative < 0) ? skew[p] + relative : skew[p]) + offset;
+  endfunction
+
+  // Share of the path coupled with each delay offset, from FEXT_SEGMENTS
+  // equal segments whose delays are rounded to whole symbols.
+  function void fext_spread(int p, int q, output real weight [FEXT_OFFSETS]);
+    int relative;
+    int span;
+    foreach (weight[i]) weight[i] = 0.0;
+    relative = fext_relative(p, q);
+    span     = (relative < 0) ? -relative : relative;
+    for (int segment = 0; segment < FEXT_SEGMENTS; segment++) begin
+      real position;
+      int  offset;
+      // 0 at the partner, 1 at the receiver
+      position = (real'(segment) + 0.5) / real'(FEXT_SEGMENTS);
+      offset   = int'($floor(real'(relative) * position + 0.5));
+      if (relative < 0) offset += span;
+      weight[offset] += 1.0 / real'(FEXT_SEGMENTS);
+    end
+  endfunction
+
+  // ===========================================================================
   // One cycle: two symbols per pair in, two analog samples per pair out
   // ===========================================================================
   function void step(input int dac [NUM_PAIRS][LANES], input real far_tx [NUM_PAIRS][LANES],
@@ -458,17 +509,30 @@ class apd_channel;
         sum    = 0.0;
         source = pair_source[p];
 
-        // far-end signal and FEXT
+        // far-end signal
         for (int k = 0; k < FAR_LEN; k++) begin
           longint m;
           m = n - k - skew[p];
           if (m < 0) break;
           sum += far_response[p][k] * far_hist[source][m & HIST_MASK];
-          if (fext_loss_db > 0.0)
-            for (int q = 0; q < NUM_PAIRS; q++)
-              if (q != source)
-                sum += fext_response[q][p][k] * far_hist[q][m & HIST_MASK];
         end
+
+        // FEXT, one term per coupling delay
+        if (fext_loss_db > 0.0)
+          for (int q = 0; q < NUM_PAIRS; q++) begin
+            real weight [FEXT_OFFSETS];
+            if (q == source) continue;
+            fext_spread(p, q, weight);
+            for (int offset = 0; offset < FEXT_OFFSETS; offset++) begin
+              if (weight[offset] == 0.0) continue;
+              for (int k = 0; k < FAR_LEN; k++) begin
+                longint m;
+                m = n - k - fext_delay(p, q, offset);
+                if (m < 0) break;
+                sum += weight[offset] * fext_response[q][p][k] * far_hist[q][m & HIST_MASK];
+              end
+            end
+          end
         if (invert[p]) sum = -sum;
 
         // echo, NEXT and reflections behind the AFE loop latency

@@ -1604,6 +1604,7 @@ class apd_test;
   // cold start with FEXT, then data mode through the FEXT dwell; symbol
   // errors count from the end of the dwell
   task fext_to_data(int skew [NUM_PAIRS]);
+    foreach (skew[p]) skew[p] = plusarg_int($sformatf("SKEW%0d", p), skew[p]);
     foreach (skew[p]) env.channel.skew[p] = skew[p];
     setup_channel(100.0);
     require_fext();
@@ -1688,15 +1689,19 @@ class apd_test;
 
   // The channel's FEXT of path j of victim p seen through the victim's gain
   // and FFE, as the response to the disturber's unfolded decisions: the
-  // response to the precoded symbols divided by the disturber's 1 + B. The
-  // channel couples FEXT with the victim's timing, so tap k meets partner
-  // offset delta = k - 2 - d_q + min(d_p, d_q).
+  // response to the precoded symbols divided by the disturber's 1 + B. A
+  // term coupled with the victim's timing meets tap k at partner offset
+  // delta = k - 2 - d_q + min(d_p, d_q), and a term coupled nearer the
+  // receiver moves towards the disturber's timing by its delay offset.
   function void fext_expected(int p, int j, output real taps [FEXT_TAPS], output real total,
                               output real outside);
     int  q;
     int  window;
+    int  first;
     real precoded [FEXT_SPAN];
     real decided  [FEXT_SPAN];
+    real weight   [apd_channel::FEXT_OFFSETS];
+    real spread   [FEXT_SPAN + apd_channel::FEXT_OFFSETS];
     q      = disturber(p, j);
     window = (env.deskew_reg[p] < env.deskew_reg[q]) ? env.deskew_reg[p] : env.deskew_reg[q];
     for (int i = 0; i < FEXT_SPAN; i++) begin
@@ -1712,15 +1717,24 @@ class apd_test;
         decided[i] -= real'(env.partner.thp_taps[env.channel.pair_source[q]][m - 1]) / DFE_TAP_SCALE
                       * decided[i - m];
     end
+
+    // coupling along the cable
+    env.channel.fext_spread(p, q, weight);
+    foreach (spread[i]) spread[i] = 0.0;
+    for (int i = 0; i < FEXT_SPAN; i++)
+      foreach (weight[offset]) spread[i + offset] += weight[offset] * decided[i];
+    first = env.channel.fext_relative(p, q);
+    if (first > 0) first = 0;
+
     foreach (taps[k]) taps[k] = 0.0;
     total   = 0.0;
     outside = 0.0;
-    for (int i = 0; i < FEXT_SPAN; i++) begin
+    foreach (spread[i]) begin
       int k;
-      k      = i + FEXT_DELTA_FIRST + 2 + env.deskew_reg[q] - window;
-      total += decided[i] ** 2;
-      if (k >= 0 && k < FEXT_TAPS) taps[k] = decided[i];
-      else outside += decided[i] ** 2;
+      k      = i + FEXT_DELTA_FIRST + 2 + env.deskew_reg[q] - window + first;
+      total += spread[i] ** 2;
+      if (k >= 0 && k < FEXT_TAPS) taps[k] = spread[i];
+      else outside += spread[i] ** 2;
     end
   endfunction
 

@@ -51,7 +51,7 @@ class apd_model_ctrl;
   int              frames_in_state;
   int              mode_active;
   int              deskew_active [NUM_PAIRS];
-  int              deskew_prev   [NUM_PAIRS];
+  int              deskew_seen   [NUM_PAIRS][DESKEW_SEEN];
   int              clip_timer    [NUM_PAIRS];
 
   function new();
@@ -107,7 +107,7 @@ class apd_model_ctrl;
       clip_count[p]    = 0;
       clip_timer[p]    = 0;
       deskew_active[p] = deskew_of(p);
-      deskew_prev[p]   = deskew_active[p];
+      foreach (deskew_seen[p][c]) deskew_seen[p][c] = deskew_active[p];
     end
   endfunction
 
@@ -401,6 +401,27 @@ class apd_model_ctrl;
     return train_state >= EQUALIZER_STATE;
   endfunction
 
+  // Aligned index of the final error that the canceller lanes take in this
+  // cycle. The frame that starts four cycles after a deskew change takes each
+  // symbol from its first pass through the deskew stage, and a symbol that a
+  // decrease skipped has no error.
+  function int canc_err_aligned(input int pair, input int par, output bit skipped);
+    int phase;
+    int start;
+    int k;
+    int d0;
+    int d1;
+    phase   = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    start   = cycle - phase;
+    d0      = deskew_seen[pair][(start - 5) & (DESKEW_SEEN - 1)];
+    d1      = deskew_seen[pair][(start - 4) & (DESKEW_SEEN - 1)];
+    k       = 2 * phase + par;
+    skipped = 0;
+    if (k < DESKEW_LIMIT - d0) return 2 * (cycle - CANC_ERR_LAT) + par + d0;
+    if (k < DESKEW_LIMIT - d1) skipped = 1;
+    return 2 * (cycle - CANC_ERR_LAT) + par + d1;
+  endfunction
+
   // offset loop, only while the partner is silent
   function bit offset_on();
     return train_state <= XTALK_STATE;
@@ -416,7 +437,8 @@ class apd_model_ctrl;
   function void end_of_cycle();
     bit taken;
     int target;
-    for (int p = 0; p < NUM_PAIRS; p++) deskew_prev[p] = deskew_active[p];
+    for (int p = 0; p < NUM_PAIRS; p++)
+      deskew_seen[p][cycle & (DESKEW_SEEN - 1)] = deskew_active[p];
 
     // flush: configuration sampled every cycle, sequencer held
     if (flushing()) begin

@@ -60,6 +60,7 @@ class apd_model extends apd_model_ctrl;
   int pair_err  [NUM_PAIRS][LANES];
   int lane_soft [NUM_PAIRS][LANES];
   int lane_hard [NUM_PAIRS][LANES];
+  bit pair_valid [NUM_PAIRS];
   bit valid_out;
 
   // ===========================================================================
@@ -449,6 +450,7 @@ class apd_model extends apd_model_ctrl;
     int u;
     int v;
     int level;
+    pair_valid[p] = 0;
     for (int l = 0; l < LANES; l++) begin
       m = (2 * (cycle - 11) + l) & SYM_MASK;
       u = fext.corrected(p, m);
@@ -466,16 +468,19 @@ class apd_model extends apd_model_ctrl;
           (longint'(v) * soft_scale + (1 << (SOFT_SHIFT - 1))) >>> SOFT_SHIFT, SOFT_W));
       final_err[p][m]   = pair_err[p][l];
       final_valid[p][m] = desk_valid[p][m];
-      valid_out        |= desk_valid[p][m];
+      pair_valid[p]    |= desk_valid[p][m];
     end
   endfunction
 
+  // a pair that LANE_MAP does not name leaves no symbol and no valid
   function void stage_crossbar();
-    for (int i = 0; i < NUM_PAIRS; i++)
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      valid_out |= pair_valid[lane_map_of(i)];
       for (int l = 0; l < LANES; l++) begin
         lane_soft[i][l] = pair_soft[lane_map_of(i)][l];
         lane_hard[i][l] = pair_hard[lane_map_of(i)][l];
       end
+    end
   endfunction
 
   // ===========================================================================
@@ -579,6 +584,7 @@ class apd_model extends apd_model_ctrl;
     bit  pair_ok;
     bit  canc_ok;
     bit  eq_ok;
+    bit  skipped;
     canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
     eq_phase   = cycle & (FRAME_CYCLES - 1);
@@ -604,10 +610,9 @@ class apd_model extends apd_model_ctrl;
           canc_code = errq(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
           canc_ok   = 1;
         end else if (canc_uses_final()) begin
-          m         = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
-          m         = m & SYM_MASK;
+          m         = canc_err_aligned(p, par, skipped) & SYM_MASK;
           canc_code = errq(final_err[p][m], SLICER_ERR_SHIFT);
-          canc_ok   = final_valid[p][m];
+          canc_ok   = final_valid[p][m] && !skipped;
         end
         window.take_error(p, par, canc_code, canc_ok);
         canc_ok &= pair_ok;

@@ -337,6 +337,7 @@ class apd_real_model extends apd_model_ctrl;
     bit  pair_ok;
     bit  canc_ok;
     bit  eq_ok;
+    bit  skipped;
     canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
     eq_phase   = cycle & (FRAME_CYCLES - 1);
@@ -351,10 +352,9 @@ class apd_real_model extends apd_model_ctrl;
           canc_err = residual[p][n & SYM_MASK] / real'(1 << ECHO_ERR_SHIFT);
           canc_ok  = 1;
         end else if (canc_uses_final()) begin
-          m        = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
-          m        = m & SYM_MASK;
+          m        = canc_err_aligned(p, par, skipped) & SYM_MASK;
           canc_err = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
-          canc_ok  = final_valid[p][m];
+          canc_ok  = final_valid[p][m] && !skipped;
         end
         canc_ok &= pair_ok;
 

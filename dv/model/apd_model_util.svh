@@ -43,6 +43,7 @@ localparam int CYC_MASK         = CYC_RING - 1;
 localparam int FRAME_RING       = 32;
 localparam int FRAME_MASK       = FRAME_RING - 1;
 localparam int DESKEW_LIMIT     = 16;
+localparam int DESKEW_SEEN      = 16;
 localparam int EQ_ERR_LAT       = 8;
 localparam int ECHO_ERR_SHIFT   = 4;
 localparam int SLICER_ERR_SHIFT = 2;

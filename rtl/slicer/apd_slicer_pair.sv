@@ -310,12 +310,22 @@ module apd_slicer_pair (
   // ===========================================================================
   // canc_err_r[0] is the final register, the others its history. A delay of
   // 16 - d symbols brings every pair to the same canceller error timing.
+  localparam int INDEX_W = $clog2(2 * FRAME_SYMBOLS);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
   errq_t [LINE_CYCLES:0][1:0] canc_err_r;
   logic [LINE_CYCLES:0][1:0] canc_vld_r;
   errq_t [SEQ_SYMBOLS-1:0] cseq_err;
   logic [SEQ_SYMBOLS-1:0] cseq_vld;
-  deskew_t final_deskew;
-  deskew_t complement;
+  deskew_t canc_old_r;
+  deskew_t canc_new_r;
+  logic canc_frame_load;
+  logic [PHASE_W-1:0] canc_phase;
+  index_t [1:0] canc_symbol;
+  logic [1:0] canc_take_old;
+  logic [1:0] canc_take_new;
+  deskew_t [1:0] complement;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -331,11 +341,34 @@ module apd_slicer_pair (
     end
   end
 
-  // The final register holds what the deskew stage formed FINAL_DIST enabled
-  // cycles earlier, so early in a frame it still carries the deskew of the
-  // previous frame.
-  assign final_deskew = (i_phi < PHASE_W'(FINAL_DIST)) ? deskew_prev_r : deskew_r;
-  assign complement   = deskew_t'(DESKEW_SYMBOLS) - final_deskew;
+  // A canceller frame starts FINAL_DIST cycles after a deskew frame and reads
+  // symbols of that frame and of the one before. The two deskew values are
+  // held for the whole canceller frame because the next boundary can change
+  // deskew_r in its middle.
+  assign canc_frame_load = i_en && i_phi == PHASE_W'(FINAL_DIST - 1);
+  assign canc_phase = i_phi - PHASE_W'(FINAL_DIST);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      canc_old_r <= '0;
+      canc_new_r <= '0;
+    end else if (canc_frame_load) begin
+      canc_old_r <= deskew_prev_r;
+      canc_new_r <= deskew_r;
+    end
+  end
+
+  // old deskew while the symbol passed before the change, new once it passed
+  // after it, and no valid error for a symbol that a decrease skipped
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      canc_symbol[lane] = index_t'({canc_phase, 1'b0}) + index_t'(lane);
+      canc_take_old[lane] = canc_symbol[lane] + index_t'(canc_old_r) < index_t'(FRAME_SYMBOLS);
+      canc_take_new[lane] = canc_symbol[lane] + index_t'(canc_new_r) >= index_t'(FRAME_SYMBOLS);
+      complement[lane] = deskew_t'(DESKEW_SYMBOLS) -
+          (canc_take_old[lane] ? canc_old_r : canc_new_r);
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -348,8 +381,9 @@ module apd_slicer_pair (
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      o_canc_err[lane]       = cseq_err[complement+DESKEW_W'(1-lane)];
-      o_canc_err_valid[lane] = cseq_vld[complement+DESKEW_W'(1-lane)];
+      o_canc_err[lane] = cseq_err[complement[lane]+DESKEW_W'(1-lane)];
+      o_canc_err_valid[lane] = cseq_vld[complement[lane]+DESKEW_W'(1-lane)] &&
+          (canc_take_old[lane] || canc_take_new[lane]);
     end
   end
 
@@ -367,6 +401,15 @@ module apd_slicer_pair (
   a_deskew_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       deskew_r <= deskew_t'(DESKEW_SYMBOLS) && deskew_prev_r <= deskew_t'(DESKEW_SYMBOLS));
+
+  a_canc_deskew_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      canc_old_r <= deskew_t'(DESKEW_SYMBOLS) && canc_new_r <= deskew_t'(DESKEW_SYMBOLS));
+
+  // only a decrease drops errors, one per skipped symbol
+  a_canc_drop_on_decrease :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !canc_take_old[0] && !canc_take_new[0] |-> canc_new_r < canc_old_r);
 
   a_deskew_frame_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !deskew_load |=> $stable(deskew_r));

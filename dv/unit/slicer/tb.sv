@@ -253,6 +253,8 @@ module tb;
   int cov_state_change;
   int cov_tap_writes;
   int cov_canc_steady;
+  int cov_canc_moved;
+  int cov_canc_dropped;
   int cov_regr            [          2] [             2];
   int cov_valid_pulses;
   int cov_fext_sat;
@@ -496,8 +498,10 @@ module tb;
       for (int lane = 0; lane < LANES; lane++) begin
         int s;
         int want;
-        int read_index;
+        int aligned;
+        int frame_start;
         int back;
+        bit found;
         int read_lane;
         bit steady;
         final_t fin;
@@ -508,26 +512,37 @@ module tb;
         expect_eq("tent_err", p, lane, tent_err[p][lane], want);
         expect_eq("tent_err_valid", p, lane, tent_err_valid[p][lane], get_on(s));
 
-        // Canceller error of ADC symbol 2(E - 20) + lane once the deskew has
-        // settled. Right after a change the design reads the complement line
-        // with the deskew of the symbol in the final register, reproduced here.
+        // Canceller error of ADC symbol n = 2(E - 20) + lane. The reference
+        // looks for the first aligned symbol a = n + d that the deskew stage
+        // formed with deskew d. A symbol skipped by a decrease has none and
+        // its error is not valid, read at the deskew of the frame boundary
+        // before the canceller frame.
         steady = 1'b1;
         for (int c = q - 4 - STEADY_CYCLES; c <= q - 4; c++) begin
           if (deskew_at(p, c) != deskew_at(p, q - 4)) steady = 1'b0;
         end
-        read_index = DESKEW_LIMIT - deskew_at(p, q - 4) + 1 - lane;
-        back = read_index / 2;
-        read_lane = (read_index % 2 == 0) ? 1 : 0;
-        s = sym(LANES * (cycle - back - 12) + read_lane - deskew_at(p, q - back - 4));
-        if (steady) begin
-          if (s != sym(LANES * (cycle - 20) + lane)) begin
-            $fatal(1, "reference canceller timing disagrees with the rule");
-          end
-          cov_canc_steady++;
+        found = 1'b0;
+        for (int d = 0; d <= DESKEW_LIMIT && !found; d++) begin
+          aligned = LANES * (cycle - 20) + lane + d;
+          back = cycle - 12 - (aligned >>> 1);
+          if (deskew_at(p, q - 4 - back) == d) found = 1'b1;
         end
+        if (!found) begin
+          frame_start = q - ((cycle - 20) & (FRAME_CYCLES - 1));
+          aligned = LANES * (cycle - 20) + lane + deskew_at(p, frame_start - 4);
+          back = cycle - 12 - (aligned >>> 1);
+          cov_canc_dropped++;
+        end
+        read_lane = aligned & 1;
+        s = sym(aligned - deskew_at(p, q - 4 - back));
+        if (found && s != sym(LANES * (cycle - 20) + lane)) begin
+          $fatal(1, "reference canceller search found another symbol");
+        end
+        if (steady) cov_canc_steady++;
+        else if (found) cov_canc_moved++;
         fin = final_slice(get_u(p, s), fext_at(p, read_lane, q - 2 - back), get_pam16(s), 0);
         expect_eq("canc_err", p, lane, canc_err[p][lane], err_code(fin.error));
-        expect_eq("canc_err_valid", p, lane, canc_err_valid[p][lane], get_on(s));
+        expect_eq("canc_err_valid", p, lane, canc_err_valid[p][lane], found && get_on(s));
 
         // FEXT exports: tentative level and mode, held deskew, final register error
         s = sym(LANES * (cycle - 8) + lane);
@@ -734,15 +749,17 @@ module tb;
     end
     if (cov_sat_hi == 0 || cov_sat_lo == 0 || cov_round_tie == 0 || cov_u_sat == 0 ||
         cov_fold_lossless < 8192 || cov_u_zero == 0 || cov_fold_wrapped == 0 || cov_over_limit == 0 ||
-        cov_state_change == 0 || cov_canc_steady == 0 || cov_regr[1][0] == 0 ||
+        cov_state_change == 0 || cov_canc_steady == 0 || cov_canc_moved == 0 ||
+        cov_canc_dropped == 0 || cov_regr[1][0] == 0 ||
         cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0 ||
         cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0) begin
       errors++;
       $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
                cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
                cov_over_limit);
-      $display("FAIL coverage: states %0d canc %0d regr %0d %0d %0d %0d", cov_state_change,
-               cov_canc_steady, cov_regr[0][0], cov_regr[0][1], cov_regr[1][0], cov_regr[1][1]);
+      $display("FAIL coverage: states %0d canc %0d/%0d/%0d regr %0d %0d %0d %0d", cov_state_change,
+               cov_canc_steady, cov_canc_moved, cov_canc_dropped, cov_regr[0][0], cov_regr[0][1],
+               cov_regr[1][0], cov_regr[1][1]);
       $display("FAIL coverage: FEXT nonzero %0d saturated %0d error checks %0d", cov_fext_nonzero,
                cov_fext_sat, cov_fext_err_checks);
     end
@@ -753,6 +770,8 @@ module tb;
              cov_over_limit, cov_state_change, cov_tap_writes);
     $display("coverage: settled canceller errors %0d, valid pulses %0d, DFE ties %0d",
              cov_canc_steady, cov_valid_pulses, cov_u_zero);
+    $display("coverage: canceller errors across a deskew change %0d, dropped %0d",
+             cov_canc_moved, cov_canc_dropped);
     $display("coverage: FEXT subtractions %0d, of which saturated %0d", cov_fext_nonzero,
              cov_fext_sat);
 

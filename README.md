@@ -119,8 +119,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Accuracy target missed, 2.81 to 3.34 dB loss at 100 m | the canceller rounds each Booth row half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held; the real-valued model with the same row rounding lands within 0.4 dB of the block. Rounding at column 8 to even and rounding the replica sum once brought the loss to 0.15 to 0.89 dB in a trial, not enough on every seed, so the arithmetic is unchanged. The idle window and FEXT lanes also adapt on noise, which the real-valued model does not have |
 | window_cold_start and window_cold_start_full fail their error-rate limit | the long echo-only dwell that a sweep pass needs to find a reflection 30 dB down leaves data mode with a symbol error rate of 1e-2 (reduced size) and 2.5e-3 (full size); a plain cold start with a 6,000-frame echo-only dwell and no reflection also ends with symbol errors |
 | window_move fails | the placer moves the shadow onto the residual echo tail at the end of the reduced dense span rather than onto the 40 dB reflection, so the hitless move onto a strong reflection is not shown at reduced size |
-| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 4.9 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
-| mon_skew_swap leaves the model after the apply | the specification does not fix which canceller error the complement delay gives in the cycles around a deskew change, and canceller errors stay marked valid for up to 8 cycles after it |
+| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
