@@ -62,7 +62,8 @@ The findings of the first review are listed below.
      - A 7-bit offset cannot tell a wrapped master phase from a whole-symbol
        move
      - unwrapped phase count split into whole symbols and a fraction
-     - top-level phase ramp across a wrap and the one-code step
+     - tim_wrap (phase ramp across the code wrap both ways), tim_step
+       (one-code steps at the half-UI point)
      - not built
    * - R4
      - serious
@@ -179,8 +180,9 @@ for the plan and is listed below.
        only 13 dB down after the interpolator, which has a null at Nyquist
      - the canceller reference phase is walked one code at a time towards
        the current phase while the cancellers adapt
-     - test plan case: master phase settling at half a UI, echo residual
-       against the real-valued model
+     - tim_half (master loop and reference walk from the equalizer state at
+       100 m, echo residual against the real-valued model without
+       interpolator)
      - rule only, timing unit not built
    * - S2
      - serious
@@ -189,8 +191,8 @@ for the plan and is listed below.
        to 192 symbols
      - the whole-symbol select sits at the replica-sum output, filter inputs
        stay at fixed lags
-     - test plan case: one-code step from 64 to 65 on the master in data
-       mode
+     - tim_step (phase count 63 to 64 to 65 and jitter across them in data
+       mode)
      - structure built, select not built
    * - S3
      - serious
@@ -227,6 +229,6 @@ for the plan and is listed below.
        to the wrap rule
      - in slave mode the recovered clock drives the ADC, DAC and block, and
        the wrap rule applies to the master only
-     - test plan case: slave at 100 ppm with a finite-depth elastic buffer in
-       the AFE model
+     - tim_slave_fast and tim_slave_slow (slave at +100 and -100 ppm with
+       the elastic buffer of the AFE model checked)
      - rule only, timing unit not built

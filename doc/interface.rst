@@ -124,7 +124,7 @@ Offset  Name            Access  Fields (reset value)
 0x068   OFFSET_CTRL     RW      3:0 SHIFT (10)
 0x06C   CLIP_WINDOW     RW      15:0 enabled cycles (64)
 0x070   SOFT_SCALE      RW      7:0 (64)
-0x074   PI_CODE         RW      6:0 manual code (0)
+0x074   PI_CODE         RW      6:0 manual code (0), loaded into the PI code when written
 0x078   DESKEW          RW      4:0, 12:8, 20:16, 28:24 symbols for pairs 0 to 3 (0)
 0x07C   LANE_MAP        RW      2 bits per output lane, lane 0 in 1:0 (0xE4)
 0x080   STATUS          W1C     3:0 CLIP per pair, 13:8 SAT per class, 16 CMD_ERR
@@ -162,6 +162,16 @@ Offset  Name            Access  Fields (reset value)
 0x340   MSEp            RO      19:0 MSE of pair p at 0x340 + 8 p, LSB 2^-16 unit^2
 0x344   MARGINp         RO      11:0 SNR margin of pair p in 1/8 dB, sign-extended,
                                 at 0x344 + 8 p
+0x380   TIM_CTRL        RW      0 ENABLE (0), 1 FREEZE (0), 2 INVERT (0), 7:4 PAIRS (0xF),
+                                12:8 KP (6), 20:16 KI (16)
+0x384   TIM_WALK        RW      15:0 TRAIN frames (16), 31:16 DATA frames (256)
+0x388   TIM_STEP        RW      0 UP (0), 1 DOWN (0), reads the pending request, clears
+                                when taken
+0x38C   TIM_CODE        RO      6:0 CODE, 15:8 WRAP count, two's complement
+0x390   TIM_PHASE       RO      15:0 phase count P, 31:16 reference P_ref, two's complement
+0x394   TIM_SPLIT       RO      3:0 ORIGIN k, 14:8 FRACTION f, two's complement
+0x398   TIM_INTEG       RO      23:0 integrator, sign-extended
+0x39C   TIM_STATUS      W1C     0 RANGE, 1 PHASE_SAT
 ======  ==============  ======  ===========================================================
 
 WIN_CMD.OP is 1 for a copy from engine SRC to engine DST of pair PAIR and 2 for
@@ -195,6 +205,15 @@ next frame boundary, a read of them shows those values, and APPLIED is set.
 MARGINp is loaded three clock cycles after its MSEp. Either reset clears the
 results, the status, MSEp and MARGINp.
 
+The TIM registers control the timing recovery of Section 15 of the
+functional specification. o_pi_code carries the code C, which PI_CODE loads
+when written and the loop and TIM_STEP move by one code per frame at most.
+PI_CODE reads back the written value and TIM_CODE the code in use. TIM_CTRL,
+TIM_WALK and a pending TIM_STEP request are kept by the soft reset.
+TIM_STATUS is cleared by it and held at zero while SOFT_RST is set, as
+STATUS is. A TIM_STEP write with both or neither of UP and DOWN set
+withdraws a pending request.
+
 The class numbers are 0 dense echo, 1 NEXT, 2 FFE, 3 DFE, 4 window and 5
 FEXT. For NEXT and FEXT, PAIR is the victim and PATH the index of the
 disturber among the other pairs in ascending order, and a FEXT TAP is 0 to
@@ -217,6 +236,10 @@ WIN_CMD written with GO in the cycle GO is taken        the written command stan
 WIN_LAGp_w written in the cycle its placement is taken  the written lag stands and is pending
 Command, schedule and dwell expiry at one boundary      command first, then schedule, then dwell
 COEF_DATA access and an LMS update in one lane slot     the access replaces the update
+PI_CODE written in the cycle of a code step             the written code stands, the step is dropped
+                                                        and the phase count does not move
+TIM_STEP request and a loop step in one frame           the request is taken and the loop step dropped
+TIM_STATUS bit set as a W1C write clears it             the bit stays set
 Two SRAM accesses of the history store                  never happen, as each has its own slot
 CTRL.SOFT_RST written during a COEF_DATA access         the access ends with PSLVERR and has no effect
 Window change due while a window access is pending      the swap, copy, clear or placement waits for

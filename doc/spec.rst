@@ -260,18 +260,25 @@ and NEXT responses of the channel class do not depend on cable length.
 Replica Pipeline and L_AFE
 --------------------------
 
-Canceller lag 0 is defined at L_AFE = 24 symbols (12 cycles). The replica for
-ADC symbol n is
+Canceller lag 0 is defined at L_AFE = 24 symbols (12 cycles). The replica
+sum for ADC symbol m is
 
-   r[n] = sat18( E_p[n] + sum_q N_qp[n] )
+   R[m] = sat18( E_p[m] + sum_q N_qp[m] )
 
-where E_p[n] = sum_l P(c_l, x_p[n - 24 - l]) over the dense echo taps of pair
+where E_p[m] = sum_l P(c_l, x_p[m - 24 - l]) over the dense echo taps of pair
 p, and N_qp is the same sum over the NEXT path from disturber q into pair p
 with x_q. The sums follow the fast-FIR arithmetic above, with Y1 formed as
 C - A - B. Because each sub-filter rounds its own rows, Y1 differs from a
 direct-form sum by up to 256 LSB (4 ADC codes) at 192 taps with rail inputs,
-so a model must form the three sub-filters as the RTL does. The stages from the DAC port to
-the residual subtraction are listed below.
+so a model must form the three sub-filters as the RTL does. The replica that
+the residual stage subtracts from ADC symbol n is taken from the replica sums
+by the lag origin k and the interpolator fraction f of Section 15.4:
+
+   r[n] = sat18( ( sum_{j=-3..4} C_f[j] R[n + k + j] + 2^13 ) >>> 14 )
+
+With k = 0 and f = 0 the table row is a unit centre tap, so r[n] = R[n]
+exactly. The stages from the DAC port to the residual subtraction are listed
+below.
 
 ======  ==============================================================
 Cycles  Stage
@@ -280,16 +287,19 @@ Cycles  Stage
 1       carrying the other pairs' words across the die (all paths)
 3       fast FIR: input multiples, head multiply-accumulate, post-add
 1       replica sum of echo and NEXT, saturated to 18 bits
-2       whole-symbol select range of +-4 symbols (look-ahead)
-2       interpolator look-ahead (8 taps)
-2       interpolator multiply and add
-1       replica register into the residual stage
+4       look-ahead of 8 symbols for the select and the interpolator
+1       whole-symbol select of 8 samples per lane
+1       interpolator products
+1       interpolator sum, rounding and saturation (replica register)
 ======  ==============================================================
 
 The ADC word presented 12 cycles after a DAC word meets the replica of that
-DAC word's lag 0 in the residual stage, so L_AFE = 24 symbols. Until the
-timing unit is built, the phase count is zero, the select stages pass the
-centre sample and the interpolator stages are plain delays.
+DAC word's lag 0 in the residual stage when k = 0, so L_AFE = 24 symbols.
+The replica sum of ADC symbols 2e and 2e + 1 is registered in cycle e - 6,
+and the replica register in cycle e + 1. The select reads the replica sums
+of cycles e - 10 to e - 2 in cycle e - 2, which covers R[2e - 7] to
+R[2e + 9], so k from -4 to 4 with taps j = -3 to 4 needs no more look-ahead
+than the pipeline had before the timing unit.
 
 Transmit History Store
 ======================
@@ -620,10 +630,10 @@ output Y_w for symbol n is
    Y_w[n] = sum_k P(c_{w,k}, x_p[n - 24 - L_w - k])
 
 formed with the three sub-filters of Section 5.1. Engine outputs are
-registered at the same point as the dense echo output, so the replica for
-ADC symbol n adds, ahead of the replica pipeline,
+registered at the same point as the dense echo output, so the replica sum
+for ADC symbol n of Section 5.5 becomes
 
-   r[n] = sat18( E_p[n] + sum_q N_qp[n] + sum_{w active, not settling} Y_w[n] )
+   R[n] = sat18( E_p[n] + sum_q N_qp[n] + sum_{w active, not settling} Y_w[n] )
 
 and L_AFE and the 20-cycle latency do not change. The replica sum uses the
 roles and settle flags held in the cycle in which it adds the engine
@@ -1089,34 +1099,229 @@ a seventh of the period (4,681), x^4,681 lies in the subfield of 8 elements,
 so lane 3 is the sum of lanes 0 and 1 modulo 2 at both ends of the link, and
 a cold start at 100 m ends with symbol errors on pair 3.
 
+Timing Recovery
+===============
+
+Timing recovery steers the phase-interpolator code o_pi_code (128 codes per
+UI, wrapping) with a Mueller-Muller detector and a second-order loop. The
+code moves by at most one per frame. On the slave (CTRL.MASTER = 0) the
+recovered clock drives the ADC, the DAC and the block clock, so both loop
+paths run, the echo delay is constant and the phase count stays zero. On the
+master the partner is loop-timed, so the integral path is held and only the
+phase is tracked. Every code step on the master then moves the ADC phase
+against the DAC, and the replica follows it through a whole-symbol select
+and a fractional interpolator (Section 5.5). The code increases towards a
+later ADC sampling instant. The AFE's elastic buffer drops no word when the
+code wraps, so on the master a wrap moves the DAC-to-echo delay by one
+symbol, and the unwrapped phase count includes it. The unit advances on
+enabled cycles only.
+
+Detector
+--------
+
+The detector takes the tentative register of every pair, before deskew. In
+enabled cycle E it holds symbols 2(E - 8) and 2(E - 8) + 1 of the pair with
+their quantized tentative errors e_q = errq_code(e_t, 2) (Section 9.1, LSB
+2^-6 unit) and their decisions D, which are 8 d (d = +1 or -1) for a symbol
+decided in training and the unfolded level L_t (an odd value from -127 to
+127) for a symbol decided in data mode. The term of symbol n is
+
+   m[n] = e_q[n] D[n - 1] - e_q[n - 1] D[n]
+
+which equals u[n] D[n - 1] - u[n - 1] D[n] up to the quantization of the
+error. Symbol n - 1 of lane 0 is lane 1 of the previous enabled cycle. A
+term counts when both symbols were decided with the tentative slicer on,
+the pair's bit of TIM_CTRL.PAIRS is set and the pair's clip window is closed,
+all taken in cycle E. Otherwise it is zero. The cycle sum M(E) is the exact
+sum of the 8 terms (19 bits) and the frame sum is
+
+   S_F = sum_{E = 8F .. 8F+7} M(E)       (22 bits, exact)
+
+over the tentative cycles with phi = 0 to 7. Enabled cycles before E = 0
+add nothing.
+
+Loop Filter and Code Update
+---------------------------
+
+The loop works on S_F in three enabled cycles, 8F + 10, 8F + 11 and
+8F + 12. In cycle 8F + 10 it takes TIM_CTRL (except PAIRS, which the
+detector takes in cycle E), CTRL.FREEZE, CTRL.MASTER and the sequencer
+state, and the later two cycles use these values. The loop runs for frame F when TIM_CTRL.ENABLE is set,
+TIM_CTRL.FREEZE and CTRL.FREEZE are clear, the state is equalizer,
+DFE-export or data, and the block is not in reset or flush. With
+S' = S_F, or -S_F when TIM_CTRL.INVERT is set, the integrator I (24 bits,
+LSB 2^-16 code per frame) and the proportional term are
+
+   I  <- sat24( I + (S' >>> KI) )     end of 8F + 10, slave only
+   Pp  = S' >>> KP
+
+The integrator holds on the master and whenever the loop does not run. In
+cycle 8F + 11 the phase accumulator sum
+
+   T = A + Pp + I      (I taken as 0 on the master)
+
+is formed exactly from the accumulator A (17 bits, LSB 2^-16 code, range
+-2^16 to 2^16 - 1) and registered. At the end of cycle 8F + 12 the loop step
+and the new accumulator are
+
+=================  ====  ===============================
+Condition          Step  A
+=================  ====  ===============================
+T >= 2^16          +1    min(T - 2^16, 2^16 - 1)
+T < -2^16          -1    max(T + 2^16, -2^16)
+otherwise          0     T
+=================  ====  ===============================
+
+A frame in which the loop does not run leaves A and I unchanged and gives no
+loop step. A manual step request (TIM_STEP, Section 15.7) that is pending in
+cycle 8F + 12 is taken there instead of the loop step. It moves the code by
+one in its direction, and A becomes T clamped to its range if the loop runs.
+The code C is then (C + step) mod 128, and the wrap count (8 bits, two's
+complement, modulo 2^8) rises by one when a step takes the code from 127 to
+0 and falls by one when it takes it from 0 to 127. The port o_pi_code carries
+C from the clock after that cycle.
+
+A write of PI_CODE loads C with the written value at the end of the clock in
+which the access completes, as before the timing unit was built. It does not
+count as a step. It moves neither the phase count nor the wrap count, and a
+step due in that clock is dropped (a pending manual step is consumed), while
+A and I update as usual. With
+the loop disabled and no manual step, o_pi_code therefore equals PI_CODE. A
+PI_CODE write is meant for the start-up phase. On the master in the
+equalizer state and later it moves the ADC phase without moving the replica,
+and the cancellers must relearn the change, so TIM_STEP is used there.
+
+Phase Count and Reference
+-------------------------
+
+The phase count P and the reference phase P_ref are 16-bit two's complement
+counts of codes. At the end of every enabled cycle in which CTRL.MASTER is
+0 or the state is silent, echo-only or crosstalk, both are cleared. Otherwise
+a step of cycle 8F + 12 (loop or manual) adds the step to P, so P is the
+unwrapped phase moved since the end of crosstalk training. A step that would
+take P out of its range leaves P unchanged and sets TIM_STATUS.PHASE_SAT.
+
+The reference is walked one code towards P while the cancellers adapt. A walk
+counter (16 bits) advances at the end of every enabled cycle with phi = 4 in
+which P is not being cleared. Its dwell is TIM_WALK.TRAIN in the equalizer
+and DFE-export states and TIM_WALK.DATA in every other state, with the state
+and dwell held in that cycle. When the counter plus one is at least the
+dwell, the counter returns to 0 and P_ref moves by one code towards P (by +1
+when P > P_ref, by -1 when P < P_ref and not at all when they are equal,
+using the P and P_ref held in that cycle, before its step is added).
+Otherwise the counter rises by one. A dwell of 0 stops the walk and holds the counter
+at 0. The counter is cleared with P.
+
+Split, Select and Interpolator
+------------------------------
+
+At the end of every enabled cycle the split register takes the split of
+D = P - P_ref (17 bits) held in that cycle:
+
+   k0 = (D + 64) >>> 7
+   k  = clamp(k0, -4, 4)
+   f  = D - 128 k0           when abs(k0) <= 4
+   f  = 63 (k0 > 4) or -64 (k0 < -4)
+
+The lag origin k (4 bits) is the whole-symbol part and the fraction f (7
+bits, -64 to 63) is in codes. When abs(k0) > 4 the origin stays at its limit,
+TIM_STATUS.RANGE is set and the LMS tracks the rest. The replica register of
+cycle e + 1, which holds r[2e] and r[2e + 1], is formed with the split held
+in cycle e - 2, using the formula of Section 5.5. The select stage reads k
+in cycle e - 2, and the coefficient register, loaded from the table at the
+end of every enabled cycle with the f held in that cycle, feeds the products
+in cycle e - 1. The products are exact (18 by 16 bits), and the sum of the 8
+products and 2^13 is exact before the shift and the saturation.
+
+Interpolator Table
+------------------
+
+The table holds 128 rows of 8 signed 16-bit coefficients C_f[j], f = -64 to
+63, j = -3 to 4, LSB 2^-14. Row f approximates a delay of t = f / 128 UI by a
+windowed sinc, with sinc(0) = 1 and sinc(x) = sin(pi x) / (pi x) otherwise:
+
+   g[j]    = sinc(t - j) w(t - j)
+   w(x)    = 0.5 + 0.5 cos(pi x / 4.5)
+   C_f[j]  = floor(2^14 g[j] / G + 0.5)        for j != 0
+   C_f[0]  = 2^14 - sum_{j != 0} C_f[j]
+
+where G = sum_j g[j], computed in IEEE double precision. Every row therefore
+sums to exactly 2^14, and row 0 is the unit centre tap. The table is a
+constant of the RTL and is generated from these formulas.
+
+The table follows r[n] = R(n + k + t). A row with t > 0 takes the replica
+sum between symbols n + k and n + k + 1, which is the echo seen by an ADC
+that samples t UI later.
+
+LMS Lag Origin
+--------------
+
+The filter inputs and the window streams stay at fixed lags, and the tap at
+filter lag l models the echo at absolute lag l - k. Its update must pair the
+error of a symbol n' with n' mod 16 = (l - k) mod 16 with the regressor
+x[n' + k - 24 - l], which its replica term multiplied. The canceller lanes
+keep their read schedule of Section 7.1 and take a delayed error instead. Let
+k_E be the origin held in the split register in cycle E - 22, which formed
+the replica of symbols 2(E - 20) and 2(E - 20) + 1. In enabled cycle E the
+canceller error port of the engine for lane parity par (final and residual
+error and their validity) carries the error of symbol
+
+   n' = 2(E - 20) + par - d,   d = k_E for k_E >= 0, d = 16 + k_E for k_E < 0
+
+and the regressor chain output b presented to the engine and the placer in
+cycle E is the chain's output b + 1 when k_E < 0 (the code +1 of a zero
+sample for b = 63) and output b otherwise. The dense echo, NEXT, window and
+shadow lanes and the placer all take these. The shadow difference D of
+Section 11.3 is formed at fixed lag and is not moved by the origin, so a
+shadow move made while k is not 0 adapts on a mismatched error. FFE, DFE and
+FEXT lanes are unchanged.
+
+Registers and Status
+--------------------
+
+TIM_CTRL configures the loop and TIM_WALK the reference walk. A write of
+TIM_STEP with exactly one of UP and DOWN set makes that step request pending
+from the clock after the access, replacing a pending one. A write with both
+or neither bit set withdraws it. The request is taken at the end of the
+first enabled cycle with phi = 4 outside reset and flush, and the bit then
+clears. It is kept through the soft reset and taken after the flush. The
+read-only registers return the value held in the setup cycle of the read.
+TIM_STATUS.RANGE and PHASE_SAT are sticky, a hardware set wins over a W1C
+clear in the same cycle, and the soft reset clears them and holds them at
+zero while SOFT_RST is set.
+
+Reset and Restore
+-----------------
+
+The hard reset clears every timing register, so C = 0 and the loop is
+disabled. The soft reset clears the detector, I, A, P, P_ref, the walk
+counter, the split register (k = 0, f = 0) and the coefficient register
+(row 0), and keeps the code, the wrap count, the configuration and a pending
+step request. With the loop disabled and no step taken, P and P_ref stay
+zero, the replica equals the replica sum exactly and every latency is as
+before the timing unit was built.
+
+The unit exports its state as tim_state_t (code, wrap count, P, P_ref, lag
+origin and integrator) for the save store. A restore pulse, given in an
+enabled cycle with phi = 7, loads every field at the end of that cycle,
+clears A and the walk counter, and wins over every other change in that
+cycle. The split register takes the restored origin with f = 0 and is
+loaded from the restored P and P_ref at the end of the next enabled cycle.
+P and P_ref then follow the clearing rule above, so they survive only on the
+master outside the silent, echo-only and crosstalk states.
+
 Units Not Built Yet
 ===================
 
 The rules below bind the units that come later and are recorded here so that
 the units built now leave room for them.
 
-Timing and Lag Origin
----------------------
-
-On the master, the whole-symbol part of the phase count moves the replica
-select at the output of the replica sum, not the filter inputs, and the LMS
-regressor schedule is offset by the same count. The filter inputs and window
-streams stay at fixed lags, so a whole-symbol step changes the replica in one
-cycle without leaving stale partial sums in the transposed chains. After
-phase acquisition, the canceller reference phase is walked towards the
-current phase one code per dwell while the cancellers adapt, so that the
-interpolator covers only a few codes in steady state.
-
-In slave mode the recovered clock drives the ADC, the DAC and the block
-clock, so the echo delay is constant and the phase count stays zero. The
-elastic-buffer rule of the AFE (a wrap moves the DAC-to-echo delay by one
-symbol and drops no word) applies to the master only.
-
 Save Store and Fast Retrain
 ---------------------------
 
-Each saved set holds the PI code and its wrap count with the phase count, lag
-origin, deskew and lane map. On restore the AFE is returned to the saved
+Each saved set holds the timing state of Section 15.8 (PI code, wrap count,
+phase count, reference, lag origin and integrator) with the deskew and lane
+map. On restore the AFE is returned to the saved
 phase before adaptation starts.
 
 Training Pattern

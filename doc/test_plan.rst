@@ -87,6 +87,17 @@ set +FEXT_DB=40, the strongest coupling of the channel class. The channel
 couples FEXT with the victim pair's timing, so it arrives with the victim's
 skew.
 
+The channel samples every path at the phase the AFE gives it. At phase zero
+it uses the symbol-spaced responses above unchanged, so a run with the PI
+code at 0 gives the same samples as before the timing unit was built.
+Between symbols the far-end, FEXT and reflection pulses are evaluated from
+their continuous-time formulas, and the hybrid echo and NEXT are the
+continuous pulse plus the random return-loss and NEXT taps interpolated with
+a Hann-windowed sinc of 16 symbols. The echo and NEXT are tabulated per PI
+code and the far end per 1/1,024 symbol, each on first use. The partner
+sends on its own clock, so far-end symbols are generated as far as the
+samples reach.
+
 The channel parameters are rand fields drawn by one randomize() per channel
 on a seed derived from the test seed. A test pins a field by an inline
 constraint or by overriding the derived value before build(), and
@@ -98,8 +109,33 @@ AFE
 
 The AFE adds a per-pair ADC offset (uniform in +-3 codes), rounds to the
 nearest code and clips at -512 and 511. A clip burst overdrives one pair to a
-rail for a chosen number of conversions. The PI code output is not used,
-because the timing loop is not built and the sampling phase stays fixed.
+rail for a chosen number of conversions.
+
+The ADC samples code/128 symbol later than at code 0. The AFE reads o_pi_code
+in every strobed cycle, unwraps it (a change of more than 63 codes is taken
+the short way) and applies it to the words of the third strobed cycle after,
+the first cycle whose replica takes the split of that step. A hard reset
+returns the phase to code 0. The clocking follows CTRL.MASTER as listed
+below.
+
+==========  ==============================================================================
+Clocking    Model
+==========  ==============================================================================
+Master      The DAC and block clocks stay fixed, so the echo, NEXT and far end all move
+            with the phase. ADC words cross an elastic buffer of 8 words that holds 4
+            at phase count zero and one fewer per symbol of later phase, so a wrap
+            drops no word and moves the DAC-to-echo delay by one symbol. A fill outside
+            1 to 8 fails the test.
+Slave       The PI output clocks the ADC, the DAC and the block, so the echo and NEXT
+            stay at phase zero and the buffer stays at 4 words. The partner runs at
+            +PPM parts per million from its first training symbol, and its phase
+            moves against the code.
+==========  ==============================================================================
+
+A test can make the partner's delay follow every code step (hold_far), so
+that only the echo path moves, and can offset the far-end phase
+(+FAR_OFFSET, symbols). The symbol check follows the largest far-end tap at
+the phase of the data-mode entry.
 
 Transmitters
 ------------
@@ -342,6 +378,33 @@ mon_errors           equalizer state by CMD with a silent near end, DET_W 8: ske
                      fourth dwell (applied), and a detection abandoned by a command to the
                      DFE-export state; back-to-back reads of MON_STATUS and DESKEW around
                      the result load and the apply; again at 5G (mon_errors_5g)
+tim_step             master, loop frozen, no reference walk, weak echo (hybrid 30 dB, NEXT
+                     40 dB): in data mode one TIM_STEP up and 8 down-up pairs at fraction 1,
+                     the partner's delay held while the phase count is stepped to 63, then
+                     63 to 64 (origin 0 to 1), 64 to 65 and 16 rounds of jitter across 63 to
+                     65, zero symbol errors
+tim_wrap             master as tim_step with the reference walked one code per 8 frames: the
+                     phase count stepped up 160 codes, down 320 and up 160 with the partner's
+                     delay held, crossing the code wrap both ways with origins -2 to 1, the
+                     elastic buffer moving by at least two words, zero symbol errors
+tim_half             master at 100 m with the loop running from the equalizer state and the
+                     reference walked (16 and 8 frames), the far-end phase offset by
+                     +FAR_OFFSET (0 by default): the reference within 8 codes of the
+                     phase count after 8,000 data cycles, then the echo residual of both
+                     models against the channel's echo over 2,000 cycles, the bit-exact
+                     residual within 3 dB of the real-valued model without interpolator,
+                     zero symbol errors
+tim_slave_fast       slave, partner 100 ppm fast, loop on from cold start: lock in the
+                     equalizer state, data mode for 8,000 cycles with zero symbol errors
+tim_slave_slow       the same 100 ppm slow, with loop shifts KP 2 and KI 10
+tim_slave_5g         tim_slave_fast at 5G
+tim_slave_2g5        tim_slave_slow at 2.5G
+tim_reset            slave at 100 ppm (KP 2, KI 10) in the equalizer state: soft reset (code and
+                     configuration kept, phase and integrator cleared, a step request made
+                     in the reset taken after the flush), a TIM_CODE read whose setup phase
+                     is the first cycle after the release; hard reset with a TIM_CTRL read in
+                     the first cycle after it, every timing register at its reset value, and
+                     a new lock to data mode with zero symbol errors
 mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 and 65,536
                      by hand) at MSE_W 4, 2, 9 and 6 with MON_REF 11,115, 1, 2^20 - 1 and 0,
                      then the partner's PAM2 through the training equalizer at MSE_W 5, 11,
@@ -441,41 +504,36 @@ C18     data-mode fold of symbols beyond +-16 units                      cold_st
 Units Not Built Yet
 ===================
 
-The timing loop, save store and fast retrain are not built. Their tests are
-planned as follows.
+The save store and fast retrain are not built. Their tests are planned as
+follows.
 
 =====================  ===========================================================================
 Unit                   Planned test
 =====================  ===========================================================================
 Windows, placer        reflections on (+REFLECTIONS) beyond the dense span, window placement and
                        cancellation of each reflection, placer moves under live traffic
-Timing loop            PI code driven into the AFE sampling phase, phase steps under traffic,
-                       master and slave loop timing, elastic-buffer wrap of the AFE
 Save store, retrain    state 6 and 7 commands, restore of a saved set, retrain time
 =====================  ===========================================================================
 
 Second Review Cases
 -------------------
 
-The cases of the second design review that concern units not built yet are
-planned as the tests below. Their rules are in the functional specification,
-Section 11.
+The cases of the second design review are taken by the tests below. S4 and
+S5 concern units not built yet and are planned. The timing rules are in the
+functional specification, Timing Recovery.
 
 ======  ======================================================================================
-Case    Planned test
+Case    Test
 ======  ======================================================================================
-S1      master whose PI code settles half a UI from the crosstalk-training phase, echo
-        residual after the reference-phase walk against the real-valued model without
-        interpolator
-S2      master in data mode at phase count 64, one-code step to 65, no symbol error and no
-        replica burst across the whole-symbol change, repeated with phase jitter at 64/65
+S1      tim_half
+S2      tim_step
 S4      fast retrain from 10G to 5G after the PI code has moved by half a UI and wrapped
         since the 5G save, replica aligned before adaptation restarts
 S5      training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
         of Section 2.3 already keeps every lane 2,048 symbols apart
-S6      slave with the partner 100 ppm fast and an AFE with a finite elastic buffer, no
-        overflow over 200,000 symbols
+S6      tim_slave_fast, tim_slave_slow (the AFE checks its elastic buffer on the slave as
+        well)
 ======  ======================================================================================
 
 Readings of the Specification
@@ -549,6 +607,15 @@ Equalizer entry          a command or schedule that names the equalizer state wh
                          an entry, so the monitor counts DET_START frames again
 Restart state            the training state held in the cycle in which the MON_CTRL write
                          completes
+o_pi_code                compared with the model's code C in every cycle outside a hard reset
+PI_CODE write on a step  the code, wrap count and phase count of the dropped step are taken
+                         back; a PHASE_SAT set by it stays set, and A, I and the walk update
+TIM_STATUS W1C           a bit set in the enabled cycle of the clock whose write clears it
+                         stays set
+AFE phase delay          not given by the specifications; a code reaches the ADC words of the
+                         third strobed cycle after it first shows on o_pi_code
+Real-valued timing       the real-valued model keeps the timing registers in a bit-exact copy,
+                         sums real detector terms and takes TIM_STEP requests the same way
 =======================  ==========================================================================
 
 Running
@@ -566,7 +633,7 @@ Plusarg             Meaning
 +REFLECTIONS        number of reflections per pair
 +HYBRID_DB          hybrid rejection of every pair
 +NEXT_DB            NEXT loss of every path
-+MODE               cadence of the cadence test
++MODE               cadence of the cadence and timing tests
 +DWELL_SCALE        multiplier of the dwell times in the target runs
 +DATA_CYCLES        data-mode cycles of the cold start and target runs
 +MU_*, +DWELL_*     training settings of Section 4
@@ -579,4 +646,10 @@ Plusarg             Meaning
 +PROBE_SHADOW       window_meet reads the 24 shadow taps during the first shadow dwell
 +PROBE_SWAP         window_move reads WIN_CTRL of the pair across the swap
 +FEXT_DWELL         FEXT_CTRL written by window_move before training
++PPM                partner frequency offset of the slave tests, parts per million
++TIM_KP, +TIM_KI    loop shifts of the timing tests (6 and 16, the reset values)
++TIM_INVERT         TIM_CTRL.INVERT of the timing tests
++FAR_OFFSET         far-end phase of tim_half at phase count zero, symbols
++RAMP               codes of each ramp of tim_wrap
++MEASURE_CYCLES     cycles of the echo-residual measurement of tim_half
 ==================  =================================================================

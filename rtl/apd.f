@@ -4,6 +4,13 @@ rtl/hist/apd_hist_store.sv
 rtl/canc/apd_ffir.sv
 rtl/canc/apd_echo_bank.sv
 rtl/canc/apd_next_bank.sv
+rtl/timing/apd_interp_table.sv
+rtl/timing/apd_interp.sv
+rtl/timing/apd_mm_detect.sv
+rtl/timing/apd_timing_loop.sv
+rtl/timing/apd_phase_track.sv
+rtl/timing/apd_lms_origin.sv
+rtl/timing/apd_timing.sv
 rtl/canc/apd_replica.sv
 rtl/fext/apd_fext_bank.sv
 rtl/win/apd_shadow_err.sv
@@ -25,6 +32,7 @@ rtl/regs/apd_cadence.sv
 rtl/regs/apd_sequencer.sv
 rtl/regs/apd_regs_win.sv
 rtl/regs/apd_regs_mon.sv
+rtl/regs/apd_regs_timing.sv
 rtl/regs/apd_regfile.sv
 rtl/mon/apd_mon_log2.sv
 rtl/mon/apd_mon_mse.sv

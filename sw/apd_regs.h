@@ -346,4 +346,68 @@
 #define APD_MON_MSE_MASK                      0x000FFFFFu
 #define APD_MON_MARGIN_OFFSET(pair)           (0x344u + 8u * (uint32_t)(pair))
 
+/* =============================================================================
+ * Timing recovery
+ * ============================================================================= */
+#define APD_TIM_CTRL_OFFSET                   0x380u
+#define APD_TIM_CTRL_RESET                    0x001006F0u
+#define APD_TIM_CTRL_ENABLE_SHIFT             0u
+#define APD_TIM_CTRL_ENABLE_MASK              0x00000001u
+#define APD_TIM_CTRL_FREEZE_SHIFT             1u
+#define APD_TIM_CTRL_FREEZE_MASK              0x00000002u
+#define APD_TIM_CTRL_INVERT_SHIFT             2u
+#define APD_TIM_CTRL_INVERT_MASK              0x00000004u
+#define APD_TIM_CTRL_PAIRS_SHIFT              4u
+#define APD_TIM_CTRL_PAIRS_MASK               0x000000F0u
+#define APD_TIM_CTRL_KP_SHIFT                 8u
+#define APD_TIM_CTRL_KP_MASK                  0x00001F00u
+#define APD_TIM_CTRL_KI_SHIFT                 16u
+#define APD_TIM_CTRL_KI_MASK                  0x001F0000u
+
+/* reference walk dwell in frames, 0 stops the walk */
+#define APD_TIM_WALK_OFFSET                   0x384u
+#define APD_TIM_WALK_RESET                    0x01000010u
+#define APD_TIM_WALK_TRAIN_SHIFT              0u
+#define APD_TIM_WALK_TRAIN_MASK               0x0000FFFFu
+#define APD_TIM_WALK_DATA_SHIFT               16u
+#define APD_TIM_WALK_DATA_MASK                0xFFFF0000u
+
+/* one-code step request, reads the pending request */
+#define APD_TIM_STEP_OFFSET                   0x388u
+#define APD_TIM_STEP_RESET                    0x00000000u
+#define APD_TIM_STEP_UP_SHIFT                 0u
+#define APD_TIM_STEP_UP_MASK                  0x00000001u
+#define APD_TIM_STEP_DOWN_SHIFT               1u
+#define APD_TIM_STEP_DOWN_MASK                0x00000002u
+
+/* live values, two's complement fields */
+#define APD_TIM_CODE_OFFSET                   0x38Cu
+#define APD_TIM_CODE_CODE_SHIFT               0u
+#define APD_TIM_CODE_CODE_MASK                0x0000007Fu
+#define APD_TIM_CODE_WRAP_SHIFT               8u
+#define APD_TIM_CODE_WRAP_MASK                0x0000FF00u
+
+#define APD_TIM_PHASE_OFFSET                  0x390u
+#define APD_TIM_PHASE_PHASE_SHIFT             0u
+#define APD_TIM_PHASE_PHASE_MASK              0x0000FFFFu
+#define APD_TIM_PHASE_REF_SHIFT               16u
+#define APD_TIM_PHASE_REF_MASK                0xFFFF0000u
+
+#define APD_TIM_SPLIT_OFFSET                  0x394u
+#define APD_TIM_SPLIT_ORIGIN_SHIFT            0u
+#define APD_TIM_SPLIT_ORIGIN_MASK             0x0000000Fu
+#define APD_TIM_SPLIT_FRACTION_SHIFT          8u
+#define APD_TIM_SPLIT_FRACTION_MASK           0x00007F00u
+
+/* integrator in 2^-16 code per frame, sign-extended */
+#define APD_TIM_INTEG_OFFSET                  0x398u
+#define APD_TIM_INTEG_MASK                    0x00FFFFFFu
+
+#define APD_TIM_STATUS_OFFSET                 0x39Cu
+#define APD_TIM_STATUS_RESET                  0x00000000u
+#define APD_TIM_STATUS_RANGE_SHIFT            0u
+#define APD_TIM_STATUS_RANGE_MASK             0x00000001u
+#define APD_TIM_STATUS_PHASE_SAT_SHIFT        1u
+#define APD_TIM_STATUS_PHASE_SAT_MASK         0x00000002u
+
 #endif /* APD_REGS_H */

@@ -14,6 +14,10 @@ class apd_channel;
   localparam int  SKEW_MAX        = 2 * DESKEW_MAX;
   // round-trip cable length per symbol of echo lag at 800 MBd
   localparam real METRES_PER_LAG  = 0.25;
+  localparam int  PI_CODES        = 128;
+  localparam int  FINE_STEPS      = 1024;
+  localparam int  FINE_PER_CODE   = FINE_STEPS / PI_CODES;
+  localparam int  SINC_HALF       = 8;
 
   // ===========================================================================
   // Random parameters, one randomize() per channel
@@ -209,11 +213,53 @@ class apd_channel;
   real    far_pga;
 
   // ===========================================================================
+  // Shapes behind the responses, kept for sampling between symbols
+  // ===========================================================================
+  protected real    far_gain;
+  protected real    far_peak;
+  protected real    far_tau;
+  protected real    fext_gain;
+  protected real    echo_amp          [NUM_PAIRS];
+  protected real    echo_tau          [NUM_PAIRS];
+  protected real    echo_offset       [NUM_PAIRS];
+  protected real    echo_main         [NUM_PAIRS];
+  protected real    echo_ripple       [NUM_PAIRS][];
+  protected real    next_amp          [NUM_PAIRS][NUM_PAIRS];
+  protected real    next_tau          [NUM_PAIRS][NUM_PAIRS];
+  protected real    next_offset       [NUM_PAIRS][NUM_PAIRS];
+  protected real    next_main         [NUM_PAIRS][NUM_PAIRS];
+  protected real    next_ripple       [NUM_PAIRS][NUM_PAIRS][];
+  protected int     shape_first_lag   [NUM_PAIRS][$];
+  protected real    shape_level       [NUM_PAIRS][$];
+  protected real    shape_tau         [NUM_PAIRS][$];
+  protected real    shape_peak        [NUM_PAIRS][$];
+
+  // responses at a fractional phase, built on first use
+  protected bit     far_row_built     [FINE_STEPS];
+  protected real    far_row           [FINE_STEPS][FAR_LEN + 1];
+  protected bit     code_built        [PI_CODES];
+  protected real    echo_code         [PI_CODES][NUM_PAIRS][];
+  protected real    next_code         [PI_CODES][NUM_PAIRS][NUM_PAIRS][];
+  protected int     reflection_code_lag [PI_CODES][NUM_PAIRS][$];
+  protected real    reflection_code_amp [PI_CODES][NUM_PAIRS][$];
+
+  // ===========================================================================
+  // Sampling phase of the coming cycle
+  // ===========================================================================
+  // The echo phase counts PI codes from the phase the responses were built
+  // at, unwrapped (128 codes per symbol). The far-end phase is in steps of
+  // 1/FINE_STEPS symbol per lane, unwrapped.
+  int     echo_phase_codes;
+  longint far_phase_fine    [LANES];
+
+  // ===========================================================================
   // Histories
   // ===========================================================================
   protected int  dac_hist [NUM_PAIRS][HIST];
   protected real far_hist [NUM_PAIRS][HIST];
+  real           echo_part [NUM_PAIRS][HIST];   // echo, NEXT and reflections
   protected longint now;
+  protected longint far_next;
 
   // The owner calls randomize() after new(). Inside the constructor Verilator
   // returns success without solving, and every field stays zero.
@@ -235,7 +281,10 @@ class apd_channel;
     end
     use_skew(1'b0);
     use_strongest(1'b0);
-    now = 0;
+    now      = 0;
+    far_next = 0;
+    echo_phase_codes = 0;
+    foreach (far_phase_fine[l]) far_phase_fine[l] = 0;
   endfunction
 
   function void post_randomize();
@@ -310,6 +359,9 @@ class apd_channel;
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int k = 0; k < FAR_LEN; k++)
         far_response[p][k] = far_pga * flat * pulse(peak + real'(k - FAR_PRE), tau1, 0.3);
+    far_gain = far_pga * flat;
+    far_peak = peak;
+    far_tau  = tau1;
 
     // hybrid echo and cable return loss
     scale_echo = real'(echo_taps) / real'(ECHO_TAPS_FULL);
@@ -319,19 +371,25 @@ class apd_channel;
       real phase;
       real main_peak;
       echo_response[p] = new[echo_taps];
+      echo_ripple[p]   = new[echo_taps];
       amp   = ECHO_REF * $pow(10.0, -hybrid_rejection_db[p] / 20.0);
       tau_h = real'(echo_tau_milli[p]) / 1000.0;
       phase = real'(echo_phase_milli[p]) / 1000.0;
       main_peak = pulse(pulse_peak(tau_h, 0.3), tau_h, 0.3);
+      echo_amp[p]    = amp;
+      echo_tau[p]    = tau_h;
+      echo_offset[p] = phase;
+      echo_main[p]   = main_peak;
       for (int j = 0; j < echo_taps; j++) begin
         real value;
-        value = pulse(real'(j) + phase, tau_h, 0.3) / main_peak
-              - 0.35 * pulse(real'(j) + phase - 2.0, 1.2, 0.4) / main_peak;
-        value = amp * value;
+        real ripple;
+        value  = echo_shape(p, real'(j));
+        ripple = 0.0;
         if (j >= 4)
-          value += return_loss_level * 0.6 * shape_rng.gauss()
+          ripple = return_loss_level * 0.6 * shape_rng.gauss()
                    * $exp(-real'(j - 4) / (40.0 * scale_echo));
-        echo_response[p][j] = value;
+        echo_ripple[p][j]    = ripple;
+        echo_response[p][j]  = value + ripple;
       end
     end
 
@@ -344,23 +402,35 @@ class apd_channel;
         real phase;
         real main_peak;
         next_response[q][p] = new[next_taps];
+        next_ripple[q][p]   = new[next_taps];
+        next_amp[q][p]      = 0.0;
         if (q == p) begin
-          foreach (next_response[q][p][j]) next_response[q][p][j] = 0.0;
+          foreach (next_response[q][p][j]) begin
+            next_response[q][p][j] = 0.0;
+            next_ripple[q][p][j]   = 0.0;
+          end
           continue;
         end
         amp   = NEXT_REF * $pow(10.0, -next_loss_db[q][p] / 20.0);
         tau_n = real'(next_tau_milli[q][p]) / 1000.0;
         phase = real'(next_phase_milli[q][p]) / 1000.0;
         main_peak = pulse(pulse_peak(tau_n, 0.3), tau_n, 0.3);
+        next_amp[q][p]    = amp;
+        next_tau[q][p]    = tau_n;
+        next_offset[q][p] = phase;
+        next_main[q][p]   = main_peak;
         for (int j = 0; j < next_taps; j++) begin
           real value;
-          value = amp * pulse(real'(j) + phase, tau_n, 0.3) / main_peak;
-          value += amp * 0.15 * shape_rng.gauss() * $exp(-real'(j) / (12.0 * scale_next));
-          next_response[q][p][j] = value;
+          real ripple;
+          value  = next_shape(q, p, real'(j));
+          ripple = amp * 0.15 * shape_rng.gauss() * $exp(-real'(j) / (12.0 * scale_next));
+          next_ripple[q][p][j]   = ripple;
+          next_response[q][p][j] = value + ripple;
         end
       end
 
     // FEXT, partner pair q into pair p, off when fext_loss_db is zero
+    fext_gain = $pow(10.0, -fext_loss_db / 20.0);
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int q = 0; q < NUM_PAIRS; q++)
         for (int k = 0; k < FAR_LEN; k++) begin
@@ -375,6 +445,10 @@ class apd_channel;
       int count;
       reflection_lag[p].delete();
       reflection_amp[p].delete();
+      shape_first_lag[p].delete();
+      shape_level[p].delete();
+      shape_tau[p].delete();
+      shape_peak[p].delete();
       count = (reflection_count < 0) ? int'(reflections[p]) : reflection_count;
       if (count > MAX_REFLECTIONS) count = MAX_REFLECTIONS;
       for (int r = 0; r < count; r++)
@@ -383,6 +457,8 @@ class apd_channel;
     end
     foreach (placed_pair[i])
       insert_reflection(placed_pair[i], placed_lag[i], placed_db[i], placed_negative[i]);
+    foreach (far_row_built[i]) far_row_built[i] = 1'b0;
+    foreach (code_built[c]) code_built[c] = 1'b0;
     built = 1'b1;
   endfunction
 
@@ -406,11 +482,23 @@ class apd_channel;
 
   protected function void insert_reflection(int pair, int lag, real below_ref_db, bit negative);
     real taps [REFLECTION_TAPS];
+    real tau_r;
+    real peak;
     reflection_shape(lag, below_ref_db, negative, taps);
     for (int k = 0; k < REFLECTION_TAPS; k++) begin
       reflection_lag[pair].push_back(lag + k - REFLECTION_PRE);
       reflection_amp[pair].push_back(taps[k]);
     end
+
+    // shape for fractional phases
+    tau_r = cable_tau(METRES_PER_LAG * real'(lag));
+    peak  = pulse_peak(tau_r, 0.3);
+    shape_first_lag[pair].push_back(lag - REFLECTION_PRE);
+    shape_level[pair].push_back((negative ? -ECHO_REF : ECHO_REF) * $pow(10.0, -below_ref_db / 20.0)
+                                / pulse(peak, tau_r, 0.3));
+    shape_tau[pair].push_back(tau_r);
+    shape_peak[pair].push_back(peak - real'(REFLECTION_PRE));
+    foreach (code_built[c]) code_built[c] = 1'b0;
   endfunction
 
   // Reflection with its peak at a lag (canceller lag, symbols) and a level in
@@ -436,7 +524,127 @@ class apd_channel;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       reflection_lag[p].delete();
       reflection_amp[p].delete();
+      shape_first_lag[p].delete();
+      shape_level[p].delete();
+      shape_tau[p].delete();
+      shape_peak[p].delete();
     end
+    foreach (code_built[c]) code_built[c] = 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Responses between the symbol instants
+  // ===========================================================================
+  function real echo_shape(int p, real x);
+    return echo_amp[p] * (pulse(x + echo_offset[p], echo_tau[p], 0.3) / echo_main[p]
+                          - 0.35 * pulse(x + echo_offset[p] - 2.0, 1.2, 0.4) / echo_main[p]);
+  endfunction
+
+  function real next_shape(int q, int p, real x);
+    return next_amp[q][p] * pulse(x + next_offset[q][p], next_tau[q][p], 0.3) / next_main[q][p];
+  endfunction
+
+  // Hann-windowed sinc, the band-limited kernel for the random ripple taps
+  static function real kernel(real d);
+    real arg;
+    if (d >= real'(SINC_HALF) || d <= -real'(SINC_HALF)) return 0.0;
+    if (d == 0.0) return 1.0;
+    arg = 3.14159265358979 * d;
+    return $sin(arg) / arg * (0.5 + 0.5 * $cos(arg / real'(SINC_HALF)));
+  endfunction
+
+  static function real interpolate(real taps [], real x);
+    real sum;
+    int  first;
+    sum   = 0.0;
+    first = int'($floor(x)) - SINC_HALF + 1;
+    for (int m = first; m < first + 2 * SINC_HALF; m++)
+      if (m >= 0 && m < taps.size()) sum += taps[m] * kernel(x - real'(m));
+    return sum;
+  endfunction
+
+  // far-end taps 0 to FAR_LEN at a fraction of a symbol later
+  protected function void build_far_row(int step);
+    real fraction;
+    fraction = real'(step) / real'(FINE_STEPS);
+    for (int k = 0; k <= FAR_LEN; k++)
+      far_row[step][k] = far_gain * pulse(far_peak + real'(k - FAR_PRE) + fraction, far_tau, 0.3);
+    far_row_built[step] = 1'b1;
+  endfunction
+
+  // Echo, NEXT and reflections at code c of one symbol. The echo and NEXT
+  // rows hold taps -1 to taps-1, so the row at code 127 runs into the row at
+  // code 0 of the next symbol without a jump.
+  protected function void build_code(int c);
+    real fraction;
+    fraction = real'(c) / real'(PI_CODES);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      echo_code[c][p] = new[echo_taps + 1];
+      for (int j = -1; j < echo_taps; j++)
+        echo_code[c][p][j + 1] = echo_shape(p, real'(j) + fraction)
+                                 + interpolate(echo_ripple[p], real'(j) + fraction);
+      for (int q = 0; q < NUM_PAIRS; q++) begin
+        next_code[c][q][p] = new[next_taps + 1];
+        for (int j = -1; j < next_taps; j++)
+          next_code[c][q][p][j + 1] = (q == p) ? 0.0
+                                      : next_shape(q, p, real'(j) + fraction)
+                                        + interpolate(next_ripple[q][p], real'(j) + fraction);
+      end
+      reflection_code_lag[c][p].delete();
+      reflection_code_amp[c][p].delete();
+      foreach (shape_first_lag[p][r])
+        for (int k = -1; k < REFLECTION_TAPS; k++) begin
+          reflection_code_lag[c][p].push_back(shape_first_lag[p][r] + k);
+          reflection_code_amp[c][p].push_back(shape_level[p][r]
+                                              * pulse(shape_peak[p][r] + real'(k) + fraction,
+                                                      shape_tau[p][r], 0.3));
+        end
+    end
+    code_built[c] = 1'b1;
+  endfunction
+
+  // echo tap j of a pair with the samples taken code/128 symbol late
+  function real echo_at(int p, int code, int j);
+    int c;
+    c = code & (PI_CODES - 1);
+    j += code >>> $clog2(PI_CODES);
+    if (c == 0) return (j >= 0 && j < echo_taps) ? echo_response[p][j] : 0.0;
+    if (!code_built[c]) build_code(c);
+    return (j >= -1 && j < echo_taps) ? echo_code[c][p][j + 1] : 0.0;
+  endfunction
+
+  // far-end tap k with the samples taken step/FINE_STEPS symbol late
+  function real far_at(int step, int k);
+    int s;
+    s = step & (FINE_STEPS - 1);
+    k += step >>> $clog2(FINE_STEPS);
+    if (s == 0) return (k >= 0 && k < FAR_LEN) ? far_response[0][k] : 0.0;
+    if (!far_row_built[s]) build_far_row(s);
+    return (k >= 0 && k <= FAR_LEN) ? far_row[s][k] : 0.0;
+  endfunction
+
+  // ===========================================================================
+  // Far-end symbols on the partner's own clock
+  // ===========================================================================
+  // newest partner symbol the coming cycle samples
+  function longint far_needed();
+    longint newest;
+    newest = -1;
+    for (int l = 0; l < LANES; l++) begin
+      longint reach;
+      reach = now + l + (far_phase_fine[l] >>> $clog2(FINE_STEPS));
+      if (reach > newest) newest = reach;
+    end
+    return newest;
+  endfunction
+
+  function longint far_time();
+    return far_next;
+  endfunction
+
+  function void push_far(real far_tx [NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) far_hist[p][far_next & HIST_MASK] = far_tx[p];
+    far_next++;
   endfunction
 
   // ===========================================================================
@@ -445,54 +653,116 @@ class apd_channel;
   function void step(input int dac [NUM_PAIRS][LANES], input real far_tx [NUM_PAIRS][LANES],
                      output real analog [NUM_PAIRS][LANES]);
     for (int l = 0; l < LANES; l++) begin
+      real symbol [NUM_PAIRS];
+      for (int p = 0; p < NUM_PAIRS; p++) symbol[p] = far_tx[p][l];
+      push_far(symbol);
+    end
+    sample(dac, analog);
+  endfunction
+
+  // samples of the coming cycle from the far-end symbols pushed so far
+  function void sample(input int dac [NUM_PAIRS][LANES], output real analog [NUM_PAIRS][LANES]);
+    int echo_shift;
+    int echo_c;
+    echo_shift = echo_phase_codes >>> $clog2(PI_CODES);
+    echo_c     = echo_phase_codes & (PI_CODES - 1);
+    if (echo_c != 0 && !code_built[echo_c]) build_code(echo_c);
+
+    for (int l = 0; l < LANES; l++) begin
       longint n;
-      n = now + l;
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        dac_hist[p][n & HIST_MASK] = dac[p][l];
-        far_hist[p][n & HIST_MASK] = far_tx[p][l];
-      end
+      longint far_n;
+      int     far_step;
+      n        = now + l;
+      far_n    = n + (far_phase_fine[l] >>> $clog2(FINE_STEPS));
+      far_step = int'(far_phase_fine[l] & (FINE_STEPS - 1));
+      if (far_n >= far_next)
+        $fatal(1, "FAIL channel: far-end symbol %0d sampled before it was sent", far_n);
+      if (far_step != 0 && !far_row_built[far_step]) build_far_row(far_step);
+      for (int p = 0; p < NUM_PAIRS; p++) dac_hist[p][n & HIST_MASK] = dac[p][l];
 
       for (int p = 0; p < NUM_PAIRS; p++) begin
-        real sum;
-        int  source;
+        real    sum;
+        real    far_sum;
+        int     source;
+        longint echo_n;
         sum    = 0.0;
         source = pair_source[p];
+        echo_n = n + echo_shift - loop_latency;
 
         // far-end signal and FEXT
-        for (int k = 0; k < FAR_LEN; k++) begin
-          longint m;
-          m = n - k - skew[p];
-          if (m < 0) break;
-          sum += far_response[p][k] * far_hist[source][m & HIST_MASK];
-          if (fext_loss_db > 0.0)
-            for (int q = 0; q < NUM_PAIRS; q++)
-              if (q != source)
-                sum += fext_response[q][p][k] * far_hist[q][m & HIST_MASK];
-        end
-        if (invert[p]) sum = -sum;
-
-        // echo, NEXT and reflections behind the AFE loop latency
-        for (int j = 0; j < echo_taps; j++) begin
-          longint m;
-          m = n - loop_latency - j;
-          if (m < 0) break;
-          sum += echo_response[p][j] * real'(dac_hist[p][m & HIST_MASK]);
-        end
-        for (int q = 0; q < NUM_PAIRS; q++) begin
-          if (q == p) continue;
-          for (int j = 0; j < next_taps; j++) begin
+        if (far_step == 0) begin
+          for (int k = 0; k < FAR_LEN; k++) begin
             longint m;
-            m = n - loop_latency - j;
+            m = far_n - k - skew[p];
             if (m < 0) break;
-            sum += next_response[q][p][j] * real'(dac_hist[q][m & HIST_MASK]);
+            sum += far_response[p][k] * far_hist[source][m & HIST_MASK];
+            if (fext_loss_db > 0.0)
+              for (int q = 0; q < NUM_PAIRS; q++)
+                if (q != source)
+                  sum += fext_response[q][p][k] * far_hist[q][m & HIST_MASK];
+          end
+        end else begin
+          for (int k = 0; k <= FAR_LEN; k++) begin
+            longint m;
+            m = far_n - k - skew[p];
+            if (m < 0) break;
+            sum += far_row[far_step][k] * far_hist[source][m & HIST_MASK];
+            if (fext_loss_db > 0.0 && k > 0)
+              for (int q = 0; q < NUM_PAIRS; q++)
+                if (q != source)
+                  sum += fext_gain * (far_row[far_step][k] - far_row[far_step][k-1])
+                         * far_hist[q][m & HIST_MASK];
           end
         end
-        foreach (reflection_lag[p][r]) begin
-          longint m;
-          m = n - loop_latency - reflection_lag[p][r];
-          if (m >= 0) sum += reflection_amp[p][r] * real'(dac_hist[p][m & HIST_MASK]);
+        if (invert[p]) sum = -sum;
+        far_sum = sum;
+
+        // echo, NEXT and reflections behind the AFE loop latency
+        if (echo_c == 0) begin
+          for (int j = 0; j < echo_taps; j++) begin
+            longint m;
+            m = echo_n - j;
+            if (m < 0) break;
+            sum += echo_response[p][j] * real'(dac_hist[p][m & HIST_MASK]);
+          end
+          for (int q = 0; q < NUM_PAIRS; q++) begin
+            if (q == p) continue;
+            for (int j = 0; j < next_taps; j++) begin
+              longint m;
+              m = echo_n - j;
+              if (m < 0) break;
+              sum += next_response[q][p][j] * real'(dac_hist[q][m & HIST_MASK]);
+            end
+          end
+          foreach (reflection_lag[p][r]) begin
+            longint m;
+            m = echo_n - reflection_lag[p][r];
+            if (m >= 0) sum += reflection_amp[p][r] * real'(dac_hist[p][m & HIST_MASK]);
+          end
+        end else begin
+          for (int j = -1; j < echo_taps; j++) begin
+            longint m;
+            m = echo_n - j;
+            if (m < 0) break;
+            sum += echo_code[echo_c][p][j + 1] * real'(dac_hist[p][m & HIST_MASK]);
+          end
+          for (int q = 0; q < NUM_PAIRS; q++) begin
+            if (q == p) continue;
+            for (int j = -1; j < next_taps; j++) begin
+              longint m;
+              m = echo_n - j;
+              if (m < 0) break;
+              sum += next_code[echo_c][q][p][j + 1] * real'(dac_hist[q][m & HIST_MASK]);
+            end
+          end
+          foreach (reflection_code_lag[echo_c][p][r]) begin
+            longint m;
+            m = echo_n - reflection_code_lag[echo_c][p][r];
+            if (m >= 0) sum += reflection_code_amp[echo_c][p][r] * real'(dac_hist[p][m & HIST_MASK]);
+          end
         end
 
+        echo_part[p][n & HIST_MASK] = sum - far_sum;
         analog[p][l] = sum + noise_rms * noise_rng.gauss();
       end
     end

@@ -69,6 +69,7 @@ class apd_env;
   longint         partner_data_time;
   longint         reset_release_cycle;
   bit             adc_override;
+  int             far_slip;         // partner symbols the decisions run ahead by
   int             adc_forced     [NUM_PAIRS][LANES];
 
   function new(string test_name, longint seed, int echo_taps, int next_taps, bit use_real);
@@ -104,6 +105,7 @@ class apd_env;
     word_time = 0;
     partner_data_time = -1;
     adc_override      = 1'b0;
+    far_slip          = 0;
     foreach (adc_forced[p, l]) adc_forced[p][l] = 0;
   endfunction
 
@@ -165,6 +167,18 @@ class apd_env;
     if (out_strobe) begin
       strobe_count++;
       last_strobe_cycle = cycle;
+    end
+
+    // PI code against the model, sampling phase from it
+    afe.slave = !sb.model.master;
+    if (!rst_n) begin
+      afe.restart_clock();
+    end else begin
+      if (out_pi_code != sb.model.pi_code_out())
+        sb.fail(cycle, "o_pi_code", $sformatf("%0d", sb.model.pi_code_out()), $sformatf("%0d", out_pi_code));
+      if (out_strobe && !afe.clock_code(out_pi_code))
+        sb.fail(cycle, "AFE elastic buffer fill", $sformatf("1 to %0d words", afe.ELASTIC_DEPTH),
+                $sformatf("%0d words at phase count %0d", afe.elastic_fill, afe.phase_codes));
     end
 
     if (!rst_n) begin
@@ -289,16 +303,23 @@ class apd_env;
   // Stimulus
   // ===========================================================================
   function void next_words();
-    real far_tx [NUM_PAIRS][LANES];
     real analog [NUM_PAIRS][LANES];
     word_time = channel.symbol_time();
-    if (partner_data_time >= 0 && word_time >= partner_data_time && partner.mode != TX_DATA) begin
+    afe.place_samples(channel, word_time);
+    if (partner_data_time >= 0 && channel.far_time() >= partner_data_time && partner.mode != TX_DATA) begin
       partner.mode       = TX_DATA;
-      partner.data_start = word_time;
+      partner.data_start = channel.far_time();
     end
     near_tx.next(word_time, dac);
-    partner.next(word_time, far_tx);
-    channel.step(dac, far_tx, analog);
+    if (partner.mode != TX_OFF && afe.ppm_origin < 0) afe.ppm_origin = word_time;
+
+    // the partner sends on its own clock, as far as the samples reach
+    while (channel.far_time() <= channel.far_needed()) begin
+      real symbol [NUM_PAIRS];
+      partner.next_symbol(channel.far_time(), symbol);
+      channel.push_far(symbol);
+    end
+    channel.sample(dac, analog);
     afe.convert(analog, adc);
     if (adc_override) begin
       adc = adc_forced;
@@ -307,6 +328,23 @@ class apd_env;
         meter.arm_probe(cycle + 1);
       end
     end
+  endfunction
+
+  // decisions follow the largest far-end tap at the present phase
+  function void update_far_slip();
+    int  cursor;
+    real best;
+    cursor = 0;
+    best   = 0.0;
+    for (int d = -64; d < 64; d++) begin
+      real value;
+      value = channel.far_at(int'(channel.far_phase_fine[0]), d);
+      if (value > best) begin
+        best   = value;
+        cursor = d;
+      end
+    end
+    far_slip = FAR_PRE - cursor;
   endfunction
 
   // local PAM2 from the echo-only state, far-end PAM2 from the equalizer state

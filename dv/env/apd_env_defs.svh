@@ -29,6 +29,14 @@ localparam int unsigned REG_OFFSET       = 32'h0B0;
 localparam int unsigned REG_COEF_ADDR    = 32'h0C0;
 localparam int unsigned REG_COEF_DATA    = 32'h0C4;
 localparam int unsigned REG_DFE_TAP      = 32'h100;
+localparam int unsigned REG_TIM_CTRL     = 32'h380;
+localparam int unsigned REG_TIM_WALK     = 32'h384;
+localparam int unsigned REG_TIM_STEP     = 32'h388;
+localparam int unsigned REG_TIM_CODE     = 32'h38C;
+localparam int unsigned REG_TIM_PHASE    = 32'h390;
+localparam int unsigned REG_TIM_SPLIT    = 32'h394;
+localparam int unsigned REG_TIM_INTEG    = 32'h398;
+localparam int unsigned REG_TIM_STATUS   = 32'h39C;
 
 localparam int unsigned ID_VALUE         = 32'h4150_0100;
 
@@ -40,6 +48,17 @@ localparam int unsigned SCHED_ARMED      = 32'h8000_0000;
 localparam int          STATUS_SAT_LSB   = 8;
 localparam int unsigned STATUS_CMD_ERR   = 32'h0001_0000;
 localparam int unsigned STATE_FLUSH      = 32'h0000_0100;
+localparam int unsigned CTRL_MASTER      = 32'h0000_0010;
+localparam int unsigned TIM_ENABLE       = 32'h0000_0001;
+localparam int unsigned TIM_FREEZE       = 32'h0000_0002;
+localparam int unsigned TIM_INVERT       = 32'h0000_0004;
+localparam int unsigned TIM_PAIRS_ALL    = 32'h0000_00F0;
+localparam int          TIM_KP_LSB       = 8;
+localparam int          TIM_KI_LSB       = 16;
+localparam int unsigned TIM_CTRL_RESET_VALUE = 32'h0010_06F0;
+localparam int unsigned TIM_WALK_RESET_VALUE = 32'h0100_0010;
+localparam int unsigned TIM_STEP_UP      = 32'h0000_0001;
+localparam int unsigned TIM_STEP_DOWN    = 32'h0000_0002;
 
 // access kinds of the register table
 typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_COEF, ACC_NONE} reg_access_e;

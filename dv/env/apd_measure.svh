@@ -109,7 +109,7 @@ class apd_measure;
         if (data_mode && n >= 0 && env.partner.mode == TX_DATA) begin
           longint sent_time;
           int     sent;
-          sent_time = n + env.time_at_e0 - FAR_PRE - env.channel.skew[pair];
+          sent_time = n + env.time_at_e0 - FAR_PRE - env.channel.skew[pair] + env.far_slip;
           sent      = env.partner.data_symbol(env.channel.pair_source[pair], sent_time);
           if (sent != 99 && sent_time >= env.partner.data_start + DATA_GUARD_SYMBOLS) begin
             symbols[pair]++;

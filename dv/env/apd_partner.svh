@@ -47,35 +47,40 @@ class apd_partner;
   // symbols of one cycle; time is the symbol time of lane 0
   function void next(longint time_now, output real tx [NUM_PAIRS][LANES]);
     for (int l = 0; l < LANES; l++) begin
-      longint t;
-      t = time_now + l;
-      if (mode == TX_DATA && batch_taken == BATCH) begin
-        if (!randomize()) $fatal(1, "FAIL partner: randomize() refused");
-        batch_taken = 0;
-      end
-      for (int p = 0; p < NUM_PAIRS; p++) begin
-        real value;
-        case (mode)
-          TX_PAM2: value = PAM2_UNITS * prbs.level(t + PRBS_LANE_STEP * p);
-          TX_DATA: begin
-            int  symbol;
-            real feedback;
-            symbol   = 2 * int'(symbol_index[batch_taken][p]) - PAM16_MAX;
-            feedback = 0.0;
-            for (int k = 0; k < DFE_TAPS; k++)
-              feedback += real'(thp_taps[p][k]) / DFE_TAP_SCALE * sent[p][k];
-            value = modulo(real'(symbol) - feedback);
-            data_log[p][t & LOG_MASK] = symbol;
-            data_log_time[t & LOG_MASK] = t;
-          end
-          default: value = 0.0;
-        endcase
-        for (int k = DFE_TAPS - 1; k > 0; k--) sent[p][k] = sent[p][k-1];
-        sent[p][0] = value;
-        tx[p][l]   = value;
-      end
-      if (mode == TX_DATA) batch_taken++;
+      real symbol [NUM_PAIRS];
+      next_symbol(time_now + l, symbol);
+      for (int p = 0; p < NUM_PAIRS; p++) tx[p][l] = symbol[p];
     end
+  endfunction
+
+  // one symbol per pair at partner symbol time t
+  function void next_symbol(longint t, output real tx [NUM_PAIRS]);
+    if (mode == TX_DATA && batch_taken == BATCH) begin
+      if (!randomize()) $fatal(1, "FAIL partner: randomize() refused");
+      batch_taken = 0;
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real value;
+      case (mode)
+        TX_PAM2: value = PAM2_UNITS * prbs.level(t + PRBS_LANE_STEP * p);
+        TX_DATA: begin
+          int  symbol;
+          real feedback;
+          symbol   = 2 * int'(symbol_index[batch_taken][p]) - PAM16_MAX;
+          feedback = 0.0;
+          for (int k = 0; k < DFE_TAPS; k++)
+            feedback += real'(thp_taps[p][k]) / DFE_TAP_SCALE * sent[p][k];
+          value = modulo(real'(symbol) - feedback);
+          data_log[p][t & LOG_MASK] = symbol;
+          data_log_time[t & LOG_MASK] = t;
+        end
+        default: value = 0.0;
+      endcase
+      for (int k = DFE_TAPS - 1; k > 0; k--) sent[p][k] = sent[p][k-1];
+      sent[p][0] = value;
+      tx[p]      = value;
+    end
+    if (mode == TX_DATA) batch_taken++;
   endfunction
 
   // data symbol sent at time t on pair p, or a value outside PAM16 when unknown

@@ -140,6 +140,14 @@ class apd_regmap;
       add(mon_mse_reg(p),    ACC_RO, 32'h0,       32'h0,        1);
       add(mon_margin_reg(p), ACC_RO, 32'h0,       32'h0,        1);
     end
+    add(REG_TIM_CTRL,     ACC_RW,   32'h001F_1FF7, TIM_CTRL_RESET_VALUE, 1);
+    add(REG_TIM_WALK,     ACC_RW,   32'hFFFF_FFFF, TIM_WALK_RESET_VALUE, 1);
+    add(REG_TIM_STEP,     ACC_RW,   32'h0000_0003, 32'h0,        1);
+    add(REG_TIM_CODE,     ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_TIM_PHASE,    ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_TIM_SPLIT,    ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_TIM_INTEG,    ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_TIM_STATUS,   ACC_W1C,  32'h0000_0003, 32'h0,        1);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int w = 0; w < WIN_ENGINES; w++)
         add(win_lag_reg(p, w), ACC_RW, 32'h0000_03FF, 32'(WIN_LAG_RESET[w]), 1);

@@ -19,7 +19,7 @@ class apd_test;
     this.seed      = seed;
     this.echo_taps = echo_taps;
     this.next_taps = next_taps;
-    env = new(test_name, seed, echo_taps, next_taps, test_name == "accuracy");
+    env = new(test_name, seed, echo_taps, next_taps, test_name == "accuracy" || test_name == "tim_half");
     env.hard_reset(RESET_CYCLES);
   endfunction
 
@@ -64,6 +64,11 @@ class apd_test;
       "mon_skew_swap":     test_mon_skew_swap();
       "mon_errors":        test_mon_errors();
       "mon_mse":           test_mon_mse();
+      "tim_step":          test_tim_step();
+      "tim_wrap":          test_tim_wrap();
+      "tim_half":          test_tim_half();
+      "tim_slave":         test_tim_slave();
+      "tim_reset":         test_tim_reset();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -482,6 +487,8 @@ class apd_test;
         if (desc.addr == REG_PLACER_CTRL) wdata &= ~PLACER_ENABLE;
         if (desc.addr == REG_WIN_CMD)     wdata &= ~WIN_CMD_GO;
         if (is_win_lag_reg(desc.addr))    continue;
+        // a step request clears when taken, so it has no plain readback
+        if (desc.addr == REG_TIM_STEP)    continue;
         byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
         // read-only fields of a read-write register keep their value
         expected  = (((shadow[desc.addr] & ~byte_mask) | (wdata & byte_mask)) & desc.mask) |
@@ -2387,5 +2394,301 @@ class apd_test;
     mon_read_all(11, 300, 1'b0);
     mon_read_all(7, 32'hF_FFFF, 1'b0);
     mon_read_all(8, 11115, 1'b0);
+  endtask
+  // ===========================================================================
+  // Timing recovery
+  // ===========================================================================
+  localparam int TIM_KP_DEFAULT     = 6;
+  localparam int TIM_KI_DEFAULT     = 16;
+  localparam int TIM_WALK_TRAIN     = 16;
+  localparam int TIM_WALK_DATA      = 8;
+  localparam int TIM_STEP_LIMIT     = 64;
+  localparam int TIM_SETTLE_CYCLES  = 2000;
+  localparam int TIM_LOCK_TOLERANCE = 8;
+  localparam real TIM_ECHO_MARGIN_DB = 3.0;
+
+  function int mode_plusarg();
+    return plusarg_int("MODE", 0);
+  endfunction
+
+  function int unsigned tim_ctrl_word(bit enable, bit freeze);
+    return (enable ? TIM_ENABLE : 0) | (freeze ? TIM_FREEZE : 0) |
+           (plusarg_int("TIM_INVERT", 0) ? TIM_INVERT : 0) | TIM_PAIRS_ALL |
+           (plusarg_int("TIM_KP", TIM_KP_DEFAULT) << TIM_KP_LSB) |
+           (plusarg_int("TIM_KI", TIM_KI_DEFAULT) << TIM_KI_LSB);
+  endfunction
+
+  task tim_setup(bit master, bit enable, bit freeze, int walk_train, int walk_data);
+    write_reg(REG_CTRL, (master ? CTRL_MASTER : 0) | (mode_plusarg() << CTRL_MODE_LSB), 4'hF, 0);
+    write_reg(REG_TIM_CTRL, tim_ctrl_word(enable, freeze), 4'hF, 0);
+    write_reg(REG_TIM_WALK, (walk_data << 16) | walk_train, 4'hF, 0);
+  endtask
+
+  // one manual step, back when the unit has taken it
+  task tim_step_once(int direction);
+    int unsigned data;
+    write_reg(REG_TIM_STEP, (direction > 0) ? TIM_STEP_UP : TIM_STEP_DOWN, 4'hF, 0);
+    for (int i = 0; i < TIM_STEP_LIMIT; i++) begin
+      read_reg(REG_TIM_STEP, data, 0);
+      if (data == 0) return;
+    end
+    env.sb.fail(env.cycle, "TIM_STEP request taken", "within a frame", "still pending");
+  endtask
+
+  // phase count, reference and split as the block reads them
+  static function int field(int unsigned word, int lsb, int width);
+    int value;
+    value = int'((word >> lsb) & ((1 << width) - 1));
+    return (value >= (1 << (width - 1))) ? value - (1 << width) : value;
+  endfunction
+
+  task tim_report(string label);
+    int unsigned code;
+    int unsigned phase;
+    int unsigned split;
+    int unsigned integ;
+    read_reg(REG_TIM_CODE, code, 0);
+    read_reg(REG_TIM_PHASE, phase, 0);
+    read_reg(REG_TIM_SPLIT, split, 0);
+    read_reg(REG_TIM_INTEG, integ, 0);
+    $display("TIM %s cycle %0d: code %0d wrap %0d P %0d P_ref %0d k %0d f %0d I %0d AFE phase %0d fill %0d (%0d to %0d) errors %0d",
+             label, env.cycle, code & 'h7F, field(code, 8, 8), field(phase, 0, 16), field(phase, 16, 16),
+             field(split, 0, 4), field(split, 8, 7), int'(integ), env.afe.phase_codes,
+             env.afe.elastic_fill, env.afe.elastic_low, env.afe.elastic_high, env.meter.total_errors());
+  endtask
+
+  // train to data mode with the timing unit as programmed
+  task tim_train(real length);
+    setup_channel(length);
+    wait_live();
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * (1 << mode_plusarg()));
+    run(EXPORT_CYCLES);
+    export_dfe();
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
+  endtask
+
+  // ===========================================================================
+  // Master: one-code steps at an ordinary fraction and at the half-UI point
+  // ===========================================================================
+  task test_tim_step();
+    tim_setup(1'b1, 1'b1, 1'b1, 0, 0);
+    tim_train(plusarg_real("LENGTH", 30.0));
+    tim_report("data mode");
+
+    // ordinary fraction: up, jitter, back
+    tim_step_once(1);
+    run(TIM_SETTLE_CYCLES);
+    for (int i = 0; i < 8; i++) begin
+      tim_step_once(-1);
+      tim_step_once(1);
+    end
+    run(TIM_SETTLE_CYCLES);
+    tim_report("phase 1");
+
+    // the partner's delay follows the code up to phase 63
+    env.afe.hold_far = 1'b1;
+    for (int i = 1; i < 63; i++) tim_step_once(1);
+    env.afe.hold_far = 1'b0;
+    run(TIM_SETTLE_CYCLES);
+    tim_report("phase 63");
+
+    // 63 to 64 moves the origin, 64 to 65 the fraction, then jitter
+    tim_step_once(1);
+    run(TIM_SETTLE_CYCLES);
+    tim_report("phase 64");
+    tim_step_once(1);
+    run(TIM_SETTLE_CYCLES);
+    tim_report("phase 65");
+    for (int i = 0; i < 16; i++) begin
+      tim_step_once(-1);
+      tim_step_once(-1);
+      tim_step_once(1);
+      tim_step_once(1);
+    end
+    run(TIM_SETTLE_CYCLES);
+    tim_report("after jitter");
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Master: phase ramp across PI wraps in both directions
+  // ===========================================================================
+  task test_tim_wrap();
+    int ramp;
+    ramp = plusarg_int("RAMP", 160);
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    tim_train(plusarg_real("LENGTH", 30.0));
+    tim_report("data mode");
+
+    // the partner's delay follows, so only the echo path moves
+    env.afe.hold_far = 1'b1;
+    for (int i = 0; i < ramp; i++) tim_step_once(1);
+    tim_report("ramp up");
+    run(TIM_SETTLE_CYCLES);
+    for (int i = 0; i < 2 * ramp; i++) tim_step_once(-1);
+    tim_report("ramp down");
+    run(TIM_SETTLE_CYCLES);
+    for (int i = 0; i < ramp; i++) tim_step_once(1);
+    tim_report("back");
+    run(4 * TIM_SETTLE_CYCLES);
+    tim_report("end");
+    if (env.afe.elastic_high - env.afe.elastic_low < 2)
+      env.sb.fail(env.cycle, "elastic buffer fill range over the ramp", "two wraps", "fewer");
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Master: loop acquisition far from the training phase, reference walk
+  // ===========================================================================
+  task test_tim_half();
+    int unsigned phase;
+    real         fixed_power;
+    real         real_power;
+    real         echo_power;
+    longint      count;
+    tim_setup(1'b1, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    env.sb.real_model.tim.bypass = 1'b1;
+    env.afe.far_offset = plusarg_real("FAR_OFFSET", 0.0);
+    tim_train(plusarg_real("LENGTH", 100.0));
+    tim_report("data mode");
+    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
+    tim_report("after the walk");
+    read_reg(REG_TIM_PHASE, phase, 0);
+    if (field(phase, 0, 16) - field(phase, 16, 16) > TIM_LOCK_TOLERANCE ||
+        field(phase, 16, 16) - field(phase, 0, 16) > TIM_LOCK_TOLERANCE)
+      env.sb.fail(env.cycle, "reference phase after the walk", "within 8 codes of P",
+                  $sformatf("P %0d P_ref %0d", field(phase, 0, 16), field(phase, 16, 16)));
+
+    // echo residual of both models against the channel's own echo
+    fixed_power = 0.0;
+    real_power  = 0.0;
+    echo_power  = 0.0;
+    count       = 0;
+    repeat (plusarg_int("MEASURE_CYCLES", TIM_SETTLE_CYCLES)) begin
+      tick();
+      if (!env.out_strobe) continue;
+      for (int p = 0; p < NUM_PAIRS; p++)
+        for (int l = 0; l < LANES; l++) begin
+          int     n;
+          real    echo;
+          real    fixed_res;
+          real    real_res;
+          n         = 2 * (env.sb.model.cycle - 2) + l;
+          echo      = env.channel.echo_part[p][(n + env.time_at_e0) & (apd_channel::HIST - 1)] +
+                      env.afe.offset[p];
+          fixed_res = echo - real'(env.sb.model.adc_hist[p][n & 255]) +
+                      real'(env.sb.model.residual[p][n & 255]) / 64.0;
+          real_res  = echo - env.sb.real_model.adc_hist[p][n & 255] +
+                      env.sb.real_model.residual[p][n & 255] / 64.0;
+          fixed_power += fixed_res * fixed_res;
+          real_power  += real_res * real_res;
+          echo_power  += echo * echo;
+          count++;
+        end
+    end
+    $display("FIGURE tim_half echo residual: bit-exact %0.2f dB, real-valued %0.2f dB below the echo over %0d samples",
+             10.0 * $log10(echo_power / fixed_power), 10.0 * $log10(echo_power / real_power), count);
+    if (10.0 * $log10(fixed_power / real_power) > TIM_ECHO_MARGIN_DB)
+      env.sb.fail(env.cycle, "echo residual against the real-valued model",
+                  $sformatf("within %0.1f dB", TIM_ECHO_MARGIN_DB),
+                  $sformatf("%0.2f dB above", 10.0 * $log10(fixed_power / real_power)));
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Slave: partner frequency offset, lock from cold start
+  // ===========================================================================
+  task test_tim_slave();
+    int unsigned integ;
+    env.afe.partner_ppm = plusarg_real("PPM", 100.0);
+    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    tim_train(plusarg_real("LENGTH", 30.0));
+    tim_report("data mode");
+    run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
+    tim_report("end");
+    read_reg(REG_TIM_INTEG, integ, 0);
+    $display("FIGURE tim_slave ppm %0.1f: code moves %0d, far-end slip %0d, integrator %0d",
+             env.afe.partner_ppm, env.afe.code_moves, env.far_slip, int'(integ));
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Soft and hard reset in mid-lock, access in the first cycle after each
+  // ===========================================================================
+  task check_tim_reg(string what, int unsigned addr, int unsigned expected);
+    int unsigned data;
+    read_reg(addr, data, 0);
+    if (data != expected)
+      env.sb.fail(env.cycle, what, $sformatf("0x%08h", expected), $sformatf("0x%08h", data));
+  endtask
+
+  task test_tim_reset();
+    int unsigned code_word;
+    int unsigned data;
+    apd_apb_txn  first;
+    apd_apb_txn  release_txn;
+    env.afe.partner_ppm = plusarg_real("PPM", 100.0);
+    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    setup_channel(plusarg_real("LENGTH", 30.0));
+    wait_live();
+    program_training();
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    run(env.rng_test.range(3000, 6000));
+    tim_report("before soft reset");
+
+    // soft reset keeps the code, the wrap count, the configuration and a
+    // step request made in it
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    write_reg(REG_TIM_STEP, TIM_STEP_DOWN, 4'hF, 0);
+    read_reg(REG_TIM_CODE, code_word, 0);
+    check_tim_reg("TIM_PHASE in soft reset", REG_TIM_PHASE, 0);
+    check_tim_reg("TIM_INTEG in soft reset", REG_TIM_INTEG, 0);
+    check_tim_reg("TIM_CTRL in soft reset", REG_TIM_CTRL, tim_ctrl_word(1'b1, 1'b0));
+    check_tim_reg("TIM_STEP in soft reset", REG_TIM_STEP, TIM_STEP_DOWN);
+
+    // release with a read of the code queued right behind it
+    first = new(1'b0, REG_TIM_CODE, 0, 4'h0, 3'b000, 0);
+    release_txn = new(1'b1, REG_CTRL, 0, 4'hF, 3'b000, 0);
+    env.apb.push(release_txn);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != release_txn.end_cycle + 2)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after soft reset",
+                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+    if (first.rdata != code_word)
+      env.sb.fail(first.end_cycle, "TIM_CODE in the first access after soft reset",
+                  $sformatf("0x%08h", code_word), $sformatf("0x%08h", first.rdata));
+    wait_live();
+    run(FRAME_CYCLES * 2);
+    check_tim_reg("TIM_STEP after the flush", REG_TIM_STEP, 0);
+
+    // relock, then a hard reset with a read queued behind it
+    program_training();
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    run(env.rng_test.range(3000, 6000));
+    tim_report("before hard reset");
+    env.hard_reset(env.rng_test.range(1, 6));
+    first = new(1'b0, REG_TIM_CTRL, 0, 4'h0, 3'b000, 0);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != env.reset_release_cycle + 1)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after hard reset",
+                  $sformatf("cycle %0d", env.reset_release_cycle), $sformatf("cycle %0d", first.access_cycle - 1));
+    if (first.rdata != TIM_CTRL_RESET_VALUE)
+      env.sb.fail(first.end_cycle, "TIM_CTRL in the first access after hard reset",
+                  $sformatf("0x%08h", TIM_CTRL_RESET_VALUE), $sformatf("0x%08h", first.rdata));
+    check_tim_reg("TIM_CODE after hard reset", REG_TIM_CODE, 0);
+    check_tim_reg("TIM_WALK after hard reset", REG_TIM_WALK, TIM_WALK_RESET_VALUE);
+
+    // the loop locks again from the reset state
+    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    tim_train(plusarg_real("LENGTH", 30.0));
+    run(DATA_CYCLES);
+    tim_report("end");
+    report_symbols(1'b1);
   endtask
 endclass

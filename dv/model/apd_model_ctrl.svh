@@ -144,6 +144,9 @@ class apd_model_ctrl;
   virtual function void on_reset_release();
   endfunction
 
+  virtual function void on_pi_code_write();
+  endfunction
+
   // registers of the datapath models outside the control part
   virtual function bit datapath_reg_writable(input int unsigned addr);
     return 0;
@@ -248,7 +251,10 @@ class apd_model_ctrl;
       REG_ADDR_OFFSET_CTRL:  offset_shift  = int'(merge(offset_shift, data, strb, 'hF));
       REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
       REG_ADDR_SOFT_SCALE:   soft_scale    = int'(merge(soft_scale, data, strb, 'hFF));
-      REG_ADDR_PI_CODE:      pi_code       = int'(merge(pi_code, data, strb, 'h7F));
+      REG_ADDR_PI_CODE: begin
+        pi_code = int'(merge(pi_code, data, strb, 'h7F));
+        on_pi_code_write();
+      end
       REG_ADDR_DESKEW:
         if (!monitor_holds_lanes()) deskew_word = merge(deskew_word, data, strb, 'h1F1F_1F1F);
       REG_ADDR_LANE_MAP:

@@ -38,6 +38,7 @@ class apd_model extends apd_model_ctrl;
   int          tent_u       [NUM_PAIRS][SYM_RING];
   int          tent_d       [NUM_PAIRS][SYM_RING];
   int          tent_err     [NUM_PAIRS][SYM_RING];
+  int          tent_level   [NUM_PAIRS][SYM_RING];
   bit          tent_data    [NUM_PAIRS][SYM_RING];
   bit          tent_valid   [NUM_PAIRS][SYM_RING];
   int          desk_u       [NUM_PAIRS][SYM_RING];
@@ -104,6 +105,11 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   apd_model_mon mon;
 
+  // ===========================================================================
+  // Timing recovery
+  // ===========================================================================
+  apd_model_timing tim;
+
   function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
     super.new();
     booth_table_init();
@@ -120,6 +126,7 @@ class apd_model extends apd_model_ctrl;
     window      = new(this);
     fext        = new(this);
     mon         = new(this);
+    tim         = new(this);
     hard_reset();
   endfunction
 
@@ -150,6 +157,7 @@ class apd_model extends apd_model_ctrl;
       tent_u[p][n]      = 0;
       tent_d[p][n]      = 1;
       tent_err[p][n]    = -PAM2_TARGET;
+      tent_level[p][n]  = PAM2_LEVEL;
       tent_data[p][n]   = 0;
       tent_valid[p][n]  = 0;
       desk_u[p][n]      = 0;
@@ -188,6 +196,7 @@ class apd_model extends apd_model_ctrl;
     window.clear();
     fext.clear();
     mon.clear();
+    tim.clear();
   endfunction
 
   virtual function void on_soft_reset_set();
@@ -321,21 +330,33 @@ class apd_model extends apd_model_ctrl;
     if (addr == REG_ADDR_COEF_DATA) return access_rdata;
     if (apd_model_window::reg_readable(addr)) return window.read_reg(addr);
     if (apd_model_mon::reg_readable(addr)) return mon.read_reg(addr);
+    if (apd_model_timing::reg_readable(addr)) return tim.read_reg(addr);
     return 0;
   endfunction
 
   virtual function bit datapath_reg_writable(input int unsigned addr);
-    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr);
+    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr) ||
+           apd_model_timing::reg_writable(addr);
   endfunction
 
   virtual function bit datapath_reg_readable(input int unsigned addr);
-    return apd_model_window::reg_readable(addr) || apd_model_mon::reg_readable(addr);
+    return apd_model_window::reg_readable(addr) || apd_model_mon::reg_readable(addr) ||
+           apd_model_timing::reg_readable(addr);
   endfunction
 
   virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
                                            input bit [3:0] strb);
     if (apd_model_mon::reg_writable(addr)) mon.write_reg(addr, data, strb);
+    else if (apd_model_timing::reg_writable(addr)) tim.write_reg(addr, data, strb);
     else window.write_reg(addr, data, strb);
+  endfunction
+
+  virtual function void on_pi_code_write();
+    tim.load_code(pi_code);
+  endfunction
+
+  function int pi_code_out();
+    return tim.code;
   endfunction
 
   virtual function bit monitor_holds_lanes();
@@ -345,17 +366,45 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   // Residual, gain and FFE
   // ===========================================================================
+  // replica sum R[m] of symbol m
+  function int replica_sum(input int p, input int m);
+    return replica[p][m & 1][((m >>> 1) - L_AFE_CYCLES) & CYC_MASK];
+  endfunction
+
   function void stage_residual(input int p);
     int n;
-    int slot;
-    slot = (cycle - L_AFE_CYCLES - 1) & CYC_MASK;
+    int origin;
+    int sums [TIM_TAPS];
+    origin = tim.select_origin(cycle);
     for (int l = 0; l < LANES; l++) begin
       n = 2 * (cycle - 1) + l;
+      for (int i = 0; i < TIM_TAPS; i++) sums[i] = replica_sum(p, n + origin + TIM_TAP_FIRST + i);
       residual[p][n & SYM_MASK] = int'(sat_signed(
           (longint'(adc_hist[p][n & SYM_MASK]) <<< RES_FRAC) - longint'(offset[p]) -
-              longint'(replica[p][l][slot]),
+              longint'(tim.interpolate(cycle, sums)),
           RES_W));
     end
+  endfunction
+
+  // Mueller-Muller terms of the tentative register held now
+  function int detector_terms();
+    int sum;
+    int n;
+    sum = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!tim.pair_on(p) || clip_open(p)) continue;
+      for (int l = 0; l < LANES; l++) begin
+        n = 2 * (cycle - 8) + l;
+        if (!tent_valid[p][n & SYM_MASK] || !tent_valid[p][(n - 1) & SYM_MASK]) continue;
+        sum += errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT) * decision(p, n - 1)
+             - errq(tent_err[p][(n - 1) & SYM_MASK], SLICER_ERR_SHIFT) * decision(p, n);
+      end
+    end
+    return sum;
+  endfunction
+
+  function int decision(input int p, input int n);
+    return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] : 8 * tent_d[p][n & SYM_MASK];
   endfunction
 
   function void stage_gain(input int p);
@@ -416,6 +465,7 @@ class apd_model extends apd_model_ctrl;
         d     = (u >= 0) ? 1 : -1;
         level = 2 * (u >>> FOLD_SHIFT) + 1;
         tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
+        tent_level[p][n & SYM_MASK] = level;
       end else begin
         feedback = 0;
         for (int k = 1; k <= DFE_TAPS; k++)
@@ -576,11 +626,15 @@ class apd_model extends apd_model_ctrl;
     int  canc_code;
     int  eq_code;
     int  regressor;
+    int  error_delay;
+    int  chain_shift;
     bit  pair_ok;
     bit  canc_ok;
     bit  eq_ok;
     canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
+    error_delay = tim.error_delay(cycle);
+    chain_shift = tim.regressor_shift(cycle) ? 1 : 0;
     eq_phase   = cycle & (FRAME_CYCLES - 1);
     eq_frame   = (cycle - EQ_ERR_LAT) >>> PHASE_W;
 
@@ -600,11 +654,11 @@ class apd_model extends apd_model_ctrl;
         canc_ok   = 0;
         canc_code = 0;
         if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
-          n         = 2 * (cycle - CANC_ERR_LAT) + par;
+          n         = 2 * (cycle - CANC_ERR_LAT) + par - error_delay;
           canc_code = errq(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
           canc_ok   = 1;
         end else if (canc_uses_final()) begin
-          m         = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
+          m         = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p] - error_delay;
           m         = m & SYM_MASK;
           canc_code = errq(final_err[p][m], SLICER_ERR_SHIFT);
           canc_ok   = final_valid[p][m];
@@ -619,7 +673,7 @@ class apd_model extends apd_model_ctrl;
             tap       = BLOCK_TAPS * b + 2 * canc_phase + par;
             lane      = (path == 0) ? LANE_BASE_ECHO + 2 * b + par :
                         LANE_BASE_NEXT + 2 * NEXT_BLOCKS_FULL * (path - 1) + 2 * b + par;
-            regressor = dac_code[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK];
+            regressor = dac_code[path_source[p][path]][(canc_frame - b - chain_shift - 2) & FRAME_MASK];
             lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_code, regressor, lane,
                         canc_ok && class_enabled(cls));
           end
@@ -726,6 +780,9 @@ class apd_model extends apd_model_ctrl;
       return;
     end
 
+    tim.hold_split(cycle);
+    tim.detect(detector_terms());
+
     access_serving = access_busy && access_finish < 0 && cycle >= access_first &&
                      access_reads_now();
     if (access_serving) access_finish = cycle + LMS_WR_LAT;
@@ -770,6 +827,7 @@ class apd_model extends apd_model_ctrl;
     if (access_busy && access_finish == cycle) finish_access(0);
 
     for (int p = 0; p < NUM_PAIRS; p++) lfsr[p] = lfsr_next(lfsr[p]);
+    tim.end_cycle();
     end_of_cycle();
     mon.after_cycle();
   endfunction
@@ -777,6 +835,7 @@ class apd_model extends apd_model_ctrl;
   // end of every clock cycle, enabled or not, after the writes of that clock
   function void end_of_clock();
     mon.end_of_clock();
+    tim.end_of_clock();
   endfunction
 
   // ===========================================================================

@@ -37,6 +37,7 @@ class apd_real_model extends apd_model_ctrl;
   real ffe_out     [NUM_PAIRS][SYM_RING];
   real tent_u      [NUM_PAIRS][SYM_RING];
   int  tent_d      [NUM_PAIRS][SYM_RING];
+  real tent_level  [NUM_PAIRS][SYM_RING];
   real tent_err    [NUM_PAIRS][SYM_RING];
   bit  tent_data   [NUM_PAIRS][SYM_RING];
   bit  tent_valid  [NUM_PAIRS][SYM_RING];
@@ -52,6 +53,8 @@ class apd_real_model extends apd_model_ctrl;
   real gain        [NUM_PAIRS];
 
   real          pair_err [NUM_PAIRS][LANES];
+  apd_model_timing tim_regs;
+  apd_real_timing  tim;
   bit           valid_out;
   apd_err_meter meter    [NUM_PAIRS];
 
@@ -77,6 +80,8 @@ class apd_real_model extends apd_model_ctrl;
         path_source[p][1 + j] = (j < p) ? j : j + 1;
       meter[p] = new();
     end
+    tim_regs = new(this);
+    tim      = new(this, tim_regs);
     hard_reset();
   endfunction
 
@@ -130,6 +135,53 @@ class apd_real_model extends apd_model_ctrl;
     end
     valid_out = 0;
     for (int s = 0; s < 4; s++) write_count[s] = 0;
+    tim.clear();
+  endfunction
+
+  // ===========================================================================
+  // Timing registers, held in a bit-exact copy
+  // ===========================================================================
+  virtual function int unsigned read_datapath_reg(input int unsigned addr);
+    if (apd_model_timing::reg_readable(addr)) return tim_regs.read_reg(addr);
+    return 0;
+  endfunction
+
+  virtual function bit datapath_reg_writable(input int unsigned addr);
+    return apd_model_timing::reg_writable(addr);
+  endfunction
+
+  virtual function bit datapath_reg_readable(input int unsigned addr);
+    return apd_model_timing::reg_readable(addr);
+  endfunction
+
+  virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
+                                           input bit [3:0] strb);
+    tim_regs.write_reg(addr, data, strb);
+  endfunction
+
+  function real replica_sum(input int p, input int m);
+    return replica[p][m & 1][((m >>> 1) - L_AFE_CYCLES) & CYC_MASK];
+  endfunction
+
+  function real detector_terms();
+    real sum;
+    int  n;
+    sum = 0.0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!tim_regs.pair_on(p) || clip_open(p)) continue;
+      for (int l = 0; l < LANES; l++) begin
+        n = 2 * (cycle - 8) + l;
+        if (!tent_valid[p][n & SYM_MASK] || !tent_valid[p][(n - 1) & SYM_MASK]) continue;
+        sum += tent_err[p][n & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT) * decision(p, n - 1)
+             - tent_err[p][(n - 1) & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT) * decision(p, n);
+      end
+    end
+    return sum;
+  endfunction
+
+  function real decision(input int p, input int n);
+    return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] :
+                                        8.0 * real'(tent_d[p][n & SYM_MASK]);
   endfunction
 
   virtual function void on_soft_reset_set();
@@ -174,12 +226,14 @@ class apd_real_model extends apd_model_ctrl;
     int  m;
     int  slot;
     real z;
-    slot = (cycle - L_AFE_CYCLES - 1) & CYC_MASK;
-    // residual and gain
+    // residual through the select and interpolator, then gain
     for (int l = 0; l < LANES; l++) begin
+      real sums [TIM_TAPS];
       n = 2 * (cycle - 1) + l;
+      for (int i = 0; i < TIM_TAPS; i++)
+        sums[i] = replica_sum(p, n + tim.select_origin(cycle) + TIM_TAP_FIRST + i);
       residual[p][n & SYM_MASK] = adc_hist[p][n & SYM_MASK] * (1 << RES_FRAC) -
-                                  offset[p] - replica[p][l][slot];
+                                  offset[p] - tim.interpolate(cycle, sums);
       n = 2 * (cycle - 2) + l;
       z = residual[p][n & SYM_MASK] * gain[p] / real'(1 << GAIN_SHIFT);
       gained[p][n & SYM_MASK] = z;
@@ -223,6 +277,7 @@ class apd_real_model extends apd_model_ctrl;
         d     = (u >= 0.0) ? 1 : -1;
         level = 2.0 * $floor(u / (1 << FOLD_SHIFT)) + 1.0;
         tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
+        tent_level[p][n & SYM_MASK] = level;
       end else begin
         feedback = 0.0;
         for (int k = 1; k <= DFE_TAPS; k++)
@@ -347,11 +402,12 @@ class apd_real_model extends apd_model_ctrl;
         canc_ok  = 0;
         canc_err = 0.0;
         if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
-          n        = 2 * (cycle - CANC_ERR_LAT) + par;
+          n        = 2 * (cycle - CANC_ERR_LAT) + par - tim.error_delay(cycle);
           canc_err = residual[p][n & SYM_MASK] / real'(1 << ECHO_ERR_SHIFT);
           canc_ok  = 1;
         end else if (canc_uses_final()) begin
-          m        = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p];
+          m        = 2 * (cycle - ALIGN_ERR_LAT) + par - DESKEW_LIMIT + deskew_prev[p] -
+                     tim.error_delay(cycle);
           m        = m & SYM_MASK;
           canc_err = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
           canc_ok  = final_valid[p][m];
@@ -364,7 +420,8 @@ class apd_real_model extends apd_model_ctrl;
             for (int b = 0; b < path_taps[path] / BLOCK_TAPS; b++) begin
               tap = BLOCK_TAPS * b + 2 * canc_phase + par;
               lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_err,
-                          dac_regr[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK], 1);
+                          dac_regr[path_source[p][path]][(canc_frame - b - 2 -
+                                                          (tim.regressor_shift(cycle) ? 1 : 0)) & FRAME_MASK], 1);
             end
         end
 
@@ -421,6 +478,8 @@ class apd_real_model extends apd_model_ctrl;
       return;
     end
 
+    tim.hold_split(cycle);
+    tim.detect(detector_terms());
     valid_out = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       stage_front(p);
@@ -464,6 +523,7 @@ class apd_real_model extends apd_model_ctrl;
       for (int k = 1; k <= DFE_TAPS; k++) dfe_held[p][k] = dfe_coef[p][k] / real'(1 << COEF_XFRAC);
     end
     apply_writes();
+    tim.end_cycle();
     end_of_cycle();
   endfunction
 

@@ -216,8 +216,11 @@ class apd_model_window;
            tap % WIN_TAP_STRIDE < WIN_TAPS;
   endfunction
 
+  // a negative lag origin presents chain output block + 1, past the end a zero sample
   function int regressor(input int p, input int block);
-    return chain[p][(canc_frame() - block - 2) & WIN_CHAIN_MASK];
+    if (!model.tim.regressor_shift(model.cycle)) return chain[p][(canc_frame() - block - 2) & WIN_CHAIN_MASK];
+    if (block == REGR_BLOCKS_FULL - 1) return regq(0, CANC_REG_SHIFT);
+    return chain[p][(canc_frame() - block - 3) & WIN_CHAIN_MASK];
   endfunction
 
   // lags of the taps of an engine meet the lags lo to hi

@@ -1,16 +1,18 @@
 // =============================================================================
-// apd_replica.sv : echo, NEXT and window replica sum and delays
+// apd_replica.sv : echo, NEXT and window replica sum and interpolator
 // =============================================================================
 
 module apd_replica
   import apd_pkg::*;
 (
-    input  logic                                             i_clk,
-    input  logic                                             i_en,
-    input  logic [ NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_echo,
-    input  logic [NEXT_PATHS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_next,
-    input  logic [ NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_win,
-    output res_t [ NUM_PAIRS-1:0][LANES-1:0]                 o_replica
+    input  logic                                                       i_clk,
+    input  logic                                                       i_en,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_echo,
+    input  logic         [  NEXT_PATHS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_next,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_win,
+    input  logic signed  [TIM_ORIGIN_W-1:0]                            i_origin,
+    input  interp_coef_t [ INTERP_TAPS-1:0]                            i_coef,
+    output res_t         [   NUM_PAIRS-1:0][LANES-1:0]                 o_replica
 );
 
   // echo, three NEXT paths and the window sum
@@ -18,14 +20,8 @@ module apd_replica
   localparam logic signed [SUM_W-1:0] RES_HI = SUM_W'(2 ** (RES_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] RES_LO = -SUM_W'(2 ** (RES_W - 1));
 
-  // Until the timing unit is built, the select stages carry the centre
-  // sample and the interpolator stages are plain delays.
   res_t [NUM_PAIRS-1:0][LANES-1:0] sum_nxt;
   res_t [NUM_PAIRS-1:0][LANES-1:0] sum_r;
-  res_t [NUM_PAIRS-1:0][LANES-1:0] select_r   [2];
-  res_t [NUM_PAIRS-1:0][LANES-1:0] lookahead_r[2];
-  res_t [NUM_PAIRS-1:0][LANES-1:0] interp_r   [2];
-  res_t [NUM_PAIRS-1:0][LANES-1:0] replica_r;
 
   // ===========================================================================
   // Replica sum, saturated to the residual width
@@ -45,26 +41,23 @@ module apd_replica
     end
   end
 
-  // ===========================================================================
-  // Stages
-  // ===========================================================================
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      sum_r          <= sum_nxt;
-      // whole-symbol select
-      select_r[0]    <= sum_r;
-      select_r[1]    <= select_r[0];
-      // interpolator look-ahead
-      lookahead_r[0] <= select_r[1];
-      lookahead_r[1] <= lookahead_r[0];
-      // interpolator multiply and add
-      interp_r[0]    <= lookahead_r[1];
-      interp_r[1]    <= interp_r[0];
-      replica_r      <= interp_r[1];
-    end
+    if (i_en) sum_r <= sum_nxt;
   end
 
-  assign o_replica = replica_r;
+  // ===========================================================================
+  // Select and interpolator
+  // ===========================================================================
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_interp
+    apd_interp u_interp (
+        .i_clk    (i_clk),
+        .i_en     (i_en),
+        .i_sum    (sum_r[pair]),
+        .i_origin (i_origin),
+        .i_coef   (i_coef),
+        .o_replica(o_replica[pair])
+    );
+  end
 
   // ===========================================================================
   // Assertions

@@ -69,15 +69,43 @@ package apd_pkg;
   localparam int FEXT_DROP   = 4;
 
   // ===========================================================================
-  // Timing state held in a saved set
+  // Timing recovery
   // ===========================================================================
-  localparam int TIM_PHASE_W  = 16;
-  localparam int TIM_INTEG_W  = 24;
-  localparam int TIM_ORIGIN_W = 4;
-  localparam int TIM_WRAP_W   = 8;
+  localparam int TIM_CODES       = 128;
+  localparam int TIM_CODE_W      = 7;
+  localparam int TIM_PHASE_W     = 16;
+  localparam int TIM_INTEG_W     = 24;
+  localparam int TIM_ORIGIN_W    = 4;
+  localparam int TIM_WRAP_W      = 8;
+  localparam int TIM_FRAC_W      = 7;
+  localparam int TIM_ORIGIN_MAX  = 4;
+  localparam int TIM_SHIFT_W     = 5;
+  localparam int TIM_DWELL_W     = 16;
+  // phase accumulator: one code is 2^TIM_ACC_FRAC
+  localparam int TIM_ACC_FRAC    = 16;
+  localparam int TIM_ACC_W       = TIM_ACC_FRAC + 1;
+  // detector: term, cycle sum of 8 terms, frame sum of 8 cycles
+  localparam int TIM_DEC_W       = 8;
+  localparam int TIM_TERM_W      = 16;
+  localparam int TIM_CYCLE_W     = TIM_TERM_W + 3;
+  localparam int TIM_FRAME_W     = TIM_CYCLE_W + 3;
+  // the frame sum is complete in the cycle with this phase
+  localparam int TIM_SUM_PHI     = 2;
+  // code update cycle: two loop stages after the frame sum
+  localparam int TIM_STEP_PHI    = 4;
+  // the replica of error symbols 2(E-20) was formed with the split of E-22
+  localparam int TIM_ORIGIN_LAG  = 22;
+
+  // replica interpolator: taps j = -3 to 4, coefficients LSB 2^-14
+  localparam int INTERP_TAPS     = 8;
+  localparam int INTERP_PRE      = 3;
+  localparam int INTERP_COEF_W   = 16;
+  localparam int INTERP_SHIFT    = 14;
+
+  typedef logic signed [INTERP_COEF_W-1:0] interp_coef_t;
 
   typedef struct packed {
-    logic [6:0]                     pi_code;
+    logic [TIM_CODE_W-1:0]          pi_code;
     logic signed [TIM_WRAP_W-1:0]   wrap_count;
     logic signed [TIM_PHASE_W-1:0]  phase_count;
     logic signed [TIM_PHASE_W-1:0]  ref_phase;

@@ -40,6 +40,8 @@ module apd_regfile
     output logic [15:0] o_clip_window,
     output logic [7:0] o_soft_scale,
     output logic [PI_W-1:0] o_pi_code,
+    output logic o_pi_code_load,
+    output logic [PI_W-1:0] o_pi_code_next,
     output logic [NUM_PAIRS-1:0][DESKEW_W-1:0] o_deskew,
     output logic [NUM_PAIRS-1:0][1:0] o_lane_map,
     // sequencer handshake
@@ -114,7 +116,23 @@ module apd_regfile
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_skew,
     input logic i_mon_apply,
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_apply_deskew,
-    input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map
+    input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map,
+    // timing recovery
+    output logic o_tim_enable,
+    output logic o_tim_freeze,
+    output logic o_tim_invert,
+    output logic [NUM_PAIRS-1:0] o_tim_pairs,
+    output logic [TIM_SHIFT_W-1:0] o_tim_kp,
+    output logic [TIM_SHIFT_W-1:0] o_tim_ki,
+    output logic [TIM_DWELL_W-1:0] o_tim_walk_train,
+    output logic [TIM_DWELL_W-1:0] o_tim_walk_data,
+    output logic o_tim_step_up,
+    output logic o_tim_step_down,
+    input logic i_tim_step_taken,
+    input tim_state_t i_tim_state,
+    input logic signed [TIM_FRAC_W-1:0] i_tim_fraction,
+    input logic i_tim_range_event,
+    input logic i_tim_phase_sat_event
 );
 
   // ===========================================================================
@@ -283,6 +301,9 @@ module apd_regfile
   logic [       31:0] mon_read_word;
   logic               mon_mapped;
   logic               mon_read_only;
+  logic [       31:0] tim_read_word;
+  logic               tim_mapped;
+  logic               tim_read_only;
 
   assign index     = i_paddr[APB_ADDR_W-1:2];
   assign aligned   = (i_paddr[1:0] == 2'd0);
@@ -344,9 +365,9 @@ module apd_regfile
         read_only = 1'b1;
       end
       default: begin
-        read_word = win_read_word | mon_read_word;
-        mapped    = aligned & (win_mapped | mon_mapped);
-        read_only = win_read_only | mon_read_only;
+        read_word = win_read_word | mon_read_word | tim_read_word;
+        mapped    = aligned & (win_mapped | mon_mapped | tim_mapped);
+        read_only = win_read_only | mon_read_only | tim_read_only;
       end
     endcase
   end
@@ -629,6 +650,37 @@ module apd_regfile
   );
 
   // ===========================================================================
+  // Timing recovery registers
+  // ===========================================================================
+  apd_regs_timing u_regs_timing (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_soft_rst       (soft_rst_r),
+      .i_index          (index),
+      .i_write          (write_fire),
+      .i_pwdata         (i_pwdata),
+      .i_pstrb          (i_pstrb),
+      .o_read_word      (tim_read_word),
+      .o_mapped         (tim_mapped),
+      .o_read_only      (tim_read_only),
+      .o_enable         (o_tim_enable),
+      .o_freeze         (o_tim_freeze),
+      .o_invert         (o_tim_invert),
+      .o_pairs          (o_tim_pairs),
+      .o_kp             (o_tim_kp),
+      .o_ki             (o_tim_ki),
+      .o_walk_train     (o_tim_walk_train),
+      .o_walk_data      (o_tim_walk_data),
+      .o_step_up        (o_tim_step_up),
+      .o_step_down      (o_tim_step_down),
+      .i_step_taken     (i_tim_step_taken),
+      .i_state          (i_tim_state),
+      .i_fraction       (i_tim_fraction),
+      .i_range_event    (i_tim_range_event),
+      .i_phase_sat_event(i_tim_phase_sat_event)
+  );
+
+  // ===========================================================================
   // Status and clip counters
   // ===========================================================================
   // a hardware set wins over a W1C clear in the same cycle, and the soft reset
@@ -736,6 +788,8 @@ module apd_regfile
   assign o_clip_window  = clip_window_r;
   assign o_soft_scale   = soft_scale_r;
   assign o_pi_code      = pi_code_r;
+  assign o_pi_code_load = write_fire && (index == IDX_PI_CODE);
+  assign o_pi_code_next = pi_code_nxt;
   assign o_deskew       = deskew_r;
   assign o_lane_map     = lane_map_r;
 

@@ -41,10 +41,7 @@ module apd_top
   logic                                     soft_rst;
   logic                                     freeze;
   logic          [                     1:0] mode_req;
-  // The master bit has no consumer until the timing unit is built.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                     master;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     cmd_go;
   logic          [                     2:0] cmd_target;
   logic                                     sched_armed;
@@ -60,6 +57,28 @@ module apd_top
   logic          [                     7:0] soft_scale;
   logic          [            NUM_PAIRS-1:0][DESKEW_W-1:0] deskew;
   logic          [            NUM_PAIRS-1:0][1:0] lane_map;
+
+  // PI_CODE reads back through the register file; the port carries the loop code.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [                PI_W-1:0] pi_code_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     pi_code_load;
+  logic          [                PI_W-1:0] pi_code_next;
+  logic                                     tim_enable;
+  logic                                     tim_freeze;
+  logic                                     tim_invert;
+  logic          [           NUM_PAIRS-1:0] tim_pairs;
+  logic          [         TIM_SHIFT_W-1:0] tim_kp;
+  logic          [         TIM_SHIFT_W-1:0] tim_ki;
+  logic          [         TIM_DWELL_W-1:0] tim_walk_train;
+  logic          [         TIM_DWELL_W-1:0] tim_walk_data;
+  logic                                     tim_step_up;
+  logic                                     tim_step_down;
+  logic                                     tim_step_taken;
+  tim_state_t                               tim_state;
+  logic signed   [          TIM_FRAC_W-1:0] tim_fraction;
+  logic                                     tim_range_event;
+  logic                                     tim_phase_sat_event;
 
   logic                                     sym_en;
   logic          [             PHASE_W-1:0] phi;
@@ -179,7 +198,9 @@ module apd_top
       .o_offset_shift (offset_shift),
       .o_clip_window  (clip_window),
       .o_soft_scale   (soft_scale),
-      .o_pi_code      (o_pi_code),
+      .o_pi_code      (pi_code_reg),
+      .o_pi_code_load (pi_code_load),
+      .o_pi_code_next (pi_code_next),
       .o_deskew       (deskew),
       .o_lane_map     (lane_map),
       .i_cmd_taken    (cmd_taken),
@@ -249,7 +270,22 @@ module apd_top
       .o_acc_wdata    (acc_wdata),
       .i_acc_done     (acc_done),
       .i_acc_err      (acc_err),
-      .i_acc_rdata    (acc_rdata)
+      .i_acc_rdata    (acc_rdata),
+      .o_tim_enable          (tim_enable),
+      .o_tim_freeze          (tim_freeze),
+      .o_tim_invert          (tim_invert),
+      .o_tim_pairs           (tim_pairs),
+      .o_tim_kp              (tim_kp),
+      .o_tim_ki              (tim_ki),
+      .o_tim_walk_train      (tim_walk_train),
+      .o_tim_walk_data       (tim_walk_data),
+      .o_tim_step_up         (tim_step_up),
+      .o_tim_step_down       (tim_step_down),
+      .i_tim_step_taken      (tim_step_taken),
+      .i_tim_state           (tim_state),
+      .i_tim_fraction        (tim_fraction),
+      .i_tim_range_event     (tim_range_event),
+      .i_tim_phase_sat_event (tim_phase_sat_event)
   );
 
   apd_cadence u_cadence (
@@ -335,6 +371,9 @@ module apd_top
 
   res_t      [NUM_PAIRS-1:0][LANES-1:0] replica;
 
+  logic signed [TIM_ORIGIN_W-1:0] replica_origin;
+  interp_coef_t [INTERP_TAPS-1:0] interp_coef;
+
   apd_echo_bank #(
       .ECHO_TAPS(ECHO_TAPS)
   ) u_echo_bank (
@@ -371,6 +410,8 @@ module apd_top
       .i_echo    (echo_y),
       .i_next    (next_y),
       .i_win     (win_y),
+      .i_origin  (replica_origin),
+      .i_coef    (interp_coef),
       .o_replica (replica)
   );
 
@@ -379,6 +420,7 @@ module apd_top
   // ===========================================================================
   // Stream 5 has no consumer; the placer searches the decimated chain.
   regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] hist_regr;
+  regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] lms_regr;
   /* verilator lint_off UNUSEDSIGNAL */
   dac_t  [NUM_PAIRS-1:0][STREAMS-1:0][LANES-1:0] hist_stream;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -406,6 +448,9 @@ module apd_top
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] tent_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] tent_err_valid;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] canc_err;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] lms_canc_err;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] lms_canc_err_valid;
+  errq_t     [NUM_PAIRS-1:0][LANES-1:0] lms_res_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] canc_err_valid;
   logic      [NUM_PAIRS-1:0][SHADOW_FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_coef;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] shadow_err;
@@ -455,7 +500,7 @@ module apd_top
         .o_y              (win_y[pair]),
         .i_ffe_coef       (ffe_coef[pair]),
         .i_gain           (gain[pair]),
-        .i_canc_err       (canc_err[pair]),
+        .i_canc_err       (lms_canc_err[pair]),
         .o_shadow_err     (shadow_err[pair]),
         .i_lms_rd_phase   (canc_rd_phase),
         .o_lms_rd_coef    (win_rd_coef[pair]),
@@ -515,7 +560,7 @@ module apd_top
         .i_lock         (win_lock[pair]),
         .i_err          (win_err[pair]),
         .i_err_ok       (win_err_ok[pair]),
-        .i_regr         (hist_regr[pair]),
+        .i_regr         (lms_regr[pair]),
         .i_lane_coef    (win_rd_coef[pair]),
         .i_lane_slot    (win_slot[pair]),
         .i_lag          (win_lag[pair]),
@@ -714,6 +759,70 @@ module apd_top
   );
 
   // ===========================================================================
+  // Timing recovery
+  // ===========================================================================
+  logic signed [TIM_ORIGIN_W-1:0] lms_origin;
+
+  apd_timing u_timing (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_dp_rst_n       (dp_rst_n),
+      .i_en             (sym_en),
+      .i_phi            (phi),
+      .i_run            (run),
+      .i_state          (state),
+      .i_master         (master),
+      .i_freeze         (freeze),
+      .i_tent_err       (tent_err),
+      .i_tent_valid     (tent_err_valid),
+      .i_tent_level     (fext_dec),
+      .i_tent_pam16     (fext_pam16),
+      .i_clip_active    (clip_active),
+      .i_enable         (tim_enable),
+      .i_loop_freeze    (tim_freeze),
+      .i_invert         (tim_invert),
+      .i_pairs          (tim_pairs),
+      .i_kp             (tim_kp),
+      .i_ki             (tim_ki),
+      .i_walk_train     (tim_walk_train),
+      .i_walk_data      (tim_walk_data),
+      .i_manual_up      (tim_step_up),
+      .i_manual_down    (tim_step_down),
+      .o_manual_taken   (tim_step_taken),
+      .i_code_load      (pi_code_load),
+      .i_code_value     (pi_code_next),
+      .i_restore        (1'b0),
+      .i_restore_state  ('0),
+      .o_state          (tim_state),
+      .o_pi_code        (o_pi_code),
+      .o_fraction       (tim_fraction),
+      .o_coef           (interp_coef),
+      .o_lms_origin     (lms_origin),
+      .o_range_event    (tim_range_event),
+      .o_phase_sat_event(tim_phase_sat_event)
+  );
+
+  assign replica_origin = tim_state.lag_origin;
+
+  // canceller errors and regressors follow the lag origin of their replica
+  apd_lms_origin #(
+      .REGR_BLOCKS(REGR_BLOCKS)
+  ) u_lms_origin (
+      .i_clk            (i_clk),
+      .i_rst_n          (dp_rst_n),
+      .i_en             (sym_en),
+      .i_origin         (lms_origin),
+      .i_canc_err       (canc_err),
+      .i_canc_err_valid (canc_err_valid),
+      .i_res_err        (res_err),
+      .i_regr           (hist_regr),
+      .o_canc_err       (lms_canc_err),
+      .o_canc_err_valid (lms_canc_err_valid),
+      .o_res_err        (lms_res_err),
+      .o_regr           (lms_regr)
+  );
+
+  // ===========================================================================
   // Shared LMS engine
   // ===========================================================================
   apd_lms_engine #(
@@ -730,12 +839,12 @@ module apd_top
       .i_freeze         (freeze),
       .i_clip_active    (clip_active),
       .i_step_cfg       (step_cfg),
-      .i_res_err        (res_err),
-      .i_canc_err       (canc_err),
-      .i_canc_err_valid (canc_err_valid),
+      .i_res_err        (lms_res_err),
+      .i_canc_err       (lms_canc_err),
+      .i_canc_err_valid (lms_canc_err_valid),
       .i_tent_err       (tent_err),
       .i_tent_err_valid (tent_err_valid),
-      .i_hist_regr      (hist_regr),
+      .i_hist_regr      (lms_regr),
       .i_ffe_regr       (ffe_regr),
       .i_dfe_regr       (dfe_regr),
       .o_canc_rd_phase  (canc_rd_phase),

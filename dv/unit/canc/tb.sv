@@ -15,6 +15,9 @@ module tb;
   localparam int NEXT_BLOCKS = NEXT_TAPS / BLOCK_TAPS;
   localparam int RUN_LEN = 3000;
   localparam int REPLICA_LAT = 8;
+  // interpolator row 0, the unit centre tap, with the lag origin at zero
+  localparam logic [INTERP_TAPS-1:0][INTERP_COEF_W-1:0] UNIT_ROW =
+      (INTERP_TAPS * INTERP_COEF_W)'(2 ** INTERP_SHIFT) << (INTERP_PRE * INTERP_COEF_W);
   localparam longint RES_HI = 2 ** (RES_W - 1) - 1;
   localparam longint RES_LO = -(2 ** (RES_W - 1));
 
@@ -91,6 +94,8 @@ module tb;
       .i_echo   (echo_y),
       .i_next   (next_y),
       .i_win    (win_y),
+      .i_origin ('0),
+      .i_coef   (UNIT_ROW),
       .o_replica(replica)
   );
 
@@ -100,6 +105,8 @@ module tb;
       .i_echo   (sat_echo),
       .i_next   (sat_next),
       .i_win    (sat_win),
+      .i_origin ('0),
+      .i_coef   (UNIT_ROW),
       .o_replica(sat_replica)
   );
 

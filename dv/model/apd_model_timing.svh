@@ -1,0 +1,580 @@
+// =============================================================================
+// apd_model_timing.svh : timing detector, loop, phase count and interpolator
+// =============================================================================
+
+localparam int unsigned REG_ADDR_TIM_CTRL   = 'h380;
+localparam int unsigned REG_ADDR_TIM_WALK   = 'h384;
+localparam int unsigned REG_ADDR_TIM_STEP   = 'h388;
+localparam int unsigned REG_ADDR_TIM_CODE   = 'h38C;
+localparam int unsigned REG_ADDR_TIM_PHASE  = 'h390;
+localparam int unsigned REG_ADDR_TIM_SPLIT  = 'h394;
+localparam int unsigned REG_ADDR_TIM_INTEG  = 'h398;
+localparam int unsigned REG_ADDR_TIM_STATUS = 'h39C;
+
+localparam int unsigned TIM_CTRL_MASK       = 32'h001F_1FF7;
+localparam int unsigned TIM_CTRL_RESET      = 32'h0010_06F0;
+localparam int unsigned TIM_WALK_RESET      = 32'h0100_0010;
+
+localparam int TIM_CODES       = 128;
+localparam int TIM_ORIGIN_MAX  = 4;
+localparam int TIM_TAPS        = 8;
+localparam int TIM_TAP_FIRST   = -3;
+localparam int TIM_COEF_FRAC   = 14;
+localparam int TIM_ACC_LIMIT   = 1 << 16;
+localparam int TIM_HIST        = 64;
+localparam int TIM_HIST_MASK   = TIM_HIST - 1;
+// split of cycle e - 2 forms the replica register of cycle e + 1
+localparam int TIM_SPLIT_LAG   = 3;
+// origin of cycle E - 22 moves the canceller error of cycle E
+localparam int TIM_ORIGIN_LAG  = 22;
+
+// =============================================================================
+// Interpolator table from the windowed-sinc rule
+// =============================================================================
+function automatic real tim_sinc(input real x);
+  real arg;
+  if (x == 0.0) return 1.0;
+  arg = 3.141592653589793 * x;
+  return $sin(arg) / arg;
+endfunction
+
+function automatic void tim_table_row(input int f, output int row [TIM_TAPS]);
+  real g [TIM_TAPS];
+  real t;
+  real total;
+  int  others;
+  t     = real'(f) / 128.0;
+  total = 0.0;
+  for (int i = 0; i < TIM_TAPS; i++) begin
+    real x;
+    x     = t - real'(i + TIM_TAP_FIRST);
+    g[i]  = tim_sinc(x) * (0.5 + 0.5 * $cos(3.141592653589793 * x / 4.5));
+    total = total + g[i];
+  end
+  others = 0;
+  for (int i = 0; i < TIM_TAPS; i++) begin
+    if (i + TIM_TAP_FIRST == 0) continue;
+    row[i] = int'($floor(16384.0 * g[i] / total + 0.5));
+    others += row[i];
+  end
+  row[-TIM_TAP_FIRST] = (1 << TIM_COEF_FRAC) - others;
+endfunction
+
+class apd_model_timing;
+  apd_model_ctrl ctrl;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  int unsigned ctrl_word;
+  int unsigned walk_word;
+  int          step_request;      // +1, -1 or 0
+  int          code;
+  int          wrap_count;
+  bit          range_sticky;
+  bit          phase_sat_sticky;
+
+  // ===========================================================================
+  // Loop and phase state
+  // ===========================================================================
+  int          cycle_sum;
+  int          frame_sum;
+  int          integrator;
+  int          accumulator;
+  longint      proportional;
+  longint      total;
+  bit          run_held;
+  bit          master_held;
+  int          phase_count;
+  int          phase_ref;
+  int          walk_count;
+  int          split_origin;
+  int          split_fraction;
+  int          origin_hist   [TIM_HIST];
+  int          fraction_hist [TIM_HIST];
+  int          coef_rows     [TIM_CODES][TIM_TAPS];
+
+  // a PI_CODE write in the clock of a step takes the step back
+  bit          stepped_now;
+  int          code_before;
+  int          wrap_before;
+  int          phase_added;
+  bit [1:0]    status_set_now;
+
+  function new(apd_model_ctrl ctrl);
+    this.ctrl = ctrl;
+    for (int f = -TIM_CODES / 2; f < TIM_CODES / 2; f++) begin
+      int row [TIM_TAPS];
+      tim_table_row(f, row);
+      for (int i = 0; i < TIM_TAPS; i++) coef_rows[f & (TIM_CODES - 1)][i] = row[i];
+    end
+    ctrl_word        = TIM_CTRL_RESET;
+    walk_word        = TIM_WALK_RESET;
+    step_request     = 0;
+    code             = 0;
+    wrap_count       = 0;
+    stepped_now      = 0;
+    status_set_now   = '0;
+    clear();
+  endfunction
+
+  // state cleared by the soft reset; code, wrap count and requests stay
+  function void clear();
+    cycle_sum        = 0;
+    frame_sum        = 0;
+    integrator       = 0;
+    accumulator      = 0;
+    proportional     = 0;
+    total            = 0;
+    run_held         = 0;
+    master_held      = 0;
+    phase_count      = 0;
+    phase_ref        = 0;
+    walk_count       = 0;
+    split_origin     = 0;
+    split_fraction   = 0;
+    range_sticky     = 0;
+    phase_sat_sticky = 0;
+    foreach (origin_hist[i]) begin
+      origin_hist[i]   = 0;
+      fraction_hist[i] = 0;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Fields
+  // ===========================================================================
+  function bit enable_bit();
+    return ctrl_word[0];
+  endfunction
+
+  function bit freeze_bit();
+    return ctrl_word[1];
+  endfunction
+
+  function bit invert_bit();
+    return ctrl_word[2];
+  endfunction
+
+  function bit pair_on(input int p);
+    return ctrl_word[4 + p];
+  endfunction
+
+  function int kp();
+    return int'(ctrl_word[12:8]);
+  endfunction
+
+  function int ki();
+    return int'(ctrl_word[20:16]);
+  endfunction
+
+  // ===========================================================================
+  // Split history read by the replica and the LMS
+  // ===========================================================================
+  function void hold_split(input int e);
+    origin_hist[e & TIM_HIST_MASK]   = split_origin;
+    fraction_hist[e & TIM_HIST_MASK] = split_fraction;
+  endfunction
+
+  function int origin_at(input int e);
+    return origin_hist[e & TIM_HIST_MASK];
+  endfunction
+
+  function int fraction_at(input int e);
+    return fraction_hist[e & TIM_HIST_MASK];
+  endfunction
+
+  // symbols the canceller error of cycle e is taken back by
+  function int error_delay(input int e);
+    int k;
+    k = origin_at(e - TIM_ORIGIN_LAG);
+    return (k >= 0) ? k : 16 + k;
+  endfunction
+
+  function bit regressor_shift(input int e);
+    return origin_at(e - TIM_ORIGIN_LAG) < 0;
+  endfunction
+
+  // replica from the selected replica sums in the residual stage of cycle e
+  function int interpolate(input int e, input int sums [TIM_TAPS]);
+    longint acc;
+    int     row;
+    row = fraction_at(e - TIM_SPLIT_LAG) & (TIM_CODES - 1);
+    acc = longint'(1) <<< (TIM_COEF_FRAC - 1);
+    for (int i = 0; i < TIM_TAPS; i++) acc += longint'(coef_rows[row][i]) * longint'(sums[i]);
+    return int'(sat_signed(acc >>> TIM_COEF_FRAC, RES_W));
+  endfunction
+
+  function int select_origin(input int e);
+    return origin_at(e - TIM_SPLIT_LAG);
+  endfunction
+
+  // ===========================================================================
+  // Detector: one cycle sum from the tentative register
+  // ===========================================================================
+  function void detect(input int term_sum);
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) cycle_sum = term_sum;
+    else cycle_sum += term_sum;
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) frame_sum = cycle_sum;
+  endfunction
+
+  // ===========================================================================
+  // End of an enabled cycle outside the flush
+  // ===========================================================================
+  function bit sweep_state(input int state);
+    return state == SILENT_STATE || state == ECHO_STATE || state == XTALK_STATE;
+  endfunction
+
+  function void end_cycle();
+    int     phi;
+    int     state;
+    int     step;
+    int     signed_sum;
+    int     dwell;
+    int     difference;
+    int     whole;
+    int     new_accumulator;
+    bit     clearing;
+    longint next;
+    phi   = ctrl.cycle & (FRAME_CYCLES - 1);
+    state = ctrl.train_state;
+
+    // split of the D held in this cycle
+    difference = phase_count - phase_ref;
+    whole      = (difference + TIM_CODES / 2) >>> 7;
+    if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
+      split_origin   = (whole > 0) ? TIM_ORIGIN_MAX : -TIM_ORIGIN_MAX;
+      split_fraction = (whole > 0) ? TIM_CODES / 2 - 1 : -TIM_CODES / 2;
+      range_sticky   = 1;
+      status_set_now[0] = 1;
+    end else begin
+      split_origin   = whole;
+      split_fraction = difference - TIM_CODES * whole;
+    end
+
+    // loop filter over three cycles
+    step = 0;
+    new_accumulator = accumulator;
+    if (phi == 2) begin
+      run_held    = enable_bit() && !freeze_bit() && !ctrl.freeze && state >= EQUALIZER_STATE &&
+                    state <= DATA_STATE;
+      master_held = ctrl.master;
+      signed_sum  = invert_bit() ? -frame_sum : frame_sum;
+      proportional = longint'(signed_sum) >>> kp();
+      if (run_held && !master_held)
+        integrator = int'(sat_signed(longint'(integrator) + (longint'(signed_sum) >>> ki()),
+                                     TIM_INTEG_W));
+    end else if (phi == 3) begin
+      total = longint'(accumulator) + proportional + (master_held ? 0 : longint'(integrator));
+    end else if (phi == 4) begin
+      if (run_held) begin
+        if (total >= TIM_ACC_LIMIT) begin
+          step = 1;
+          next = total - TIM_ACC_LIMIT;
+          new_accumulator = int'((next > TIM_ACC_LIMIT - 1) ? TIM_ACC_LIMIT - 1 : next);
+        end else if (total < -TIM_ACC_LIMIT) begin
+          step = -1;
+          next = total + TIM_ACC_LIMIT;
+          new_accumulator = int'((next < -TIM_ACC_LIMIT) ? -TIM_ACC_LIMIT : next);
+        end else begin
+          new_accumulator = int'(total);
+        end
+      end
+      if (step_request != 0) begin
+        step = step_request;
+        step_request = 0;
+        if (run_held)
+          new_accumulator = int'((total > TIM_ACC_LIMIT - 1) ? TIM_ACC_LIMIT - 1 :
+                                 (total < -TIM_ACC_LIMIT) ? -TIM_ACC_LIMIT : total);
+      end
+      accumulator = new_accumulator;
+    end
+
+    // code and wrap count
+    code_before  = code;
+    wrap_before  = wrap_count;
+    phase_added  = 0;
+    stepped_now  = step != 0;
+    if (step == 1 && code == TIM_CODES - 1) wrap_count = (wrap_count + 1) & 'hFF;
+    if (step == -1 && code == 0) wrap_count = (wrap_count - 1) & 'hFF;
+    code = (code + step) & (TIM_CODES - 1);
+
+    // phase count and the reference walk
+    clearing = !ctrl.master || sweep_state(state);
+    if (clearing) begin
+      phase_count = 0;
+      phase_ref   = 0;
+      walk_count  = 0;
+    end else begin
+      if (phi == 4) begin
+        dwell = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? int'(walk_word[15:0]) :
+                                                                       int'(walk_word[31:16]);
+        if (dwell == 0) begin
+          walk_count = 0;
+        end else if (walk_count + 1 >= dwell) begin
+          walk_count = 0;
+          if (phase_count > phase_ref) phase_ref++;
+          else if (phase_count < phase_ref) phase_ref--;
+        end else begin
+          walk_count++;
+        end
+      end
+      if (step != 0) begin
+        if (phase_count + step > 32767 || phase_count + step < -32768) begin
+          phase_sat_sticky  = 1;
+          status_set_now[1] = 1;
+        end else begin
+          phase_count += step;
+          phase_added  = step;
+        end
+      end
+    end
+  endfunction
+
+  // end of every clock
+  function void end_of_clock();
+    stepped_now    = 0;
+    status_set_now = '0;
+  endfunction
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  static function bit reg_writable(input int unsigned addr);
+    return addr == REG_ADDR_TIM_CTRL || addr == REG_ADDR_TIM_WALK || addr == REG_ADDR_TIM_STEP ||
+           addr == REG_ADDR_TIM_STATUS;
+  endfunction
+
+  static function bit reg_readable(input int unsigned addr);
+    return addr >= REG_ADDR_TIM_CTRL && addr <= REG_ADDR_TIM_STATUS && addr % 4 == 0;
+  endfunction
+
+  function int unsigned step_word();
+    return (step_request > 0) ? 1 : (step_request < 0) ? 2 : 0;
+  endfunction
+
+  function int unsigned read_reg(input int unsigned addr);
+    case (addr)
+      REG_ADDR_TIM_CTRL:   return ctrl_word;
+      REG_ADDR_TIM_WALK:   return walk_word;
+      REG_ADDR_TIM_STEP:   return step_word();
+      REG_ADDR_TIM_CODE:   return ((wrap_count & 'hFF) << 8) | code;
+      REG_ADDR_TIM_PHASE:  return ((phase_ref & 'hFFFF) << 16) | (phase_count & 'hFFFF);
+      REG_ADDR_TIM_SPLIT:  return ((split_fraction & 'h7F) << 8) | (split_origin & 'hF);
+      REG_ADDR_TIM_INTEG:  return integrator;
+      REG_ADDR_TIM_STATUS: return {30'd0, phase_sat_sticky, range_sticky};
+      default:             return 0;
+    endcase
+  endfunction
+
+  function void write_reg(input int unsigned addr, input int unsigned data, input bit [3:0] strb);
+    int unsigned value;
+    case (addr)
+      REG_ADDR_TIM_CTRL: ctrl_word = apd_model_ctrl::merge(ctrl_word, data, strb, TIM_CTRL_MASK);
+      REG_ADDR_TIM_WALK: walk_word = apd_model_ctrl::merge(walk_word, data, strb, 32'hFFFF_FFFF);
+      REG_ADDR_TIM_STEP: begin
+        value = apd_model_ctrl::merge(step_word(), data, strb, 3);
+        step_request = (value == 1) ? 1 : (value == 2) ? -1 : 0;
+      end
+      REG_ADDR_TIM_STATUS: begin
+        if (ctrl.soft_reset_bit) return;
+        value = apd_model_ctrl::merge(0, data, strb, 3);
+        if (value[0] && !status_set_now[0]) range_sticky = 0;
+        if (value[1] && !status_set_now[1]) phase_sat_sticky = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // PI_CODE loads the code; a step of the same clock is dropped
+  function void load_code(input int value);
+    if (stepped_now) begin
+      wrap_count   = wrap_before;
+      phase_count -= phase_added;
+      stepped_now  = 0;
+    end
+    code = value & (TIM_CODES - 1);
+  endfunction
+endclass
+
+// =============================================================================
+// Same loop in real arithmetic for the real-valued model
+// =============================================================================
+class apd_real_timing;
+  apd_model_timing regs;
+  apd_model_ctrl   ctrl;
+  // no select and interpolator: the cancellers follow every code step
+  bit              bypass;
+
+  real cycle_sum;
+  real frame_sum;
+  real integrator;
+  real accumulator;
+  real proportional;
+  real total;
+  bit  run_held;
+  bit  master_held;
+  int  phase_count;
+  int  phase_ref;
+  int  walk_count;
+  int  split_origin;
+  int  split_fraction;
+  int  origin_hist   [TIM_HIST];
+  int  fraction_hist [TIM_HIST];
+  real coef_rows     [TIM_CODES][TIM_TAPS];
+
+  // configuration from the register copy of a bit-exact timing unit
+  function new(apd_model_ctrl ctrl, apd_model_timing regs);
+    this.ctrl   = ctrl;
+    this.regs   = regs;
+    this.bypass = 0;
+    for (int f = -TIM_CODES / 2; f < TIM_CODES / 2; f++) begin
+      real g [TIM_TAPS];
+      real sum;
+      real t;
+      t   = real'(f) / 128.0;
+      sum = 0.0;
+      for (int i = 0; i < TIM_TAPS; i++) begin
+        real x;
+        x    = t - real'(i + TIM_TAP_FIRST);
+        g[i] = tim_sinc(x) * (0.5 + 0.5 * $cos(3.141592653589793 * x / 4.5));
+        sum += g[i];
+      end
+      for (int i = 0; i < TIM_TAPS; i++) coef_rows[f & (TIM_CODES - 1)][i] = g[i] / sum;
+    end
+    clear();
+  endfunction
+
+  function void clear();
+    cycle_sum      = 0.0;
+    frame_sum      = 0.0;
+    integrator     = 0.0;
+    accumulator    = 0.0;
+    proportional   = 0.0;
+    total          = 0.0;
+    run_held       = 0;
+    master_held    = 0;
+    phase_count    = 0;
+    phase_ref      = 0;
+    walk_count     = 0;
+    split_origin   = 0;
+    split_fraction = 0;
+    foreach (origin_hist[i]) begin
+      origin_hist[i]   = 0;
+      fraction_hist[i] = 0;
+    end
+  endfunction
+
+  function void hold_split(input int e);
+    origin_hist[e & TIM_HIST_MASK]   = split_origin;
+    fraction_hist[e & TIM_HIST_MASK] = split_fraction;
+  endfunction
+
+  function int error_delay(input int e);
+    int k;
+    k = origin_hist[(e - TIM_ORIGIN_LAG) & TIM_HIST_MASK];
+    return (k >= 0) ? k : 16 + k;
+  endfunction
+
+  function bit regressor_shift(input int e);
+    return origin_hist[(e - TIM_ORIGIN_LAG) & TIM_HIST_MASK] < 0;
+  endfunction
+
+  function int select_origin(input int e);
+    return origin_hist[(e - TIM_SPLIT_LAG) & TIM_HIST_MASK];
+  endfunction
+
+  function real interpolate(input int e, input real sums [TIM_TAPS]);
+    real acc;
+    int  row;
+    row = fraction_hist[(e - TIM_SPLIT_LAG) & TIM_HIST_MASK] & (TIM_CODES - 1);
+    acc = 0.0;
+    for (int i = 0; i < TIM_TAPS; i++) acc += coef_rows[row][i] * sums[i];
+    return acc;
+  endfunction
+
+  function void detect(input real term_sum);
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) cycle_sum = term_sum;
+    else cycle_sum += term_sum;
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) frame_sum = cycle_sum;
+  endfunction
+
+  function void end_cycle();
+    int  phi;
+    int  state;
+    int  step;
+    int  dwell;
+    int  difference;
+    int  whole;
+    real signed_sum;
+    phi   = ctrl.cycle & (FRAME_CYCLES - 1);
+    state = ctrl.train_state;
+
+    difference = phase_count - phase_ref;
+    whole      = (difference + TIM_CODES / 2) >>> 7;
+    if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
+      split_origin   = (whole > 0) ? TIM_ORIGIN_MAX : -TIM_ORIGIN_MAX;
+      split_fraction = (whole > 0) ? TIM_CODES / 2 - 1 : -TIM_CODES / 2;
+    end else begin
+      split_origin   = whole;
+      split_fraction = difference - TIM_CODES * whole;
+    end
+
+    step = 0;
+    if (phi == 2) begin
+      run_held     = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze &&
+                     state >= EQUALIZER_STATE && state <= DATA_STATE;
+      master_held  = ctrl.master;
+      signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
+      proportional = signed_sum / (2.0 ** regs.kp());
+      if (run_held && !master_held) integrator += signed_sum / (2.0 ** regs.ki());
+    end else if (phi == 3) begin
+      total = accumulator + proportional + (master_held ? 0.0 : integrator);
+    end else if (phi == 4) begin
+      if (run_held) begin
+        if (total >= real'(TIM_ACC_LIMIT)) begin
+          step        = 1;
+          accumulator = total - real'(TIM_ACC_LIMIT);
+        end else if (total < -real'(TIM_ACC_LIMIT)) begin
+          step        = -1;
+          accumulator = total + real'(TIM_ACC_LIMIT);
+        end else begin
+          accumulator = total;
+        end
+        if (accumulator > real'(TIM_ACC_LIMIT)) accumulator = real'(TIM_ACC_LIMIT);
+        if (accumulator < -real'(TIM_ACC_LIMIT)) accumulator = -real'(TIM_ACC_LIMIT);
+      end
+
+      // manual request in place of the loop step
+      if (regs.step_request != 0) begin
+        step              = regs.step_request;
+        regs.step_request = 0;
+      end
+    end
+
+    if (!ctrl.master || regs.sweep_state(state)) begin
+      phase_count = 0;
+      phase_ref   = 0;
+      walk_count  = 0;
+    end else begin
+      if (phi == 4) begin
+        dwell = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? int'(regs.walk_word[15:0]) :
+                                                                       int'(regs.walk_word[31:16]);
+        if (dwell == 0) begin
+          walk_count = 0;
+        end else if (walk_count + 1 >= dwell) begin
+          walk_count = 0;
+          if (phase_count > phase_ref) phase_ref++;
+          else if (phase_count < phase_ref) phase_ref--;
+        end else begin
+          walk_count++;
+        end
+      end
+      phase_count += step;
+    end
+    if (bypass) begin
+      phase_count = 0;
+      phase_ref   = 0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,193 @@
+// =============================================================================
+// apd_timing.sv : timing recovery unit
+// =============================================================================
+
+module apd_timing
+  import apd_pkg::*;
+(
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic                                                      i_dp_rst_n,
+    input  logic                                                      i_en,
+    input  logic         [     PHASE_W-1:0]                           i_phi,
+    input  logic                                                      i_run,
+    input  train_state_e                                              i_state,
+    input  logic                                                      i_master,
+    input  logic                                                      i_freeze,
+    input  errq_t        [   NUM_PAIRS-1:0][LANES-1:0]                i_tent_err,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0]                i_tent_valid,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][TIM_DEC_W-1:0] i_tent_level,
+    input  logic         [   NUM_PAIRS-1:0]                           i_tent_pam16,
+    input  logic         [   NUM_PAIRS-1:0]                           i_clip_active,
+    input  logic                                                      i_enable,
+    input  logic                                                      i_loop_freeze,
+    input  logic                                                      i_invert,
+    input  logic         [   NUM_PAIRS-1:0]                           i_pairs,
+    input  logic         [ TIM_SHIFT_W-1:0]                           i_kp,
+    input  logic         [ TIM_SHIFT_W-1:0]                           i_ki,
+    input  logic         [ TIM_DWELL_W-1:0]                           i_walk_train,
+    input  logic         [ TIM_DWELL_W-1:0]                           i_walk_data,
+    input  logic                                                      i_manual_up,
+    input  logic                                                      i_manual_down,
+    output logic                                                      o_manual_taken,
+    input  logic                                                      i_code_load,
+    input  logic         [  TIM_CODE_W-1:0]                           i_code_value,
+    input  logic                                                      i_restore,
+    input  tim_state_t                                                i_restore_state,
+    output tim_state_t                                                o_state,
+    output logic         [  TIM_CODE_W-1:0]                           o_pi_code,
+    output logic signed  [  TIM_FRAC_W-1:0]                           o_fraction,
+    output interp_coef_t [ INTERP_TAPS-1:0]                           o_coef,
+    output logic signed  [TIM_ORIGIN_W-1:0]                           o_lms_origin,
+    output logic                                                      o_range_event,
+    output logic                                                      o_phase_sat_event
+);
+
+  logic signed [   TIM_FRAME_W:0] frame_sum;
+  logic signed [   TIM_FRAME_W:0] frame_sum_neg;
+  logic signed [             1:0] step;
+  logic signed [  TIM_WRAP_W-1:0] wrap_count;
+  logic signed [ TIM_INTEG_W-1:0] integrator;
+  logic signed [ TIM_PHASE_W-1:0] phase;
+  logic signed [ TIM_PHASE_W-1:0] ref_phase;
+  logic signed [TIM_ORIGIN_W-1:0] origin;
+  logic signed [  TIM_FRAC_W-1:0] fraction;
+
+  // ===========================================================================
+  // Detector and loop
+  // ===========================================================================
+  apd_mm_detect u_detect (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_dp_rst_n),
+      .i_en           (i_en),
+      .i_phi          (i_phi),
+      .i_err          (i_tent_err),
+      .i_valid        (i_tent_valid),
+      .i_level        (i_tent_level),
+      .i_pam16        (i_tent_pam16),
+      .i_clip_active  (i_clip_active),
+      .i_pairs        (i_pairs),
+      .o_frame_sum    (frame_sum),
+      .o_frame_sum_neg(frame_sum_neg)
+  );
+
+  apd_timing_loop u_loop (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dp_rst_n     (i_dp_rst_n),
+      .i_en           (i_en),
+      .i_phi          (i_phi),
+      .i_run          (i_run),
+      .i_state        (i_state),
+      .i_frame_sum    (frame_sum),
+      .i_frame_sum_neg(frame_sum_neg),
+      .i_enable       (i_enable),
+      .i_freeze       (i_loop_freeze || i_freeze),
+      .i_invert       (i_invert),
+      .i_master       (i_master),
+      .i_kp           (i_kp),
+      .i_ki           (i_ki),
+      .i_manual_up    (i_manual_up),
+      .i_manual_down  (i_manual_down),
+      .o_manual_taken (o_manual_taken),
+      .i_code_load    (i_code_load),
+      .i_code_value   (i_code_value),
+      .i_restore      (i_restore),
+      .i_restore_code (i_restore_state.pi_code),
+      .i_restore_wrap (i_restore_state.wrap_count),
+      .i_restore_integ(i_restore_state.integrator),
+      .o_code         (o_pi_code),
+      .o_wrap_count   (wrap_count),
+      .o_integrator   (integrator),
+      .o_step         (step)
+  );
+
+  // ===========================================================================
+  // Phase count and split
+  // ===========================================================================
+  apd_phase_track u_phase (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_dp_rst_n),
+      .i_en             (i_en),
+      .i_phi            (i_phi),
+      .i_state          (i_state),
+      .i_master         (i_master),
+      .i_step           (step),
+      .i_walk_train     (i_walk_train),
+      .i_walk_data      (i_walk_data),
+      .i_restore        (i_restore),
+      .i_restore_phase  (i_restore_state.phase_count),
+      .i_restore_ref    (i_restore_state.ref_phase),
+      .i_restore_origin (i_restore_state.lag_origin),
+      .o_phase          (phase),
+      .o_ref_phase      (ref_phase),
+      .o_origin         (origin),
+      .o_fraction       (fraction),
+      .o_range_event    (o_range_event),
+      .o_phase_sat_event(o_phase_sat_event)
+  );
+
+  // ===========================================================================
+  // Interpolator coefficients
+  // ===========================================================================
+  interp_coef_t [INTERP_TAPS-1:0] table_row;
+  interp_coef_t [INTERP_TAPS-1:0] coef_r;
+  interp_coef_t [INTERP_TAPS-1:0] unit_row;
+
+  always_comb begin
+    unit_row = '0;
+    unit_row[INTERP_PRE] = interp_coef_t'(2 ** INTERP_SHIFT);
+  end
+
+  apd_interp_table u_table (
+      .i_fraction(fraction),
+      .o_coef    (table_row)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) coef_r <= unit_row;
+    else if (i_en) coef_r <= table_row;
+  end
+
+  // ===========================================================================
+  // Origin of the errors reaching the LMS engine
+  // ===========================================================================
+  logic signed [TIM_ORIGIN_LAG-1:0][TIM_ORIGIN_W-1:0] origin_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) origin_line_r <= '0;
+    else if (i_en) origin_line_r <= {origin_line_r[TIM_ORIGIN_LAG-2:0], origin};
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_state.pi_code     = o_pi_code;
+  assign o_state.wrap_count  = wrap_count;
+  assign o_state.phase_count = phase;
+  assign o_state.ref_phase   = ref_phase;
+  assign o_state.lag_origin  = origin;
+  assign o_state.integrator  = integrator;
+
+  assign o_fraction          = fraction;
+  assign o_coef              = coef_r;
+  assign o_lms_origin        = origin_line_r[TIM_ORIGIN_LAG-1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_restore_at_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore |-> i_en && i_phi == PHASE_W'(FRAME_CYCLES - 1))
+  else $error("restore outside a frame boundary");
+
+  a_one_step_per_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (step != 2'sd0) |-> i_en && i_phi == PHASE_W'(TIM_STEP_PHI))
+  else $error("code step outside the update cycle of its frame");
+
+  a_unit_row_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) fraction == '0 |-> table_row == unit_row)
+  else $error("table row 0 is not the unit centre tap");
+
+endmodule

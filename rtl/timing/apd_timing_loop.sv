@@ -1,0 +1,225 @@
+// =============================================================================
+// apd_timing_loop.sv : second-order timing loop and PI code
+// =============================================================================
+
+module apd_timing_loop
+  import apd_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_dp_rst_n,
+    input  logic                           i_en,
+    input  logic         [    PHASE_W-1:0] i_phi,
+    input  logic                           i_run,
+    input  train_state_e                   i_state,
+    input  logic signed  [  TIM_FRAME_W:0] i_frame_sum,
+    input  logic signed  [  TIM_FRAME_W:0] i_frame_sum_neg,
+    input  logic                           i_enable,
+    input  logic                           i_freeze,
+    input  logic                           i_invert,
+    input  logic                           i_master,
+    input  logic         [TIM_SHIFT_W-1:0] i_kp,
+    input  logic         [TIM_SHIFT_W-1:0] i_ki,
+    input  logic                           i_manual_up,
+    input  logic                           i_manual_down,
+    output logic                           o_manual_taken,
+    input  logic                           i_code_load,
+    input  logic         [ TIM_CODE_W-1:0] i_code_value,
+    input  logic                           i_restore,
+    input  logic         [ TIM_CODE_W-1:0] i_restore_code,
+    input  logic signed  [ TIM_WRAP_W-1:0] i_restore_wrap,
+    input  logic signed  [TIM_INTEG_W-1:0] i_restore_integ,
+    output logic         [ TIM_CODE_W-1:0] o_code,
+    output logic signed  [ TIM_WRAP_W-1:0] o_wrap_count,
+    output logic signed  [TIM_INTEG_W-1:0] o_integrator,
+    output logic signed  [            1:0] o_step
+);
+
+  localparam int SCALED_W = TIM_FRAME_W + 1;
+  localparam int INTEG_SUM_W = TIM_INTEG_W + 1;
+  localparam int TOTAL_W = TIM_INTEG_W + 2;
+
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [INTEG_SUM_W-1:0] integ_sum_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+  typedef logic signed [TIM_ACC_W-1:0] acc_t;
+  typedef logic signed [TIM_INTEG_W-1:0] integ_t;
+
+  localparam integ_sum_t INTEG_HI = integ_sum_t'(2 ** (TIM_INTEG_W - 1) - 1);
+  localparam integ_sum_t INTEG_LO = -integ_sum_t'(2 ** (TIM_INTEG_W - 1));
+  localparam total_t ONE_CODE = total_t'(2 ** TIM_ACC_FRAC);
+  localparam total_t ACC_HI = total_t'(2 ** TIM_ACC_FRAC - 1);
+  localparam total_t ACC_LO = -total_t'(2 ** TIM_ACC_FRAC);
+  localparam logic [TIM_CODE_W-1:0] CODE_TOP = '1;
+
+  logic stage_filter;
+  logic stage_sum;
+  logic stage_step;
+
+  assign stage_filter = i_en && (i_phi == PHASE_W'(TIM_SUM_PHI));
+  assign stage_sum    = i_en && (i_phi == PHASE_W'(TIM_SUM_PHI + 1));
+  assign stage_step   = i_en && (i_phi == PHASE_W'(TIM_STEP_PHI));
+
+  // ===========================================================================
+  // Integrator and proportional term
+  // ===========================================================================
+  logic       training_or_data;
+  logic       run_nxt;
+  scaled_t    scaled;
+  integ_sum_t integ_sum;
+  integ_t     integ_nxt;
+  logic       run_r;
+  logic       master_r;
+  scaled_t    prop_r;
+  integ_t     integ_r;
+
+  always_comb begin
+    case (i_state)
+      ST_EQUALIZER, ST_DFE_EXPORT, ST_DATA: training_or_data = 1'b1;
+      default:                              training_or_data = 1'b0;
+    endcase
+  end
+
+  assign run_nxt = i_run && i_enable && !i_freeze && training_or_data;
+  assign scaled  = i_invert ? i_frame_sum_neg : i_frame_sum;
+
+  always_comb begin
+    integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(scaled) >>> i_ki);
+    if (integ_sum > INTEG_HI) integ_nxt = integ_t'(INTEG_HI);
+    else if (integ_sum < INTEG_LO) integ_nxt = integ_t'(INTEG_LO);
+    else integ_nxt = integ_t'(integ_sum);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) begin
+      run_r    <= 1'b0;
+      master_r <= 1'b0;
+      prop_r   <= '0;
+    end else if (stage_filter) begin
+      run_r    <= run_nxt;
+      master_r <= i_master;
+      prop_r   <= scaled >>> i_kp;
+    end
+  end
+
+  // ===========================================================================
+  // Phase accumulator sum
+  // ===========================================================================
+  acc_t   acc_r;
+  total_t total_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) total_r <= '0;
+    else if (stage_sum) begin
+      total_r <= total_t'(acc_r) + total_t'(prop_r) + (master_r ? total_t'(0) : total_t'(integ_r));
+    end
+  end
+
+  // ===========================================================================
+  // Loop step, manual step and code
+  // ===========================================================================
+  logic signed [1:0] loop_step;
+  logic signed [1:0] manual_step;
+  logic signed [1:0] step;
+  logic              manual_pending;
+  total_t            residue;
+  acc_t              acc_clamped;
+  acc_t              acc_stepped;
+
+  always_comb begin
+    loop_step = 2'sd0;
+    residue   = total_r;
+    if (total_r >= ONE_CODE) begin
+      loop_step = 2'sd1;
+      residue   = total_r - ONE_CODE;
+    end else if (total_r < -ONE_CODE) begin
+      loop_step = -2'sd1;
+      residue   = total_r + ONE_CODE;
+    end
+  end
+
+  always_comb begin
+    if (total_r > ACC_HI) acc_clamped = acc_t'(ACC_HI);
+    else if (total_r < ACC_LO) acc_clamped = acc_t'(ACC_LO);
+    else acc_clamped = acc_t'(total_r);
+    if (residue > ACC_HI) acc_stepped = acc_t'(ACC_HI);
+    else if (residue < ACC_LO) acc_stepped = acc_t'(ACC_LO);
+    else acc_stepped = acc_t'(residue);
+  end
+
+  assign manual_pending = i_manual_up ^ i_manual_down;
+  assign manual_step    = i_manual_up ? 2'sd1 : -2'sd1;
+  assign o_manual_taken = stage_step && i_run && manual_pending;
+
+  always_comb begin
+    step = 2'sd0;
+    if (o_manual_taken) step = manual_step;
+    else if (stage_step && run_r) step = loop_step;
+  end
+
+  // Accumulator and integrator sit on the datapath reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n) begin
+      acc_r   <= '0;
+      integ_r <= '0;
+    end else if (i_restore) begin
+      acc_r   <= '0;
+      integ_r <= i_restore_integ;
+    end else begin
+      if (stage_step && run_r) acc_r <= o_manual_taken ? acc_clamped : acc_stepped;
+      if (stage_filter && run_nxt && !i_master) integ_r <= integ_nxt;
+    end
+  end
+
+  // The code drives the AFE, so only the hard reset returns it to zero.
+  logic        [TIM_CODE_W-1:0] code_r;
+  logic signed [TIM_WRAP_W-1:0] wrap_r;
+  logic        [TIM_CODE_W-1:0] code_stepped;
+  logic                         step_applied;
+
+  assign code_stepped = code_r + TIM_CODE_W'(step);
+  assign step_applied = (step != 2'sd0) && !i_code_load && !i_restore;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+      wrap_r <= '0;
+    end else if (i_restore) begin
+      code_r <= i_restore_code;
+      wrap_r <= i_restore_wrap;
+    end else if (i_code_load) begin
+      code_r <= i_code_value;
+    end else if (step_applied) begin
+      code_r <= code_stepped;
+      if (step > 0 && code_r == CODE_TOP) wrap_r <= wrap_r + TIM_WRAP_W'(1);
+      if (step < 0 && code_r == '0) wrap_r <= wrap_r - TIM_WRAP_W'(1);
+    end
+  end
+
+  assign o_code       = code_r;
+  assign o_wrap_count = wrap_r;
+  assign o_integrator = integ_r;
+  assign o_step       = step_applied ? step : 2'sd0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_step_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step != 2'sd0) |-> stage_step)
+  else $error("code step outside the update cycle");
+
+  a_code_step_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_code_load && !i_restore |=> (code_r - $past(
+      code_r
+  )) inside {7'd0, 7'd1, 7'h7F})
+  else $error("code moved by more than one");
+
+  a_integrator_master_hold :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      stage_filter && i_master && !i_restore |=> $stable(
+      integ_r
+  ))
+  else $error("integrator moved on the master");
+
+endmodule
