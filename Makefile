@@ -34,9 +34,9 @@ all: lint elab test
 # Lint: Verilator -Wall and slang on the synthesis and simulation builds
 # -----------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv
+	$(VERILATOR) --lint-only -Wall --top-module apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv syn/fakeram7_256x256_bb.sv
 	$(VERILATOR) --lint-only -Wall --top-module apd_top -f rtl/apd_sim.f $(SMALL_TAPS)
-	slang --top apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv -q
+	slang --top apd_top -f rtl/apd.f syn/fakeram7_64x256_bb.sv syn/fakeram7_256x256_bb.sv -q
 	slang --top apd_top -f rtl/apd_sim.f -q
 
 # -----------------------------------------------------------------------------

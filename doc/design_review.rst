@@ -71,13 +71,14 @@ The findings of the first review are listed below.
      - COEF_DATA ends with PSLVERR during a reset or flush, and an access in
        flight is ended
      - regfile unit test (PSLVERR when SOFT_RST is set or the run ends
-       mid-access); the save part is not built
+       mid-access); save part: save_soft_reset, save_reset_access
      - built for the access
    * - R5
      - serious
      - Fast retrain restores a set with the wrong phase reference and deskew
      - the saved set holds phase count, lag origin, deskew and lane map
-     - top-level retrain 10G to 5G on the master with skew
+     - retrain_10g_5g (10G to 5G on the master with pair skew, DESKEW and
+       LANE_MAP restored)
      - not built
    * - R6
      - serious
@@ -119,8 +120,8 @@ The findings of the first review are listed below.
      - A window swap during a save mixes positions
      - swaps wait while a save, restore or window access is pending
      - access part: window_meet (swap due while a window COEF_DATA access is
-       pending) and unit_win; save part: save during a window move, then
-       restore
+       pending) and unit_win; save part: save_window (swap and copy held by
+       a save, then a restore by role)
      - access part built, window_meet a known failure; save part not built
    * - R12
      - moderate
@@ -207,8 +208,8 @@ for the plan and is listed below.
        phase
      - the saved set holds the PI code and its wrap count, and the AFE is
        returned to it before adaptation
-     - test plan case: retrain 10G to 5G with the PI code moved between save
-       and restore
+     - retrain_10g_5g (PI code moved by half a UI and wrapped between save
+       and restore; the testbench AFE does not use the code)
      - rule only, save store not built
    * - S5
      - moderate

@@ -162,6 +162,13 @@ Offset  Name            Access  Fields (reset value)
 0x340   MSEp            RO      19:0 MSE of pair p at 0x340 + 8 p, LSB 2^-16 unit^2
 0x344   MARGINp         RO      11:0 SNR margin of pair p in 1/8 dB, sign-extended,
                                 at 0x344 + 8 p
+0x3C0   STORE_CMD       RW      31 SAVE_GO (0), SAVE_GO clears when the save starts
+0x3C4   RETRAIN_CTRL    RW      1:0 MODE (0), 31:16 DWELL frames (64)
+0x3C8   STORE_STATUS    W1C     8 EMPTY_ERR, 9 SAVE_ABORT, 10 RESTORE_ABORT; read-only
+                                2:0 VALID per bank, 4 SAVE_BUSY, 5 RESTORE_BUSY
+0x3CC   STORE_COUNT     RO      15:0 RETRAIN_COUNT, 31:16 SAVE_COUNT
+0x3D0   STORE_CYCLES    RO      15:0 SAVE_CYCLES, 31:16 RESTORE_CYCLES of the last
+                                completed transfer, in clock cycles
 ======  ==============  ======  ===========================================================
 
 WIN_CMD.OP is 1 for a copy from engine SRC to engine DST of pair PAIR and 2 for
@@ -194,6 +201,21 @@ SKEW_ERR nor LANE_ERR is, DESKEW and LANE_MAP take the found values at the
 next frame boundary, a read of them shows those values, and APPLIED is set.
 MARGINp is loaded three clock cycles after its MSEp. Either reset clears the
 results, the status, MSEp and MARGINp.
+
+STORE_CMD, RETRAIN_CTRL and STORE_STATUS control the save store and the
+retrain state of Section 15 of the functional specification. A write of
+SAVE_GO requests a save into the bank of the active mode (bank 0 10G, bank
+1 5G, bank 2 2.5G), and a write of 0 to SAVE_GO withdraws a save that has
+not started. A command or schedule for state 6 restores the bank of
+RETRAIN_CTRL.MODE, in which 3 acts as 2.5G. DWELL is the length of the
+refinement after the restore, and 0 disables the timer. VALID bit b is set
+while bank b holds a complete set. SAVE_BUSY and RESTORE_BUSY are set while
+a transfer runs, and COEF_DATA accesses then end with PSLVERR. EMPTY_ERR is
+set when state 6 names an empty bank, SAVE_ABORT and RESTORE_ABORT when a
+reset or a change of state stops a transfer. RETRAIN_COUNT counts the
+restores started and SAVE_COUNT the saves completed, both wrapping at 2^16.
+SAVE_CYCLES and RESTORE_CYCLES saturate at 2^16 - 1. The soft reset keeps
+every store register, and the hard reset clears them.
 
 The class numbers are 0 dense echo, 1 NEXT, 2 FFE, 3 DFE, 4 window and 5
 FEXT. For NEXT and FEXT, PAIR is the victim and PATH the index of the
@@ -232,4 +254,9 @@ Several window changes of a pair due at one boundary    one kind is taken per pa
 DESKEW or LANE_MAP written as the monitor applies       the found values stand
 MON_CTRL written with DETECT during a detection         the detection and a pending apply are dropped,
                                                         and detection starts again from its first dwell
+State-6 command or schedule while a save runs           the sequencer leaves that boundary unused and
+                                                        the request stays pending
+STORE_CMD.SAVE_GO and a state-6 entry at one boundary   the restore starts and the save waits for it
+PI_CODE, DESKEW or LANE_MAP written as a restore        the restored value stands
+applies its header
 ======================================================  ===============================================

@@ -63,7 +63,8 @@ including the register file. The soft datapath reset (CTRL.SOFT_RST) clears
 the datapath, the coefficients, the LMS and sequencer state and the status
 counters, and keeps the configuration registers. While either reset is
 asserted, the ADC and DAC words are ignored, o_soft_valid is low and nothing
-adapts. The sequencer returns to the silent state.
+adapts. The sequencer returns to the silent state. The save store keeps its
+banks through the soft reset (Section 15.6).
 
 Flush
 -----
@@ -467,8 +468,9 @@ access phase began, in which that lane reads that tap. A read returns the
 stored value held in E. A write stores the written value, saturated to the
 tap's stored range, at the end of E + 2 in place of that slot's update. The
 access completes (PREADY high) in cycle E + 3. An address outside the built
-taps, an access during a reset or flush, and an access while the soft reset
-bit is set end with PSLVERR and no effect.
+taps, an access during a reset or flush, an access while the soft reset
+bit is set, and an access while a save or restore runs (Section 15.5) end
+with PSLVERR and no effect.
 
 FFE and AGC
 ===========
@@ -592,17 +594,20 @@ Crosstalk    2     off               train  train  --      --     --     residua
 Equalizer    3     PAM2 with DFE     track  track  dwell   train  train  final
 DFE-export   4     PAM2, DFE frozen  track  track  --      train  --     final
 Data         5     PAM16 fold        track  track  --      track  --     final
+Retrain      6     PAM2, DFE frozen  track  track  --      train  --     final
 ===========  ====  ================  =====  =====  ======  =====  =====  =========
 
 The state changes only at a frame boundary, and every stage uses the state
 held in the cycle in which it works. A pending command (CMD.GO) wins over a
 due schedule, which wins over an expired dwell timer. The dwell timer of a
 state counts frames from its entry; at DWELL[state] frames (0 disables it)
-the sequencer moves to the next state in the order of the table. A schedule
-is due when SCHED_CTRL.ARMED is set and the symbol counter has reached
-SCHED_SYMBOL; taking it clears ARMED. A command or schedule for state 6 or
-7 sets STATUS.CMD_ERR and is dropped, because fast retrain and the save store
-are not built yet.
+the sequencer moves to the next state in the order of the table, and from
+the retrain state to the data state. A schedule is due when
+SCHED_CTRL.ARMED is set and the symbol counter has reached SCHED_SYMBOL;
+taking it clears ARMED. A command or schedule for state 7 sets
+STATUS.CMD_ERR and is dropped. The retrain state, its restore and its dwell
+are described in Section 15.4. It adapts nothing until its restore
+completes.
 
 Floating Echo Windows
 =====================
@@ -675,7 +680,9 @@ placement does.
 
 Placements, copies, clears and swaps are taken only at a frame boundary at
 which no window-coefficient access is pending (an access of class 4 that has
-begun and not completed), and never during a reset or flush. Otherwise they
+begun and not completed), no save is pending or running and no restore is
+running, and never during a reset or flush. The placements of a restore are
+the exception (Section 15.3). Otherwise they
 wait for the next such boundary. At one boundary a pair takes one kind of
 change, in the order of precedence manual placement, copy or clear, swap,
 placer placements. The placer placements of one pass are taken together, and
@@ -1089,6 +1096,222 @@ a seventh of the period (4,681), x^4,681 lies in the subfield of 8 elements,
 so lane 3 is the sum of lanes 0 and 1 modulo 2 at both ends of the link, and
 a cold start at 100 m ends with symbol errors on pair 3.
 
+Save Store and Fast Retrain
+===========================
+
+Saved Sets
+----------
+
+The save store keeps one set of the adaptive state for each mode, in bank
+0 (10G), bank 1 (5G) and bank 2 (2.5G). Each bank is one single-port SRAM
+of 256 words of 256 bits (the fakeram7_256x256 macro behind the RAM
+wrapper). A save copies the running state into the bank of the active mode,
+and a restore, made by the fast retrain state, copies a bank back. Every
+bank has a valid bit. It clears when a save into the bank starts and sets
+when that save completes, so a bank whose save did not complete is never
+restored.
+
+A set contains the following values.
+
+=====================  =========================================================
+Value                  Content
+=====================  =========================================================
+Coefficients           every stored tap of the dense echo, NEXT, FFE, DFE, window
+                       and FEXT classes, in its stored width
+Window lags            the start lag of each of the five window engines of a pair
+Gain and offset        G and o of every pair
+Deskew and lane map    the DESKEW and LANE_MAP registers
+Timing state           PI code, wrap count, phase count, reference phase, lag
+                       origin and integrator of the timing unit
+=====================  =========================================================
+
+The exported DFE taps are the DFE coefficients, so they are part of the set
+and need no field of their own. Until the timing unit is built, the timing
+state holds the PI_CODE register and zeros. Window engines are saved by role.
+Role slots 0 to 3 are the active engines of the pair in ascending engine
+order, and slot 4 is the shadow, whose lag and taps are saved as well. With
+shadow index s, slot r below 4 is engine r when r < s and engine r + 1
+otherwise. A restore writes each slot into the engine that holds the same
+role at that time, so a swap between a save and a restore does not exchange
+the roles of the saved windows.
+
+Lane Groups and Word Order
+--------------------------
+
+Coefficients move through the LMS lanes (Section 7.1), twelve lanes per SRAM
+word. The lanes of a build are numbered in the order of the table below,
+each class following the previous one, with EB = ECHO_TAPS/16 and
+NB = NEXT_TAPS/16.
+
+==========  ===================================================  =========
+Class       Index inside the class                               Lanes
+==========  ===================================================  =========
+Dense echo  2 (EB p + b) + par, pair p, block b                  8 EB
+NEXT        2 (NB (3p + j) + b) + par, j-th disturber of p       24 NB
+FFE         4p + 2b + par                                        16
+DFE         2p + par                                             8
+Window      20p + 4r + 2b + tp, role slot r, block b             80
+FEXT        6p + 2j + par, j-th disturber of p                   24
+==========  ===================================================  =========
+
+There are N = 8 EB + 24 NB + 128 lanes (368 at full size, 168 at the
+reduced test size). Lane l belongs to group g = floor(l/12) and field
+f = l mod 12, and there are G = ceil(N/12) groups (31 at full size, 14 at
+the reduced size). The SRAM word at address 8g + phi holds the values that
+the lanes of group g read in the enabled cycle with frame phase phi. Field f
+occupies bits 20f + 19 to 20f, sign-extended from the stored width, and
+fields past lane N - 1 and bits 255 to 240 are zero. A window lane of block
+1 that has no tap in a slot, and an FFE lane of block 1 at phases 4 to 7,
+store zero there. The tap that a lane reads at
+a phase is fixed by the schedules of Sections 7.1, 11.4 and 13.2, and a
+window lane's tap follows its lag, so a restore with the saved lags writes
+every value back into the tap it came from.
+
+Three header words follow the coefficient words, with the layout below.
+Bits not listed are zero.
+
+=======  ================================  ============================
+Address  Field                             Bits
+=======  ================================  ============================
+248      lag of role slot r of pair p      10k + 9 to 10k, k = 5p + r
+249      gain of pair p                    14p + 13 to 14p
+249      offset of pair p                  16p + 71 to 16p + 56
+249      deskew of pair p                  5p + 124 to 5p + 120
+249      lane map                          147 to 140
+250      timing state                      74 to 0
+=======  ================================  ============================
+
+The timing state is the packed tim_state_t, with the PI code in bits 74 to
+68 and the integrator in bits 23 to 0.
+
+Transfer Schedule
+-----------------
+
+A save or restore lasts T = G + 1 frames counted from its start boundary B,
+frame k being the 8 enabled cycles that follow boundary B + k frames. Frame 0
+carries the header and frame g + 1 carries group g. Every enabled cycle of a
+transfer moves one SRAM word, so a transfer takes 8T enabled cycles at every
+cadence.
+
+A save captures the header values held in the cycle of B. In the enabled
+cycle E of frame g + 1 with phase phi, each lane of group g captures the
+stored value it reads in E (for a window lane, the engine of its role slot),
+and the word is written to address 8g + phi in the second clock cycle after
+E. The header words are written in frame 0. A save does not stop
+adaptation, so each coefficient is the value held in its own read cycle. The
+save completes at the end of the second clock cycle after the boundary that
+ends frame G. There the valid bit of the bank sets and SAVE_BUSY clears.
+
+A restore reads the header in frame 0 and applies it at the boundary that
+ends frame 0:
+
+* the PI_CODE register takes the saved PI code, and the timing unit its
+  state,
+* DESKEW and LANE_MAP take the saved values, and the slicer takes the new
+  deskew at the following frame boundary, as after a register write,
+* G and o of every pair take the saved values from the next clock cycle,
+* every window engine of every pair is placed manually at the lag of its
+  role slot. This placement is taken at that boundary ahead of every other
+  window change, and it cancels a shadow move in flight as a manual
+  placement does (MOVE_CANCEL is set). Manual placements pending in the
+  registers are dropped.
+
+The header is applied whenever the restore runs in that boundary cycle, even
+when the state is left there. In the enabled cycle E of frame g + 1 with phase phi, each lane of group g
+writes field f of word 8g + phi at the end of E + 2, in place of its update,
+as a COEF_DATA write would, and also while FREEZE is set. A window lane
+writes only when it has a tap in E, into the engine of its role slot, and
+the write replaces the clear of the placement. An FFE lane of block 1
+writes nothing at phases 4 to 7. From the first enabled cycle after B to the boundary that
+ends frame G, no lane updates, whatever its class, so every coefficient
+holds the saved value when the restore completes at that boundary. Lanes
+read in the enabled cycles after it update as the state allows.
+
+At full size a transfer takes 256 enabled cycles, which is 256 clock cycles
+at 10G, 512 at 5G and 1,024 at 2.5G. SAVE_CYCLES and RESTORE_CYCLES report
+the length of the last transfer, counted from the clock cycle after B to the
+completion cycle, both included, so a save reads two cycles more than a
+restore.
+
+Fast Retrain State
+------------------
+
+State 6 is entered by a command or a schedule (Section 10). At the boundary
+that takes it, the bank of the target mode RETRAIN_CTRL.MODE (3 acts as
+2.5G) is checked.
+
+* If the bank is valid, the state becomes 6, the cadence changes to the
+  target mode at that boundary whatever the state before, the restore
+  starts there and RETRAIN_COUNT increases by one.
+* If the bank is empty, the state becomes silent, STORE_STATUS.EMPTY_ERR is
+  set, nothing is restored and the cadence follows CTRL.MODE as in the silent
+  state.
+
+In state 6 the datapath acts as in the DFE-export state. Every unit other
+than the sequencer, the register file and the LMS engine takes state 6 as
+state 4, so a placer pass running in state 4 goes on into state 6. The
+slicer makes PAM2 decisions with the restored DFE taps, which stay frozen,
+so the taps that the partner uses for its precoder do not change. The echo,
+NEXT and window classes track and the FFE trains, while gain, offset, DFE
+and FEXT hold. The FEXT lanes neither update nor write zero in state 6, so
+the restored FEXT taps are kept, and the data state that follows counts its
+FEXT_DWELL from its first frame. Nothing adapts while the restore runs.
+
+The frame count of state 6 stays at zero at every boundary at which the
+restore is running and counts from the boundary that completes it. The
+dwell timer does not expire while the restore runs. When the count
+reaches RETRAIN_CTRL.DWELL frames, the sequencer moves to the data state,
+so the refinement lasts DWELL frames after the restore. A DWELL of 0 keeps
+the state until a command or schedule leaves it. A command or schedule for
+state 6 during state 6 starts a new restore from its frame 0.
+
+Requests That Meet
+------------------
+
+A save is requested with STORE_CMD.SAVE_GO. It starts at the first frame
+boundary at which GO is set, the block runs (no reset or flush), no save or
+restore is running, no restore starts and no COEF_DATA access is pending. GO
+clears there. A save always writes the bank of the mode active in the cycle
+of its start boundary. The remaining cases are listed below.
+
+===================================================================  ==============================================
+Case                                                                 Outcome
+===================================================================  ==============================================
+State-6 command or schedule while a save runs                        the sequencer leaves the boundary unused, so
+                                                                     no command, schedule or dwell is taken and the
+                                                                     frame count holds, and the request stays
+                                                                     pending
+State 6 entered at the boundary where a save is due                  the restore starts and the save waits
+SAVE_GO written while a restore runs                                 the save starts after the restore completes
+State 6 left before the last boundary of its restore                 the restore stops at that boundary and
+                                                                     RESTORE_ABORT is set
+COEF_DATA access while a save or restore runs                        PSLVERR with no effect
+COEF_DATA access pending when a restore starts                       the access ends with PSLVERR, and a write it
+                                                                     has already made is overwritten by the restore
+Window change due while a save is pending or a save or restore runs  the change waits for the first frame boundary
+                                                                     after the transfer completes
+PI_CODE, DESKEW or LANE_MAP written as the header is applied         the restored value stands
+===================================================================  ==============================================
+
+A save is pending from the clock cycle in which SAVE_GO is set. A restore
+runs from the clock cycle after its start boundary to its last boundary,
+and a save from the clock cycle after its start boundary to its completion
+cycle.
+
+Resets
+------
+
+The hard reset clears the valid bits, the status, the counters and
+STORE_CMD, and stops any transfer. The SRAM contents are not cleared, and
+the cleared valid bits make them unreachable. The soft reset and the
+datapath reset that follows stop a running save or restore in the clock
+cycle in which the datapath reset is asserted, and SAVE_ABORT or
+RESTORE_ABORT is then set. The bank of a stopped save stays invalid, and
+the other banks keep their contents and valid bits. The soft reset keeps
+STORE_CMD, STORE_STATUS, STORE_COUNT and STORE_CYCLES, so a pending save
+is taken after the flush. No transfer starts and the SRAM is not accessed
+while either reset is asserted or the flush runs.
+
 Units Not Built Yet
 ===================
 
@@ -1111,13 +1334,6 @@ In slave mode the recovered clock drives the ADC, the DAC and the block
 clock, so the echo delay is constant and the phase count stays zero. The
 elastic-buffer rule of the AFE (a wrap moves the DAC-to-echo delay by one
 symbol and drops no word) applies to the master only.
-
-Save Store and Fast Retrain
----------------------------
-
-Each saved set holds the PI code and its wrap count with the phase count, lag
-origin, deskew and lane map. On restore the AFE is returned to the saved
-phase before adaptation starts.
 
 Training Pattern
 ----------------

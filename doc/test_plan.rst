@@ -348,7 +348,45 @@ mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 
                      7 and 8; every MARGINp within 3/8 dB of 80 log10(MON_REF / MSE) and
                      back-to-back reads of MSE0 and MARGIN0 across their loads; again at
                      2.5G (mon_mse_2g5)
+retrain_10g_5g       20 m on the master with channel skews of 0 to 6 symbols and DESKEW
+                     programmed from them: cold start at 5G, zero symbol errors, PI_CODE set
+                     and a save into bank 1 (SAVE_CYCLES against 8T + 2 clock cycles per
+                     enabled cycle), the same coefficients to 10G through the silent state
+                     and zero symbol errors there; then, under FREEZE, the PI code moved by
+                     half a UI and wrapped, DESKEW 0 and LANE_MAP 0x1B, state 6 for 5G with
+                     a dwell of 48 frames: the strobe cadence from the entry boundary, both
+                     transmitters on PAM2, data exactly T + 48 frames after the entry, PI_CODE,
+                     o_pi_code, DESKEW and LANE_MAP back at the saved values, RETRAIN_COUNT,
+                     RESTORE_CYCLES and zero symbol errors over 12,000 cycles of data
+save_window          fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
+                     swap falls due and a copy command on another pair: the swap and the copy
+                     wait until the save completes, are then taken, and a restore of the 10G
+                     bank places every role slot of every pair at the lag read while the save
+                     was pending, with every window, echo, NEXT, FFE, DFE and FEXT tap read
+                     through COEF_DATA
+save_soft_reset      soft reset in mid-save (SAVE_ABORT, the bank invalid, state 6 on it goes
+                     to silent with EMPTY_ERR), soft reset in mid-restore (RESTORE_ABORT, the
+                     bank kept valid, a second restore runs to the end and every third tap is
+                     read), and SAVE_GO written during the soft reset taken after the flush
+save_empty           state 6 by command on an empty bank in the echo-only state (silent,
+                     EMPTY_ERR, no CMD_ERR, 10G cadence kept, RETRAIN_COUNT 0), by schedule on
+                     the empty 5G bank with the 10G bank valid, and state 7 (CMD_ERR)
+save_reset_access    hard reset in mid-save with a STORE_STATUS read whose setup phase is the
+                     first cycle after it (all zero), soft reset in mid-save released with a
+                     STORE_STATUS read in the first cycle after it (SAVE_ABORT) and a
+                     COEF_DATA read behind it (refused in the flush)
+save_coef            COEF_DATA reads of every class and FFE writes while a save runs, each
+                     ending with PSLVERR, the FFE taps unchanged afterwards; a COEF_DATA read
+                     pending at the boundary that takes state 6 (PSLVERR), reads refused while
+                     the restore runs and served after it
 ===================  ========================================================================
+
+The save and retrain tests take the transfer length T = G + 1 frames from
+the lane count of the build (G = 14, so T = 15 at the reduced size) and
+compare every register, output and coefficient read with the model. The
+retrain test trains its own link. The testbench AFE does not use the PI
+code, so the test checks the code that the block drives and not a sampling
+phase.
 
 The window tests start from a cold start of the block. None of them loads a
 state trained by the model through the coefficient access channel. The tests
@@ -419,7 +457,7 @@ Point   Event                                                            Reached
 ======  ===============================================================  =====================
 C1      each training state entered by dwell expiry, CMD and schedule    cold_start, latency
 C2      command, schedule and dwell expiry due at one frame boundary     planned
-C3      CMD for state 6 or 7 sets CMD_ERR                                apb_regs
+C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR   apb_regs, save_empty
 C4      hard reset in each training state                                reset_hard (crosstalk)
 C5      soft reset in each training state                                reset_soft (equalizer)
 C6      APB access in the first cycle after each reset                   reset_hard, reset_soft

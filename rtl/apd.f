@@ -25,10 +25,12 @@ rtl/regs/apd_cadence.sv
 rtl/regs/apd_sequencer.sv
 rtl/regs/apd_regs_win.sv
 rtl/regs/apd_regs_mon.sv
+rtl/regs/apd_regs_save.sv
 rtl/regs/apd_regfile.sv
 rtl/mon/apd_mon_log2.sv
 rtl/mon/apd_mon_mse.sv
 rtl/mon/apd_mon_corr.sv
 rtl/mon/apd_mon_detect.sv
 rtl/mon/apd_link_monitor.sv
+rtl/save/apd_save_store.sv
 rtl/top/apd_top.sv

@@ -50,6 +50,7 @@
 #define APD_ST_EQUALIZER               3u
 #define APD_ST_DFE_EXPORT              4u
 #define APD_ST_DATA                    5u
+#define APD_ST_RETRAIN                 6u
 
 /* =============================================================================
  * Sequencer
@@ -345,5 +346,50 @@
 #define APD_MON_MSE_OFFSET(pair)              (0x340u + 8u * (uint32_t)(pair))
 #define APD_MON_MSE_MASK                      0x000FFFFFu
 #define APD_MON_MARGIN_OFFSET(pair)           (0x344u + 8u * (uint32_t)(pair))
+
+/* =============================================================================
+ * Save store and fast retrain
+ * ============================================================================= */
+#define APD_STORE_CMD_OFFSET                  0x3C0u
+#define APD_STORE_CMD_RESET                   0x00000000u
+#define APD_STORE_CMD_SAVE_GO_SHIFT           31u
+#define APD_STORE_CMD_SAVE_GO_MASK            0x80000000u
+
+#define APD_RETRAIN_CTRL_OFFSET               0x3C4u
+#define APD_RETRAIN_CTRL_RESET                0x00400000u
+#define APD_RETRAIN_CTRL_MODE_SHIFT           0u
+#define APD_RETRAIN_CTRL_MODE_MASK            0x00000003u
+#define APD_RETRAIN_CTRL_DWELL_SHIFT          16u
+#define APD_RETRAIN_CTRL_DWELL_MASK           0xFFFF0000u
+
+/* bank b holds the set of mode b */
+#define APD_STORE_STATUS_OFFSET               0x3C8u
+#define APD_STORE_STATUS_RESET                0x00000000u
+#define APD_STORE_STATUS_VALID_SHIFT          0u
+#define APD_STORE_STATUS_VALID_MASK           0x00000007u
+#define APD_STORE_STATUS_SAVE_BUSY_SHIFT      4u
+#define APD_STORE_STATUS_SAVE_BUSY_MASK       0x00000010u
+#define APD_STORE_STATUS_RESTORE_BUSY_SHIFT   5u
+#define APD_STORE_STATUS_RESTORE_BUSY_MASK    0x00000020u
+#define APD_STORE_STATUS_EMPTY_ERR_SHIFT      8u
+#define APD_STORE_STATUS_EMPTY_ERR_MASK       0x00000100u
+#define APD_STORE_STATUS_SAVE_ABORT_SHIFT     9u
+#define APD_STORE_STATUS_SAVE_ABORT_MASK      0x00000200u
+#define APD_STORE_STATUS_RESTORE_ABORT_SHIFT  10u
+#define APD_STORE_STATUS_RESTORE_ABORT_MASK   0x00000400u
+
+#define APD_STORE_COUNT_OFFSET                0x3CCu
+#define APD_STORE_COUNT_RESET                 0x00000000u
+#define APD_STORE_COUNT_RETRAIN_SHIFT         0u
+#define APD_STORE_COUNT_RETRAIN_MASK          0x0000FFFFu
+#define APD_STORE_COUNT_SAVE_SHIFT            16u
+#define APD_STORE_COUNT_SAVE_MASK             0xFFFF0000u
+
+#define APD_STORE_CYCLES_OFFSET               0x3D0u
+#define APD_STORE_CYCLES_RESET                0x00000000u
+#define APD_STORE_CYCLES_SAVE_SHIFT           0u
+#define APD_STORE_CYCLES_SAVE_MASK            0x0000FFFFu
+#define APD_STORE_CYCLES_RESTORE_SHIFT        16u
+#define APD_STORE_CYCLES_RESTORE_MASK         0xFFFF0000u
 
 #endif /* APD_REGS_H */

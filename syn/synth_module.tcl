@@ -35,7 +35,8 @@ foreach box $boxes { lappend box_args --blackboxed-module $box }
 # Children listed in SYN_BLACKBOX are synthesized in their own runs and kept
 # here as instances, so every distinct module is mapped exactly once.
 read_slang --ignore-assertions {*}$params {*}$box_args --top $top \
-  -f rtl/apd.f syn/fakeram7_64x256_bb.sv
+  -f rtl/apd.f syn/fakeram7_64x256_bb.sv \
+  syn/fakeram7_256x256_bb.sv
 hierarchy -check -top $top
 
 # ------------------------------------------------------------------------------

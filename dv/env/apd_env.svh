@@ -26,6 +26,11 @@ class apd_env;
   // transmitters follow the model's training state
   bit             auto_tx;
   bit             check_outputs_on;
+  // Save store checks. A restore rewrites DESKEW and LANE_MAP, so the lane
+  // views of the meter follow the model's registers when follow_lanes is set.
+  bit             follow_lanes;
+  bit             check_pi_on;
+  bit             check_cadence_on;
 
   // ===========================================================================
   // Pins: inputs for the coming cycle, outputs sampled in the ending cycle
@@ -70,6 +75,8 @@ class apd_env;
   longint         reset_release_cycle;
   bit             adc_override;
   int             adc_forced     [NUM_PAIRS][LANES];
+  longint         pi_checks;
+  int             strobe_gap;
 
   function new(string test_name, longint seed, int echo_taps, int next_taps, bit use_real);
     this.test_name = test_name;
@@ -91,6 +98,11 @@ class apd_env;
     meter       = new();
     auto_tx          = 1'b1;
     check_outputs_on = 1'b1;
+    follow_lanes     = 1'b0;
+    check_pi_on      = 1'b0;
+    check_cadence_on = 1'b0;
+    pi_checks        = 0;
+    strobe_gap       = 0;
 
     cycle             = 0;
     rst_n             = 1'b0;
@@ -163,6 +175,10 @@ class apd_env;
     coef_begins = 1'b0;
 
     if (out_strobe) begin
+      if (check_cadence_on && rst_n && last_strobe_cycle >= 0 && strobe_gap > 0 &&
+          cycle - last_strobe_cycle != strobe_gap)
+        sb.fail(cycle, "cycles between strobes", $sformatf("%0d", strobe_gap),
+                $sformatf("%0d", cycle - last_strobe_cycle));
       strobe_count++;
       last_strobe_cycle = cycle;
     end
@@ -170,6 +186,7 @@ class apd_env;
     if (!rst_n) begin
       // hard reset: outputs idle from the second reset cycle
       reset_age++;
+      strobe_gap = 0;
       if (reset_age > 1) sb.check_idle(cycle, out_valid, "in hard reset");
       prev_stepped = 1'b0;
     end else begin
@@ -181,6 +198,8 @@ class apd_env;
         flush_left = FLUSH_CYCLES;
         enabled    = -FLUSH_CYCLES;
       end
+
+      if (check_pi_on) check_pi_code();
 
       // output ports of the cycle now ending
       if (prev_stepped) begin
@@ -205,7 +224,8 @@ class apd_env;
       // enabled cycle
       if (out_strobe) begin
         sb.step(adc, dac);
-        stepped = 1'b1;
+        stepped    = 1'b1;
+        strobe_gap = sb.model.strobe_period();
         meter.after_step(this);
         if (!soft_rst_reg) begin
           if (flush_left > 0) flush_left--;
@@ -265,6 +285,7 @@ class apd_env;
       $display("STATE cycle %0d enabled %0d: %0d -> %0d", cycle, enabled, model_state_prev, model_state);
     end
     model_state_prev = model_state;
+    if (follow_lanes) follow_model_lanes();
     if (auto_tx) follow_state();
 
     // words for the next cycle; the channel holds still in a hard reset, so
@@ -309,11 +330,36 @@ class apd_env;
     end
   endfunction
 
+  function void follow_model_lanes();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      deskew_reg[p]   = sb.model.deskew_of(p);
+      lane_map_reg[p] = sb.model.lane_map_of(p);
+    end
+  endfunction
+
+  // o_pi_code of the cycle now ending against the code the model drives
+  function void check_pi_code();
+    pi_checks++;
+    if (out_pi_code != sb.model.pi_out())
+      sb.fail(cycle, "o_pi_code", $sformatf("%0d", sb.model.pi_out()), $sformatf("%0d", out_pi_code));
+  endfunction
+
   // local PAM2 from the echo-only state, far-end PAM2 from the equalizer state
   function void follow_state();
     if (model_state == ST_SILENT) begin
       near_tx.mode = TX_OFF;
       partner.mode = TX_OFF;
+      return;
+    end
+
+    // both ends train on PAM2 from the entry to state 6 until the test
+    // schedules the partner's return to data
+    if (model_state == ST_RETRAIN) begin
+      if (state_entry[ST_RETRAIN] == cycle) begin
+        near_tx.mode      = TX_PAM2;
+        partner.mode      = TX_PAM2;
+        partner_data_time = -1;
+      end
       return;
     end
     if (near_tx.mode == TX_OFF) near_tx.mode = TX_PAM2;

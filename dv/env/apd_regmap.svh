@@ -63,6 +63,24 @@ localparam int unsigned MON_LANE_ERR      = 32'h04;
 localparam int unsigned MON_APPLIED       = 32'h08;
 localparam int unsigned MON_BUSY          = 32'h10;
 
+// =============================================================================
+// Save store registers
+// =============================================================================
+localparam int unsigned REG_STORE_CMD     = 32'h3C0;
+localparam int unsigned REG_RETRAIN_CTRL  = 32'h3C4;
+localparam int unsigned REG_STORE_STATUS  = 32'h3C8;
+localparam int unsigned REG_STORE_COUNT   = 32'h3CC;
+localparam int unsigned REG_STORE_CYCLES  = 32'h3D0;
+
+localparam int unsigned SAVE_GO           = 32'h8000_0000;
+localparam int unsigned RETRAIN_CTRL_RESET = 32'h0040_0000;
+localparam int          RETRAIN_DWELL_LSB = 16;
+localparam int unsigned STORE_BUSY_SAVE   = 32'h0000_0010;
+localparam int unsigned STORE_BUSY_RESTORE = 32'h0000_0020;
+localparam int unsigned STORE_EMPTY_ERR   = 32'h0000_0100;
+localparam int unsigned STORE_SAVE_ABORT  = 32'h0000_0200;
+localparam int unsigned STORE_RESTORE_ABORT = 32'h0000_0400;
+
 function automatic int unsigned mon_mse_reg(int pair);
   return REG_MON_MSE + REG_MON_STRIDE * pair;
 endfunction
@@ -131,6 +149,11 @@ class apd_regmap;
     add(REG_PLACER_MISC,  ACC_RW,   32'h0000_0F0F, 32'h0000_0206, 1);
     add(REG_WIN_CMD,      ACC_RW,   32'h8000_3377, 32'h0,        1);
     add(REG_FEXT_CTRL,    ACC_RW,   FEXT_CTRL_MASK, FEXT_CTRL_RESET, 1);
+    add(REG_STORE_CMD,    ACC_RW,   32'h8000_0000, 32'h0,        1);
+    add(REG_RETRAIN_CTRL, ACC_RW,   32'hFFFF_0003, RETRAIN_CTRL_RESET, 1);
+    add(REG_STORE_STATUS, ACC_W1C,  32'h0000_0700, 32'h0,        1);
+    add(REG_STORE_COUNT,  ACC_RO,   32'h0,         32'h0,        1);
+    add(REG_STORE_CYCLES, ACC_RO,   32'h0,         32'h0,        1);
     add(REG_MON_CTRL,     ACC_RW,   MON_CTRL_MASK_ENV, MON_CTRL_RESET_ENV, 1);
     add(REG_MON_REF,      ACC_RW,   32'h000F_FFFF, MON_REF_RESET_ENV, 1);
     add(REG_MON_STATUS,   ACC_RO,   32'h0,         32'h0,        1);

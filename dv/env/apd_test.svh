@@ -64,6 +64,12 @@ class apd_test;
       "mon_skew_swap":     test_mon_skew_swap();
       "mon_errors":        test_mon_errors();
       "mon_mse":           test_mon_mse();
+      "retrain":           test_retrain();
+      "save_window":       test_save_window();
+      "save_soft_reset":   test_save_soft_reset();
+      "save_empty":        test_save_empty();
+      "save_reset_access": test_save_reset_access();
+      "save_coef":         test_save_coef();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -292,7 +298,7 @@ class apd_test;
     env.partner_data_time = env.time_at_e0 + 2 * (boundary - SLICER_LAG) - FAR_PRE;
     write_reg(REG_SCHED_SYMBOL, 32'(2 * boundary));
     write_reg(REG_SCHED_CTRL, SCHED_ARMED | ST_DATA);
-    wait_state(ST_DATA, 2 * DATA_LEAD_CYCLES);
+    wait_state(ST_DATA, (2 * DATA_LEAD_CYCLES) << env.sb.model.mode_active);
     if (env.enabled != boundary + 1)
       env.sb.fail(env.cycle, "schedule to data mode taken at enabled cycle",
                   $sformatf("%0d", boundary), $sformatf("%0d", env.enabled - 1));
@@ -427,7 +433,7 @@ class apd_test;
     int unsigned shadow [int unsigned];
     int unsigned unmapped [] = '{12'h01C, 12'h038, 12'h03C, 12'h058, 12'h05C, 12'h094, 12'h098,
                                  12'h09C, 12'h0C8, 12'h0FC, 12'h218, 12'h23C, 12'h25C, 12'h270,
-                                 12'h33C, 12'h400, 12'hFFC, 12'h006};
+                                 12'h33C, 12'h3D4, 12'h3FC, 12'h400, 12'hFFC, 12'h006};
     setup_channel(10.0);
     env.auto_tx = 1'b0;
 
@@ -477,6 +483,7 @@ class apd_test;
         if (desc.addr == REG_CTRL)       wdata &= ~(CTRL_SOFT_RST | 32'h0000_000C);
         if (desc.addr == REG_CMD)        wdata &= ~CMD_GO;
         if (desc.addr == REG_SCHED_CTRL) wdata &= ~SCHED_ARMED;
+        if (desc.addr == REG_STORE_CMD)  wdata &= ~SAVE_GO;
         if (desc.addr == REG_COEF_ADDR)  continue;
         // no placer run or window command, and a lag write is a placement
         if (desc.addr == REG_PLACER_CTRL) wdata &= ~PLACER_ENABLE;
@@ -517,12 +524,12 @@ class apd_test;
     read_reg(REG_STATUS, data, 0);
     if (data != 0) env.sb.fail(env.cycle, "STATUS after W1C", "0", $sformatf("0x%08h", data));
 
-    // commands for the states that are not built set CMD_ERR
-    write_reg(REG_CMD, CMD_GO | 3'd6, 4'hF, 0);
+    // a command for state 7 sets CMD_ERR
+    write_reg(REG_CMD, CMD_GO | 3'd7, 4'hF, 0);
     run(16);
     read_reg(REG_STATUS, data, 0);
     if (!(data & STATUS_CMD_ERR))
-      env.sb.fail(env.cycle, "STATUS.CMD_ERR after a command for state 6", "1", "0");
+      env.sb.fail(env.cycle, "STATUS.CMD_ERR after a command for state 7", "1", "0");
     write_reg(REG_STATUS, STATUS_CMD_ERR, 4'h4, 0);
     read_reg(REG_STATUS, data, 0);
     if (data & STATUS_CMD_ERR) env.sb.fail(env.cycle, "STATUS.CMD_ERR after W1C", "0", "1");
@@ -2388,4 +2395,7 @@ class apd_test;
     mon_read_all(7, 32'hF_FFFF, 1'b0);
     mon_read_all(8, 11115, 1'b0);
   endtask
+
+  `include "apd_test_save.svh"
+
 endclass

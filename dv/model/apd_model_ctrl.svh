@@ -134,6 +134,15 @@ class apd_model_ctrl;
     return cycle & (FRAME_CYCLES - 1);
   endfunction
 
+  // clock cycles from this enabled cycle to the next
+  virtual function int strobe_period();
+    return 1 << mode_active;
+  endfunction
+
+  virtual function int pi_out();
+    return pi_code;
+  endfunction
+
   // ===========================================================================
   // Register writes
   // ===========================================================================
@@ -159,6 +168,11 @@ class apd_model_ctrl;
 
   // a monitor apply at this edge wins over a DESKEW or LANE_MAP write
   virtual function bit monitor_holds_lanes();
+    return 0;
+  endfunction
+
+  // so does the header of a restore
+  virtual function bit store_holds_header();
     return 0;
   endfunction
 
@@ -248,11 +262,14 @@ class apd_model_ctrl;
       REG_ADDR_OFFSET_CTRL:  offset_shift  = int'(merge(offset_shift, data, strb, 'hF));
       REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
       REG_ADDR_SOFT_SCALE:   soft_scale    = int'(merge(soft_scale, data, strb, 'hFF));
-      REG_ADDR_PI_CODE:      pi_code       = int'(merge(pi_code, data, strb, 'h7F));
+      REG_ADDR_PI_CODE:
+        if (!store_holds_header()) pi_code = int'(merge(pi_code, data, strb, 'h7F));
       REG_ADDR_DESKEW:
-        if (!monitor_holds_lanes()) deskew_word = merge(deskew_word, data, strb, 'h1F1F_1F1F);
+        if (!monitor_holds_lanes() && !store_holds_header())
+          deskew_word = merge(deskew_word, data, strb, 'h1F1F_1F1F);
       REG_ADDR_LANE_MAP:
-        if (!monitor_holds_lanes()) lane_map_word = merge(lane_map_word, data, strb, 'hFF);
+        if (!monitor_holds_lanes() && !store_holds_header())
+          lane_map_word = merge(lane_map_word, data, strb, 'hFF);
       REG_ADDR_STATUS: begin
         value       = merge(0, data, strb, 'h0001_3F0F);
         clip_sticky &= ~value[3:0];
@@ -370,23 +387,32 @@ class apd_model_ctrl;
   // ===========================================================================
   // Adaptation enables and step shifts of the state held in this cycle
   // ===========================================================================
+  // state 6 acts as the DFE-export state everywhere but in the sequencer
+  function int unit_state();
+    return (train_state == RETRAIN_STATE) ? EXPORT_STATE : train_state;
+  endfunction
+
   function bit class_enabled(input int cls);
+    int state;
+    state = unit_state();
     case (cls)
-      ECHO_CLASS: return train_state >= ECHO_STATE && train_state <= DATA_STATE;
-      NEXT_CLASS: return train_state >= XTALK_STATE && train_state <= DATA_STATE;
-      FFE_CLASS:  return train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
-      DFE_CLASS:  return train_state == EQUALIZER_STATE;
-      FEXT_CLASS: return train_state == DATA_STATE;
+      ECHO_CLASS: return state >= ECHO_STATE && state <= DATA_STATE;
+      NEXT_CLASS: return state >= XTALK_STATE && state <= DATA_STATE;
+      FFE_CLASS:  return state >= EQUALIZER_STATE && state <= DATA_STATE;
+      DFE_CLASS:  return state == EQUALIZER_STATE;
+      FEXT_CLASS: return state == DATA_STATE;
       default:    return 0;
     endcase
   endfunction
 
   function int mu_shift(input int cls);
     bit train;
+    int state;
+    state = unit_state();
     case (cls)
-      ECHO_CLASS: train = train_state == ECHO_STATE || train_state == XTALK_STATE;
-      NEXT_CLASS: train = train_state == XTALK_STATE;
-      FFE_CLASS:  train = train_state == EQUALIZER_STATE || train_state == EXPORT_STATE;
+      ECHO_CLASS: train = state == ECHO_STATE || state == XTALK_STATE;
+      NEXT_CLASS: train = state == XTALK_STATE;
+      FFE_CLASS:  train = state == EQUALIZER_STATE || state == EXPORT_STATE;
       FEXT_CLASS: train = frames_in_state < fext_dwell;
       default:    train = 1;
     endcase
@@ -394,20 +420,20 @@ class apd_model_ctrl;
   endfunction
 
   function bit slicer_on();
-    return train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+    return unit_state() >= EQUALIZER_STATE && unit_state() <= DATA_STATE;
   endfunction
 
   function bit canc_uses_final();
-    return train_state >= EQUALIZER_STATE;
+    return unit_state() >= EQUALIZER_STATE;
   endfunction
 
   // offset loop, only while the partner is silent
   function bit offset_on();
-    return train_state <= XTALK_STATE;
+    return unit_state() <= XTALK_STATE;
   endfunction
 
   function bit agc_active();
-    return train_state == EQUALIZER_STATE && frame_phase() == 0 && frames_in_state < agc_dwell;
+    return unit_state() == EQUALIZER_STATE && frame_phase() == 0 && frames_in_state < agc_dwell;
   endfunction
 
   // ===========================================================================
@@ -415,7 +441,11 @@ class apd_model_ctrl;
   // ===========================================================================
   function void end_of_cycle();
     bit taken;
+    bit from_request;
+    bit count_held;
     int target;
+    int held_mode;
+    int bank;
     for (int p = 0; p < NUM_PAIRS; p++) deskew_prev[p] = deskew_active[p];
 
     // flush: configuration sampled every cycle, sequencer held
@@ -427,39 +457,107 @@ class apd_model_ctrl;
     end
 
     if (frame_phase() == FRAME_CYCLES - 1) begin
+      held_mode = mode_active;
       if (train_state == SILENT_STATE) mode_active = mode_select;
       for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
-      if (frames_in_state < 32'h7FFF_FFFF) frames_in_state++;
+      count_held = train_state == RETRAIN_STATE && restore_running();
+      if (!count_held && frames_in_state < 32'h7FFF_FFFF) frames_in_state++;
 
       // command, then schedule, then dwell expiry
-      taken  = 0;
-      target = train_state;
+      taken        = 0;
+      from_request = 0;
+      target       = train_state;
       if (cmd_go) begin
-        cmd_go = 0;
-        taken  = 1;
-        target = cmd_target;
+        taken        = 1;
+        from_request = 1;
+        target       = cmd_target;
       end else if (sched_armed && symbol_count >= sched_symbol) begin
-        sched_armed = 0;
-        taken       = 1;
-        target      = sched_target;
-      end else if (dwell_frames[train_state] != 0 &&
-                   frames_in_state >= dwell_frames[train_state] &&
-                   train_state < DATA_STATE) begin
+        taken        = 1;
+        from_request = 1;
+        target       = sched_target;
+      end else if (dwell_expired(count_held)) begin
         taken  = 1;
-        target = train_state + 1;
+        target = (train_state == RETRAIN_STATE) ? DATA_STATE : train_state + 1;
       end
+
+      // a state-6 request during a save leaves the boundary unused
+      if (from_request && target == RETRAIN_STATE && save_running()) begin
+        taken = 0;
+        if (!count_held) frames_in_state--;
+      end else if (taken && from_request) begin
+        if (cmd_go) cmd_go = 0;
+        else sched_armed = 0;
+      end
+
       if (taken) begin
-        if (target > DATA_STATE) begin
+        if (target > RETRAIN_STATE) begin
           cmd_err = 1;
+        end else if (target == RETRAIN_STATE) begin
+          bank            = retrain_bank();
+          frames_in_state = 0;
+          if (bank_valid(bank)) begin
+            if (restore_running()) stop_restore(0);
+            train_state = RETRAIN_STATE;
+            mode_active = bank;
+            start_restore(bank);
+          end else begin
+            if (restore_running()) stop_restore(1);
+            train_state = SILENT_STATE;
+            empty_bank();
+          end
         end else begin
+          if (restore_running()) stop_restore(1);
           train_state     = target;
           frames_in_state = 0;
         end
       end
+      store_boundary(held_mode);
     end
 
     cycle++;
     symbol_count += LANES;
+  endfunction
+
+  function bit dwell_expired(input bit count_held);
+    if (train_state == RETRAIN_STATE)
+      return !count_held && retrain_dwell() != 0 && frames_in_state >= retrain_dwell();
+    return train_state < DATA_STATE && dwell_frames[train_state] != 0 &&
+           frames_in_state >= dwell_frames[train_state];
+  endfunction
+
+  // ===========================================================================
+  // Save store hooks, overridden by the bit-exact model
+  // ===========================================================================
+  virtual function bit save_running();
+    return 0;
+  endfunction
+
+  virtual function bit restore_running();
+    return 0;
+  endfunction
+
+  virtual function bit bank_valid(input int bank);
+    return 0;
+  endfunction
+
+  virtual function int retrain_bank();
+    return 0;
+  endfunction
+
+  virtual function int retrain_dwell();
+    return 0;
+  endfunction
+
+  virtual function void start_restore(input int bank);
+  endfunction
+
+  virtual function void stop_restore(input bit aborted);
+  endfunction
+
+  virtual function void empty_bank();
+  endfunction
+
+  virtual function void store_boundary(input int held_mode);
   endfunction
 
 endclass

@@ -136,7 +136,8 @@ class apd_model_fext;
                    model.class_enabled(FEXT_CLASS);
         tap      = 2 * phase + par;
         for (int j = 0; j < OTHER_PAIRS; j++) begin
-          // outside the data state the lane clears its tap
+          // outside the data state the lane clears its tap, except in state 6
+          if (model.train_state == RETRAIN_STATE) continue;
           if (model.train_state != DATA_STATE) begin
             if (!model.access_slot(FEXT_CLASS, p, j, tap))
               model.push_write(FEXT_CLASS, p, j, tap, 0);

@@ -104,6 +104,11 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   apd_model_mon mon;
 
+  // ===========================================================================
+  // Save store
+  // ===========================================================================
+  apd_model_store store;
+
   function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
     super.new();
     booth_table_init();
@@ -120,6 +125,7 @@ class apd_model extends apd_model_ctrl;
     window      = new(this);
     fext        = new(this);
     mon         = new(this);
+    store       = new(this);
     hard_reset();
   endfunction
 
@@ -191,6 +197,7 @@ class apd_model extends apd_model_ctrl;
   endfunction
 
   virtual function void on_soft_reset_set();
+    store.soft_reset();
     clear_datapath();
   endfunction
 
@@ -294,7 +301,7 @@ class apd_model extends apd_model_ctrl;
     access_rdata   = 0;
     access_first   = cycle + 2;
     access_finish  = -1;
-    if (in_reset || flushing() || soft_reset_bit ||
+    if (in_reset || flushing() || soft_reset_bit || store.busy() ||
         !coef_exists(access_class, access_pair, access_path, access_tap))
       finish_access(1);
   endfunction
@@ -321,25 +328,77 @@ class apd_model extends apd_model_ctrl;
     if (addr == REG_ADDR_COEF_DATA) return access_rdata;
     if (apd_model_window::reg_readable(addr)) return window.read_reg(addr);
     if (apd_model_mon::reg_readable(addr)) return mon.read_reg(addr);
+    if (apd_model_store::reg_readable(addr)) return store.read_reg(addr);
     return 0;
   endfunction
 
   virtual function bit datapath_reg_writable(input int unsigned addr);
-    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr);
+    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr) ||
+           apd_model_store::reg_writable(addr);
   endfunction
 
   virtual function bit datapath_reg_readable(input int unsigned addr);
-    return apd_model_window::reg_readable(addr) || apd_model_mon::reg_readable(addr);
+    return apd_model_window::reg_readable(addr) || apd_model_mon::reg_readable(addr) ||
+           apd_model_store::reg_readable(addr);
   endfunction
 
   virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
                                            input bit [3:0] strb);
     if (apd_model_mon::reg_writable(addr)) mon.write_reg(addr, data, strb);
+    else if (apd_model_store::reg_writable(addr)) store.write_reg(addr, data, strb);
     else window.write_reg(addr, data, strb);
   endfunction
 
   virtual function bit monitor_holds_lanes();
     return mon.holds_lanes();
+  endfunction
+
+  virtual function bit store_holds_header();
+    return store.header_clock == store.clock_index;
+  endfunction
+
+  // ===========================================================================
+  // Save store hooks of the sequencer
+  // ===========================================================================
+  virtual function bit save_running();
+    return store.saving;
+  endfunction
+
+  virtual function bit restore_running();
+    return store.restoring;
+  endfunction
+
+  virtual function bit bank_valid(input int bank);
+    return store.valid[bank];
+  endfunction
+
+  virtual function int retrain_bank();
+    return (store.retrain_mode > MODE_2G5) ? MODE_2G5 : store.retrain_mode;
+  endfunction
+
+  virtual function int retrain_dwell();
+    return store.retrain_dwell;
+  endfunction
+
+  virtual function void start_restore(input int bank);
+    store.start_restore(bank);
+  endfunction
+
+  virtual function void stop_restore(input bit aborted);
+    store.stop_restore(aborted);
+  endfunction
+
+  virtual function void empty_bank();
+    store.empty_err = 1;
+  endfunction
+
+  virtual function void store_boundary(input int held_mode);
+    store.boundary(held_mode);
+  endfunction
+
+  // no lane updates while a restore runs
+  function bit lanes_held();
+    return store.restoring;
   endfunction
 
   // ===========================================================================
@@ -554,7 +613,7 @@ class apd_model extends apd_model_ctrl;
     int stored;
     int updated;
     bit saturated;
-    if (!enable || access_slot(cls, pair, path, tap)) return;
+    if (!enable || lanes_held() || access_slot(cls, pair, path, tap)) return;
     stored  = get_coef(cls, pair, path, tap);
     updated = lms_step(stored, err_code, regr_code, (cls == FFE_CLASS) ? -1 : 1, mu_shift(cls),
                        leak_shift[cls], lane_dither(lfsr[pair], lane), stored_width(cls, tap),
@@ -729,6 +788,7 @@ class apd_model extends apd_model_ctrl;
     access_serving = access_busy && access_finish < 0 && cycle >= access_first &&
                      access_reads_now();
     if (access_serving) access_finish = cycle + LMS_WR_LAT;
+    store.begin_cycle();
 
     // receive path, downstream readers see the registers held now
     valid_out = 0;
@@ -748,6 +808,7 @@ class apd_model extends apd_model_ctrl;
     stage_lms();
     window.stage_lms();
     fext.stage_lms();
+    store.stage();
     access_serving = 0;
     mon.stage();
 
@@ -777,6 +838,7 @@ class apd_model extends apd_model_ctrl;
   // end of every clock cycle, enabled or not, after the writes of that clock
   function void end_of_clock();
     mon.end_of_clock();
+    store.end_of_clock();
   endfunction
 
   // ===========================================================================

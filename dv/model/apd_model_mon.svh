@@ -480,7 +480,7 @@ class apd_model_mon;
   function void stage_detect();
     int state;
     int h;
-    state = model.train_state;
+    state = model.unit_state();
     if (state == EQUALIZER_STATE && (prev_state != EQUALIZER_STATE || model.frames_in_state == 0) &&
         model.frame_phase() == 0)
       armed = 1;
@@ -571,7 +571,7 @@ class apd_model_mon;
     end
     applied_this_clock = 0;
     ctrl_held          = ctrl;
-    state_held         = model.train_state;
+    state_held         = model.unit_state();
     clock_count++;
   endfunction
 

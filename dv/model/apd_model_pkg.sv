@@ -11,6 +11,7 @@ package apd_model_pkg;
   `include "apd_model_placer.svh"
   `include "apd_model_fext.svh"
   `include "apd_model_mon.svh"
+  `include "apd_model_save.svh"
   `include "apd_model_ctrl.svh"
   `include "apd_model_fixed.svh"
   `include "apd_model_real.svh"

@@ -110,7 +110,7 @@ class apd_model_placer;
     int state;
     int phase;
     int bin;
-    state = model.train_state;
+    state = model.unit_state();
     phase = window.canc_phase();
     if (!enable || !searching_state(state) || state != state_seen) restart();
     state_seen = state;
@@ -210,7 +210,7 @@ class apd_model_placer;
     end
     if (!in_pass || phase != FRAME_CYCLES - 1) return;
     frames++;
-    if (frames < (sweep_state(model.train_state) ? sweep_dwell : dwell)) return;
+    if (frames < (sweep_state(model.unit_state()) ? sweep_dwell : dwell)) return;
     frames = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int h = 0; h < 2; h++) begin
@@ -252,7 +252,7 @@ class apd_model_placer;
     int state;
     int w;
     bit taken [WIN_ENGINES];
-    state = model.train_state;
+    state = model.unit_state();
     passes++;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       last_count[p] = kept_count[p];

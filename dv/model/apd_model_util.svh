@@ -75,6 +75,7 @@ localparam int XTALK_STATE      = int'(ST_XTALK);
 localparam int EQUALIZER_STATE  = int'(ST_EQUALIZER);
 localparam int EXPORT_STATE     = int'(ST_DFE_EXPORT);
 localparam int DATA_STATE       = int'(ST_DATA);
+localparam int RETRAIN_STATE    = int'(ST_RETRAIN);
 
 // signal power of the training and data constellations in units squared
 localparam real PAM2_POWER      = 64.0;

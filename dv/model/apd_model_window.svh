@@ -332,7 +332,7 @@ class apd_model_window;
     int lane;
     bit adapt;
     bit saturated;
-    state = model.train_state;
+    state = model.unit_state();
     for (int p = 0; p < NUM_PAIRS; p++) stage_shadow_copy(p);
 
     for (int p = 0; p < NUM_PAIRS; p++)
@@ -367,7 +367,7 @@ class apd_model_window;
               continue;
             end
 
-            if (!adapt || !lane_valid(p, par)) continue;
+            if (!adapt || !lane_valid(p, par) || model.lanes_held()) continue;
             error = is_active(p, w) ? err_code[p][par] : shadow_error(p, par);
             value = lms_step(stored, error,
                              regressor(p, (lag[p][w] + k) / BLOCK_TAPS), 1, shift,
@@ -435,7 +435,8 @@ class apd_model_window;
     if (model.frame_phase() != FRAME_CYCLES - 1) return;
 
     // frame boundary: one kind of change per pair, none while an access is pending
-    pending = model.access_busy && model.access_class == WINDOW_CLASS;
+    pending = (model.access_busy && model.access_class == WINDOW_CLASS) ||
+              model.store.holds_windows();
     if (pending) blocked_boundaries++;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (shadow_adapted[p]) move_frames[p]++;

@@ -18,10 +18,9 @@ module apd_ram_sp #(
   // ===========================================================================
   // Macro selection
   // ===========================================================================
-  localparam int MACRO_DEPTH = 64;
   localparam int MACRO_WIDTH = 256;
 
-  if (DEPTH != MACRO_DEPTH || WIDTH > MACRO_WIDTH || WIDTH < 1) begin : g_no_macro
+  if ((DEPTH != 64 && DEPTH != 256) || WIDTH > MACRO_WIDTH || WIDTH < 1) begin : g_no_macro
     $error("apd_ram_sp: no macro for DEPTH %0d WIDTH %0d", DEPTH, WIDTH);
   end
 
@@ -36,14 +35,25 @@ module apd_ram_sp #(
 
   assign macro_wdata = MACRO_WIDTH'(i_wdata);
 
-  fakeram7_64x256 u_macro (
-      .clk    (i_clk),
-      .rd_out (macro_rdata),
-      .addr_in(i_addr),
-      .wd_in  (macro_wdata),
-      .we_in  (i_we),
-      .ce_in  (i_ce)
-  );
+  if (DEPTH == 256) begin : g_256
+    fakeram7_256x256 u_macro (
+        .clk    (i_clk),
+        .rd_out (macro_rdata),
+        .addr_in(i_addr),
+        .wd_in  (macro_wdata),
+        .we_in  (i_we),
+        .ce_in  (i_ce)
+    );
+  end else begin : g_64
+    fakeram7_64x256 u_macro (
+        .clk    (i_clk),
+        .rd_out (macro_rdata),
+        .addr_in(i_addr),
+        .wd_in  (macro_wdata),
+        .we_in  (i_we),
+        .ce_in  (i_ce)
+    );
+  end
 
   assign o_rdata = macro_rdata[WIDTH-1:0];
 

@@ -37,7 +37,13 @@ module apd_lms_access #(
     output logic [3:0][1:0] o_dfe_wr,
     output logic [3:0][4:0][1:0][1:0] o_win_wr,
     output logic [3:0][2:0][1:0] o_fext_wr,
-    output apd_pkg::lms_coef_t o_wdata
+    output apd_pkg::lms_coef_t o_wdata,
+    // save path: lanes of one group per enabled cycle, word two clocks later
+    input logic i_save_capture,
+    input logic [apd_pkg::STORE_GROUP_W-1:0] i_save_group,
+    input logic [3:0][apd_pkg::WIN_IDX_W-1:0] i_win_shadow,
+    output logic o_save_valid,
+    output apd_pkg::lms_coef_t [apd_pkg::STORE_FIELDS-1:0] o_save_word
 );
   import apd_pkg::*;
 
@@ -328,8 +334,128 @@ module apd_lms_access #(
   assign o_acc_rdata = rdata_r;
 
   // ===========================================================================
+  // Save path
+  // ===========================================================================
+  localparam int LANE_BASE_NEXT_STORE = 8 * ECHO_BLOCKS;
+  localparam int LANE_BASE_FFE_STORE = LANE_BASE_NEXT_STORE + 24 * NEXT_BLOCKS;
+  localparam int LANE_BASE_DFE_STORE = LANE_BASE_FFE_STORE + 4 * FFE_BLOCKS * LANES;
+  localparam int LANE_BASE_WIN_STORE = LANE_BASE_DFE_STORE + NUM_PAIRS * LANES;
+  localparam int LANE_BASE_FEXT_STORE = LANE_BASE_WIN_STORE + NUM_PAIRS * WIN_ENGINES * 4;
+  localparam int STORE_LANES = store_lanes(ECHO_TAPS, NEXT_TAPS);
+  localparam int STORE_GROUPS = store_groups(ECHO_TAPS, NEXT_TAPS);
+
+  // Window and FEXT lanes are taken in E, the others from their read
+  // registers in E+1, as for an access read. Window lanes are taken by role,
+  // and window and FFE lanes give zero in a slot without a tap.
+  lms_coef_t [              3:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0] win_save_r;
+  lms_coef_t [              3:0][OTHER_PAIRS-1:0][           1:0]      fext_save_r;
+  logic      [STORE_GROUP_W-1:0]                                       save_group_r;
+  logic      [      PHASE_W-1:0]                                       save_phase_r;
+  logic                                                                save_cap_r;
+  logic                                                                save_valid_r;
+  lms_coef_t [ STORE_FIELDS-1:0]                                       save_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && i_save_capture) begin
+      for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+        for (int role = 0; role < WIN_ENGINES; role++) begin
+          for (int block = 0; block < WIN_BLOCKS; block++) begin
+            for (int tp = 0; tp < LANES; tp++) begin
+              logic [WIN_IDX_W-1:0] engine;
+              engine = role_engine(i_win_shadow[pair], role);
+              win_save_r[pair][role][block][tp] <= i_win_slot[pair][engine][block][tp] ?
+                  i_win_coef[pair][engine][block][tp] : '0;
+            end
+          end
+        end
+      end
+      fext_save_r  <= i_fext_coef;
+      save_group_r <= i_save_group;
+      save_phase_r <= i_tent_rd_phase;
+    end
+  end
+
+  lms_coef_t [STORE_GROUPS-1:0][STORE_FIELDS-1:0] lane_table;
+
+  always_comb begin
+    lane_table = '0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int par = 0; par < LANES; par++) begin
+        for (int block = 0; block < ECHO_BLOCKS; block++) begin
+          int lane;
+          lane = LANES * (ECHO_BLOCKS * pair + block) + par;
+          lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] = i_echo_coef[pair][block][par];
+        end
+        for (int other = 0; other < OTHER_PAIRS; other++) begin
+          for (int block = 0; block < NEXT_BLOCKS; block++) begin
+            int lane;
+            lane = LANE_BASE_NEXT_STORE +
+                LANES * (NEXT_BLOCKS * (OTHER_PAIRS * pair + other) + block) + par;
+            lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] =
+                i_next_coef[OTHER_PAIRS*pair+other][block][par];
+          end
+          begin
+            int lane;
+            lane = LANE_BASE_FEXT_STORE + LANES * (OTHER_PAIRS * pair + other) + par;
+            lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] = fext_save_r[pair][other][par];
+          end
+        end
+        for (int block = 0; block < FFE_BLOCKS; block++) begin
+          int lane;
+          lane = LANE_BASE_FFE_STORE + LANES * (FFE_BLOCKS * pair + block) + par;
+          // FFE block 1 has no tap in the second half of the frame
+          if (block == 0 || int'(save_phase_r) < (FFE_TAPS - BLOCK_TAPS) / LANES) begin
+            lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] = i_ffe_coef[pair][block][par];
+          end
+        end
+        begin
+          int lane;
+          lane = LANE_BASE_DFE_STORE + LANES * pair + par;
+          lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] = i_dfe_coef[pair][par];
+        end
+        for (int role = 0; role < WIN_ENGINES; role++) begin
+          for (int block = 0; block < WIN_BLOCKS; block++) begin
+            int lane;
+            lane = LANE_BASE_WIN_STORE + 4 * (WIN_ENGINES * pair + role) + LANES * block + par;
+            lane_table[lane/STORE_FIELDS][lane%STORE_FIELDS] = win_save_r[pair][role][block][par];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      save_cap_r   <= 1'b0;
+      save_valid_r <= 1'b0;
+    end else begin
+      save_cap_r   <= i_en && i_save_capture;
+      save_valid_r <= save_cap_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (save_cap_r) save_word_r <= lane_table[save_group_r];
+  end
+
+  assign o_save_valid = save_valid_r;
+  assign o_save_word  = save_word_r;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
+  if (LANE_BASE_FEXT_STORE + NUM_PAIRS * OTHER_PAIRS * LANES != STORE_LANES) begin : g_bad_store
+    $error("apd_lms_access: the store lane list does not match the package");
+  end
+
+  a_save_group_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_save_capture |-> int'(i_save_group) < STORE_GROUPS);
+
+  a_save_not_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_save_capture |-> state_r == ACC_IDLE);
+
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_done |=> !o_acc_done);
 

@@ -80,6 +80,18 @@ module apd_lms_engine #(
     output logic o_acc_done,
     output logic o_acc_err,
     output apd_pkg::lms_coef_t o_acc_rdata,
+    // save store
+    input logic i_retrain,
+    input logic i_store_busy,
+    input logic i_store_freeze,
+    input logic [3:0][apd_pkg::WIN_IDX_W-1:0] i_win_shadow_index,
+    input logic i_save_capture,
+    input logic [apd_pkg::STORE_GROUP_W-1:0] i_save_group,
+    output logic o_save_valid,
+    output apd_pkg::lms_coef_t [apd_pkg::STORE_FIELDS-1:0] o_save_word,
+    input logic i_restore_wr,
+    input logic [apd_pkg::STORE_GROUP_W-1:0] i_restore_group,
+    input apd_pkg::lms_coef_t [apd_pkg::STORE_FIELDS-1:0] i_restore_word,
     // status
     output logic [apd_pkg::NUM_CLASSES-1:0] o_sat_event
 );
@@ -192,7 +204,7 @@ module apd_lms_engine #(
   logic  [CLASS_WINDOW:0][  SHIFT_W-1:0] leak_r;
   logic  [   SHIFT_W-1:0]                mu_shadow_r;
 
-  assign adapt_ok = i_run & ~i_freeze;
+  assign adapt_ok = i_run & ~i_freeze & ~i_store_freeze;
   assign o_win_err = canc_err_nxt;
   assign o_win_err_ok = canc_ok;
 
@@ -282,7 +294,7 @@ module apd_lms_engine #(
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_en           (i_en),
-      .i_run          (i_run),
+      .i_run          (i_run & ~i_store_busy),
       .i_canc_rd_phase(o_canc_rd_phase),
       .i_tent_rd_phase(o_tent_rd_phase),
       .i_acc_req      (i_acc_req),
@@ -306,8 +318,117 @@ module apd_lms_engine #(
       .o_dfe_wr       (dfe_acc_wr),
       .o_win_wr       (win_acc_wr),
       .o_fext_wr      (fext_acc_wr),
-      .o_wdata        (acc_wdata)
+      .o_wdata        (acc_wdata),
+      .i_save_capture (i_save_capture),
+      .i_save_group   (i_save_group),
+      .i_win_shadow   (i_win_shadow_index),
+      .o_save_valid   (o_save_valid),
+      .o_save_word    (o_save_word)
   );
+
+  // ===========================================================================
+  // Restore writes
+  // ===========================================================================
+  // Lane l of the store list takes field l mod 12 of the word of group l / 12,
+  // through its access write port.
+  localparam int STORE_BASE_NEXT = 8 * ECHO_BLOCKS;
+  localparam int STORE_BASE_FFE = STORE_BASE_NEXT + 24 * NEXT_BLOCKS;
+  localparam int STORE_BASE_DFE = STORE_BASE_FFE + 4 * FFE_BLOCKS * LANES;
+  localparam int STORE_BASE_WIN = STORE_BASE_DFE + NUM_PAIRS * LANES;
+  localparam int STORE_BASE_FEXT = STORE_BASE_WIN + NUM_PAIRS * WIN_ENGINES * 4;
+
+  function automatic logic restore_hit(input logic wr, input logic [STORE_GROUP_W-1:0] group,
+                                       input int lane);
+    return wr && (int'(group) == lane / STORE_FIELDS);
+  endfunction
+
+  logic      [ 3:0][ECHO_BLOCKS-1:0][1:0]      echo_wr;
+  logic      [11:0][NEXT_BLOCKS-1:0][1:0]      next_wr;
+  logic      [ 3:0][            1:0][1:0]      ffe_wr;
+  logic      [ 3:0][            1:0]           dfe_wr;
+  logic      [ 3:0][            4:0][1:0][1:0] win_wr;
+  logic      [ 3:0][            2:0][1:0]      fext_wr;
+  lms_coef_t [ 3:0][ECHO_BLOCKS-1:0][1:0]      echo_wdata;
+  lms_coef_t [11:0][NEXT_BLOCKS-1:0][1:0]      next_wdata;
+  lms_coef_t [ 3:0][            1:0][1:0]      ffe_wdata;
+  lms_coef_t [ 3:0][            1:0]           dfe_wdata;
+  lms_coef_t [ 3:0][            4:0][1:0][1:0] win_wdata;
+  lms_coef_t [ 3:0][            2:0][1:0]      fext_wdata;
+
+  // a window lane writes only where it read a tap, into the engine of its role
+  logic      [ 3:0][            4:0][1:0][1:0] win_slot_r;
+  logic      [ 3:0][  WIN_IDX_W-1:0]           win_shadow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      win_slot_r   <= i_win_slot;
+      win_shadow_r <= i_win_shadow_index;
+    end
+  end
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int par = 0; par < LANES; par++) begin
+        for (int block = 0; block < ECHO_BLOCKS; block++) begin
+          int lane;
+          lane = LANES * (ECHO_BLOCKS * pair + block) + par;
+          echo_wr[pair][block][par] = echo_acc_wr[pair][block][par] ||
+              restore_hit(i_restore_wr, i_restore_group, lane);
+          echo_wdata[pair][block][par] = i_restore_wr ? i_restore_word[lane%STORE_FIELDS] :
+              acc_wdata;
+        end
+        for (int other = 0; other < OTHER_PAIRS; other++) begin
+          int path;
+          int lane;
+          path = OTHER_PAIRS * pair + other;
+          for (int block = 0; block < NEXT_BLOCKS; block++) begin
+            lane = STORE_BASE_NEXT + LANES * (NEXT_BLOCKS * path + block) + par;
+            next_wr[path][block][par] = next_acc_wr[path][block][par] ||
+                restore_hit(i_restore_wr, i_restore_group, lane);
+            next_wdata[path][block][par] = i_restore_wr ?
+                i_restore_word[lane%STORE_FIELDS] : acc_wdata;
+          end
+          lane = STORE_BASE_FEXT + LANES * path + par;
+          fext_wr[pair][other][par] = fext_acc_wr[pair][other][par] ||
+              restore_hit(i_restore_wr, i_restore_group, lane);
+          fext_wdata[pair][other][par] = i_restore_wr ? i_restore_word[lane%STORE_FIELDS] :
+              acc_wdata;
+        end
+        for (int block = 0; block < FFE_BLOCKS; block++) begin
+          int lane;
+          lane = STORE_BASE_FFE + LANES * (FFE_BLOCKS * pair + block) + par;
+          // block 1 has no tap past FFE_LAST_PHASE
+          ffe_wr[pair][block][par] = ffe_acc_wr[pair][block][par] ||
+              (restore_hit(i_restore_wr, i_restore_group, lane) &&
+               (block == 0 || int'(tent_phase_r) <= FFE_LAST_PHASE));
+          ffe_wdata[pair][block][par] = i_restore_wr ? i_restore_word[lane%STORE_FIELDS] :
+              acc_wdata;
+        end
+        begin
+          int lane;
+          lane = STORE_BASE_DFE + LANES * pair + par;
+          dfe_wr[pair][par] = dfe_acc_wr[pair][par] ||
+              restore_hit(i_restore_wr, i_restore_group, lane);
+          dfe_wdata[pair][par] = i_restore_wr ? i_restore_word[lane%STORE_FIELDS] : acc_wdata;
+        end
+        for (int engine = 0; engine < WIN_ENGINES; engine++) begin
+          for (int block = 0; block < WIN_BLOCKS; block++) begin
+            win_wr[pair][engine][block][par] = win_acc_wr[pair][engine][block][par];
+            win_wdata[pair][engine][block][par] = acc_wdata;
+            for (int role = 0; role < WIN_ENGINES; role++) begin
+              int lane;
+              lane = STORE_BASE_WIN + 4 * (WIN_ENGINES * pair + role) + LANES * block + par;
+              if (engine_role(win_shadow_r[pair], engine) == 3'(role) && i_restore_wr) begin
+                win_wr[pair][engine][block][par] = restore_hit(1'b1, i_restore_group, lane) &&
+                    win_slot_r[pair][engine][block][par];
+                win_wdata[pair][engine][block][par] = i_restore_word[lane%STORE_FIELDS];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Lanes
@@ -343,8 +464,8 @@ module apd_lms_engine #(
             .i_dither    (dither_field(dither_r[pair], LANE_BASE_ECHO + LANES * block + par)),
             .i_mu        (mu_r[CLASS_ECHO]),
             .i_leak      (leak_r[CLASS_ECHO]),
-            .i_acc_wr    (echo_acc_wr[pair][block][par]),
-            .i_acc_wdata (acc_wdata),
+            .i_acc_wr    (echo_wr[pair][block][par]),
+            .i_acc_wdata (echo_wdata[pair][block][par]),
             .i_force     (1'b0),
             .i_force_coef('0),
             .o_coef      (echo_coef[pair][block][par]),
@@ -376,8 +497,8 @@ module apd_lms_engine #(
               )),
               .i_mu(mu_r[CLASS_NEXT]),
               .i_leak(leak_r[CLASS_NEXT]),
-              .i_acc_wr(next_acc_wr[PATH][block][par]),
-              .i_acc_wdata(acc_wdata),
+              .i_acc_wr(next_wr[PATH][block][par]),
+              .i_acc_wdata(next_wdata[PATH][block][par]),
               .i_force(1'b0),
               .i_force_coef('0),
               .o_coef(next_coef[PATH][block][par]),
@@ -411,8 +532,8 @@ module apd_lms_engine #(
             .i_dither    (dither_field(dither_r[pair], LANE_BASE_FFE + LANES * block + par)),
             .i_mu        (mu_r[CLASS_FFE]),
             .i_leak      (leak_r[CLASS_FFE]),
-            .i_acc_wr    (ffe_acc_wr[pair][block][par]),
-            .i_acc_wdata (acc_wdata),
+            .i_acc_wr    (ffe_wr[pair][block][par]),
+            .i_acc_wdata (ffe_wdata[pair][block][par]),
             .i_force     (1'b0),
             .i_force_coef('0),
             .o_coef      (ffe_coef[pair][block][par]),
@@ -438,8 +559,8 @@ module apd_lms_engine #(
           .i_dither    (dither_field(dither_r[pair], LANE_BASE_DFE + par)),
           .i_mu        (mu_r[CLASS_DFE]),
           .i_leak      (leak_r[CLASS_DFE]),
-          .i_acc_wr    (dfe_acc_wr[pair][par]),
-          .i_acc_wdata (acc_wdata),
+          .i_acc_wr    (dfe_wr[pair][par]),
+          .i_acc_wdata (dfe_wdata[pair][par]),
           .i_force     (1'b0),
           .i_force_coef('0),
           .o_coef      (dfe_coef[pair][par]),
@@ -474,8 +595,8 @@ module apd_lms_engine #(
         .i_mu_active (mu_r[CLASS_WINDOW]),
         .i_mu_shadow (mu_shadow_r),
         .i_leak      (leak_r[CLASS_WINDOW]),
-        .i_acc_wr    (win_acc_wr[pair]),
-        .i_acc_wdata (acc_wdata),
+        .i_acc_wr    (win_wr[pair]),
+        .i_acc_wdata (win_wdata[pair]),
         .o_wr_en     (o_win_wr_en[pair]),
         .o_wr_coef   (o_win_wr_coef[pair]),
         .o_sat       (win_sat[pair])
@@ -491,9 +612,9 @@ module apd_lms_engine #(
       .i_en         (i_en),
       .i_wr_gate    (wr_gate),
       .i_phi        (i_phi),
-      .i_state      (i_state),
+      .i_state      (i_retrain ? ST_DATA : i_state),
       .i_state_entry(i_state_entry),
-      .i_adapt_ok   (adapt_ok),
+      .i_adapt_ok   (adapt_ok & ~i_retrain),
       .i_clip_active(i_clip_active),
       .i_err        (i_fext_err),
       .i_err_valid  (i_fext_err_valid),
@@ -502,8 +623,8 @@ module apd_lms_engine #(
       .i_dwell      (i_fext_dwell),
       .i_rd_coef    (i_fext_rd_coef),
       .i_lfsr_state (dither_r),
-      .i_acc_wr     (fext_acc_wr),
-      .i_acc_wdata  (acc_wdata),
+      .i_acc_wr     (fext_wr),
+      .i_acc_wdata  (fext_wdata),
       .o_wr_en      (o_fext_wr_en),
       .o_wr_coef    (o_fext_wr_coef),
       .o_sat        (fext_sat)
@@ -546,6 +667,11 @@ module apd_lms_engine #(
   if (REGR_BLOCKS != REGR_BLOCKS_FULL) begin : g_bad_regr
     $error("apd_lms_engine: the window lanes need the full regressor chain");
   end
+
+  a_no_access_in_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore_wr |-> !(|{echo_acc_wr, next_acc_wr, ffe_acc_wr, dfe_acc_wr, win_acc_wr,
+                         fext_acc_wr}));
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,7 +24,7 @@ module apd_lms_fext
     // cycle E+1
     input  logic         [NUM_PAIRS-1:0][     LFSR_W-1:0]            i_lfsr_state,
     input  logic         [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] i_acc_wr,
-    input  lms_coef_t                                                i_acc_wdata,
+    input  lms_coef_t    [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] i_acc_wdata,
     // write cycle E+2
     output logic         [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] o_wr_en,
     output lms_coef_t    [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] o_wr_coef,
@@ -126,7 +126,7 @@ module apd_lms_fext
             .i_mu        (mu_r),
             .i_leak      (leak_r),
             .i_acc_wr    (i_acc_wr[pair][j][par]),
-            .i_acc_wdata (i_acc_wdata),
+            .i_acc_wdata (i_acc_wdata[pair][j][par]),
             .i_force     (!data_on),
             .i_force_coef('0),
             .o_coef      (lane_coef[pair][j][par]),

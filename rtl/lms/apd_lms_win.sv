@@ -30,7 +30,7 @@ module apd_lms_win
     input  logic      [         SHIFT_W-1:0]                                        i_mu_shadow,
     input  logic      [         SHIFT_W-1:0]                                        i_leak,
     input  logic      [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_acc_wr,
-    input  lms_coef_t                                                               i_acc_wdata,
+    input  lms_coef_t [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_acc_wdata,
     // write cycle E+2
     output logic      [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   o_wr_en,
     output lms_coef_t [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   o_wr_coef,
@@ -138,7 +138,7 @@ module apd_lms_win
             .i_mu(engine_mu[engine]),
             .i_leak(i_leak),
             .i_acc_wr(i_acc_wr[engine][block][tp]),
-            .i_acc_wdata(i_acc_wdata),
+            .i_acc_wdata(i_acc_wdata[engine][block][tp]),
             .i_force(i_force[engine][block][tp] && i_slot[engine][block][tp]),
             .i_force_coef(i_force_coef[engine][block][tp]),
             .o_coef(lane_coef[engine][block][tp]),

@@ -86,6 +86,52 @@ package apd_pkg;
   } tim_state_t;
 
   // ===========================================================================
+  // Save store
+  // ===========================================================================
+  localparam int STORE_BANKS        = 3;
+  localparam int STORE_DEPTH        = 256;
+  localparam int STORE_ADDR_W       = 8;
+  localparam int STORE_WORD_W       = 256;
+  localparam int STORE_FIELDS       = 12;
+  localparam int STORE_FIELD_W      = 20;
+  localparam int STORE_GROUP_W      = 5;
+  localparam int STORE_HEADER_WORDS = 3;
+  localparam int STORE_CYCLES_W     = 16;
+  localparam int STORE_COUNT_W      = 16;
+  localparam logic [STORE_ADDR_W-1:0] STORE_HEADER_ADDR = 8'd248;
+  // lanes of the window and FEXT classes and of the FFE and DFE, per build
+  localparam int STORE_FIXED_LANES  = 128;
+
+  typedef enum logic [1:0] {
+    HDR_LAGS   = 2'd0,
+    HDR_FRONT  = 2'd1,
+    HDR_TIMING = 2'd2
+  } store_hdr_e;
+
+  // lane list of the store: echo, NEXT, FFE, DFE, window, FEXT
+  function automatic int store_lanes(input int echo_taps, input int next_taps);
+    return 8 * (echo_taps / 16) + 24 * (next_taps / 16) + STORE_FIXED_LANES;
+  endfunction
+
+  function automatic int store_groups(input int echo_taps, input int next_taps);
+    return (store_lanes(echo_taps, next_taps) + STORE_FIELDS - 1) / STORE_FIELDS;
+  endfunction
+
+  // engine of role slot r: active engines in ascending order, then the shadow
+  function automatic logic [2:0] role_engine(input logic [2:0] shadow, input int role);
+    if (role == 4) return shadow;
+    if (3'(role) < shadow) return 3'(role);
+    return 3'(role + 1);
+  endfunction
+
+  // role slot of engine e, the inverse of role_engine
+  function automatic logic [2:0] engine_role(input logic [2:0] shadow, input int engine);
+    if (3'(engine) == shadow) return 3'd4;
+    if (3'(engine) < shadow) return 3'(engine);
+    return 3'(engine - 1);
+  endfunction
+
+  // ===========================================================================
   // Port words
   // ===========================================================================
   localparam int ADC_W          = 10;

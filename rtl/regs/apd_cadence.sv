@@ -10,6 +10,8 @@ module apd_cadence
     input  logic                       i_soft_rst,
     input  logic         [        1:0] i_mode_req,
     input  train_state_e               i_state,
+    input  logic                       i_retrain_start,
+    input  logic         [        1:0] i_retrain_mode,
     output logic                       o_en,
     output logic         [PHASE_W-1:0] o_phi,
     output logic                       o_frame_end,
@@ -50,10 +52,12 @@ module apd_cadence
   // ===========================================================================
   // Mode and strobe divider
   // ===========================================================================
-  // MODE 3 is taken as 2.5G
+  // MODE 3 is taken as 2.5G, and a retrain switches to its own mode from any state
   always_comb begin
     mode_nxt = mode_r;
-    if (frame_end_r && (i_state == ST_SILENT)) begin
+    if (frame_end_r && i_retrain_start) begin
+      mode_nxt = (i_retrain_mode == 2'd3) ? MODE_2G5 : i_retrain_mode;
+    end else if (frame_end_r && (i_state == ST_SILENT)) begin
       mode_nxt = (i_mode_req == 2'd3) ? MODE_2G5 : i_mode_req;
     end
   end
@@ -180,7 +184,7 @@ module apd_cadence
 
   a_mode_change_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(o_frame_end && (i_state == ST_SILENT)) |=> $stable(
+    !(o_frame_end && (i_state == ST_SILENT || i_retrain_start)) |=> $stable(
       o_mode_active
   ));
 `endif

@@ -114,7 +114,27 @@ module apd_regfile
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_skew,
     input logic i_mon_apply,
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_apply_deskew,
-    input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map
+    input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map,
+    // save store and retrain
+    output logic o_save_go,
+    output logic [1:0] o_retrain_mode,
+    output logic [15:0] o_retrain_dwell,
+    output logic [STORE_BANKS-1:0] o_bank_valid,
+    input logic i_save_start,
+    input logic [1:0] i_save_bank,
+    input logic i_save_done,
+    input logic i_save_abort,
+    input logic i_save_busy,
+    input logic i_restore_start,
+    input logic i_restore_done,
+    input logic i_restore_abort,
+    input logic i_restore_busy,
+    input logic i_empty_err,
+    input logic [STORE_CYCLES_W-1:0] i_store_cycles,
+    input logic i_hdr_apply,
+    input logic [PI_W-1:0] i_hdr_pi_code,
+    input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_hdr_deskew,
+    input logic [NUM_PAIRS-1:0][1:0] i_hdr_lane_map
 );
 
   // ===========================================================================
@@ -283,6 +303,9 @@ module apd_regfile
   logic [       31:0] mon_read_word;
   logic               mon_mapped;
   logic               mon_read_only;
+  logic [       31:0] save_read_word;
+  logic               save_mapped;
+  logic               save_read_only;
 
   assign index     = i_paddr[APB_ADDR_W-1:2];
   assign aligned   = (i_paddr[1:0] == 2'd0);
@@ -344,9 +367,9 @@ module apd_regfile
         read_only = 1'b1;
       end
       default: begin
-        read_word = win_read_word | mon_read_word;
-        mapped    = aligned & (win_mapped | mon_mapped);
-        read_only = win_read_only | mon_read_only;
+        read_word = win_read_word | mon_read_word | save_read_word;
+        mapped    = aligned & (win_mapped | mon_mapped | save_mapped);
+        read_only = win_read_only | mon_read_only | save_read_only;
       end
     endcase
   end
@@ -373,8 +396,9 @@ module apd_regfile
 
   // classes 6 and 7 are not defined, so they are refused here without a
   // request to the engine
-  assign coef_reject = soft_rst_r | ~i_run | (coef_addr_r.cls > CLASS_FEXT);
-  assign acc_abort = soft_rst_r | ~i_run;
+  assign coef_reject = soft_rst_r | ~i_run | i_save_busy | i_restore_busy |
+                       (coef_addr_r.cls > CLASS_FEXT);
+  assign acc_abort = soft_rst_r | ~i_run | i_save_busy | i_restore_busy;
 
   // read data and the error response are decoded in the setup phase
   always_comb begin
@@ -545,10 +569,16 @@ module apd_regfile
       endcase
     end
 
-    // the monitor's found values replace a write in the same cycle
+    // the monitor's found values replace a write in the same cycle, and a
+    // restored header replaces both
     if (i_mon_apply) begin
       deskew_nxt   = i_mon_apply_deskew;
       lane_map_nxt = i_mon_apply_lane_map;
+    end
+    if (i_hdr_apply) begin
+      pi_code_nxt  = i_hdr_pi_code;
+      deskew_nxt   = i_hdr_deskew;
+      lane_map_nxt = i_hdr_lane_map;
     end
   end
 
@@ -626,6 +656,36 @@ module apd_regfile
       .i_busy          (i_mon_busy),
       .i_lanes         (i_mon_lanes),
       .i_skew          (i_mon_skew)
+  );
+
+  // ===========================================================================
+  // Save store registers
+  // ===========================================================================
+  apd_regs_save u_regs_save (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_index        (index),
+      .i_write        (write_fire),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .o_read_word    (save_read_word),
+      .o_mapped       (save_mapped),
+      .o_read_only    (save_read_only),
+      .o_save_go      (o_save_go),
+      .o_retrain_mode (o_retrain_mode),
+      .o_retrain_dwell(o_retrain_dwell),
+      .o_bank_valid   (o_bank_valid),
+      .i_save_start   (i_save_start),
+      .i_save_bank    (i_save_bank),
+      .i_save_done    (i_save_done),
+      .i_save_abort   (i_save_abort),
+      .i_save_busy    (i_save_busy),
+      .i_restore_start(i_restore_start),
+      .i_restore_done (i_restore_done),
+      .i_restore_abort(i_restore_abort),
+      .i_restore_busy (i_restore_busy),
+      .i_empty_err    (i_empty_err),
+      .i_cycles       (i_store_cycles)
   );
 
   // ===========================================================================
@@ -788,7 +848,7 @@ module apd_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_req |-> access);
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state <= ST_DATA);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state <= ST_RETRAIN);
 `endif
 
 endmodule

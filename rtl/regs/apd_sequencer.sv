@@ -18,6 +18,16 @@ module apd_sequencer
     input  logic                           i_sched_armed,
     input  logic         [      2:0]       i_sched_target,
     input  logic         [     31:0]       i_sched_symbol,
+    // retrain and save store
+    input  logic         [      1:0]       i_retrain_mode,
+    input  logic         [     15:0]       i_retrain_dwell,
+    input  logic         [      2:0]       i_bank_valid,
+    input  logic                           i_save_busy,
+    input  logic                           i_restore_busy,
+    output logic                           o_restore_start,
+    output logic         [      1:0]       o_restore_bank,
+    output logic                           o_empty_err,
+    output logic                           o_retrain_leave,
     output train_state_e                   o_state,
     output logic                           o_agc_active,
     output logic                           o_cmd_taken,
@@ -40,27 +50,45 @@ module apd_sequencer
   logic         [         2:0] jump_target;
   logic                        jump_legal;
   logic                        advance;
+  logic                        retrain_req;
+  logic                        hold;
+  logic                        retrain_jump;
+  logic                        bank_ok;
 
   // ===========================================================================
   // Requests at the frame boundary
   // ===========================================================================
-  assign boundary = i_frame_end & i_run;
   assign sched_due = i_sched_armed & (i_symbol_count >= i_sched_symbol);
+  assign jump_target = i_cmd_go ? i_cmd_target : i_sched_target;
 
-  // the dwell table has one entry per state 0 to 5
-  assign dwell_cur = i_dwell[state_r];
+  // A request for the retrain state waits while a save runs, and the whole
+  // boundary is left unused so that no lower request overtakes it.
+  assign retrain_req = (i_cmd_go | sched_due) & (jump_target == 3'(ST_RETRAIN));
+  assign hold = i_save_busy & retrain_req;
+  assign boundary = i_frame_end & i_run & ~hold;
+
+  // the retrain dwell counts from the end of the restore
+  assign dwell_cur = (state_r == ST_RETRAIN) ? i_retrain_dwell : i_dwell[state_r];
   assign dwell_expired = (dwell_cur != '0) &&
                          ({1'b0, frames_r} + (FRAMES_W + 1)'(1) >= {1'b0, dwell_cur}) &&
-                         (state_r != ST_DATA);
+                         (state_r != ST_DATA) &&
+                         !((state_r == ST_RETRAIN) && i_restore_busy);
 
   // command over schedule over dwell
   assign o_cmd_taken = boundary & i_cmd_go;
   assign o_sched_taken = boundary & ~i_cmd_go & sched_due;
   assign jump = o_cmd_taken | o_sched_taken;
-  assign jump_target = i_cmd_go ? i_cmd_target : i_sched_target;
-  assign jump_legal = (jump_target <= 3'(ST_DATA));
+  assign jump_legal = (jump_target <= 3'(ST_RETRAIN));
   assign o_cmd_err = jump & ~jump_legal;
   assign advance = boundary & ~jump & dwell_expired;
+
+  // a retrain restores the bank of its target mode, 3 acting as 2.5G
+  assign o_restore_bank = (i_retrain_mode == 2'd3) ? 2'(MODE_2G5) : i_retrain_mode;
+  assign bank_ok = i_bank_valid[o_restore_bank];
+  assign retrain_jump = jump & (jump_target == 3'(ST_RETRAIN));
+  assign o_restore_start = retrain_jump & bank_ok;
+  assign o_empty_err = retrain_jump & ~bank_ok;
+  assign o_retrain_leave = (state_r == ST_RETRAIN) && (state_nxt != ST_RETRAIN);
 
   // ===========================================================================
   // State and frame counter
@@ -74,10 +102,12 @@ module apd_sequencer
       state_nxt  = ST_SILENT;
       frames_nxt = '0;
     end else if (jump && jump_legal) begin
-      state_nxt  = train_state_e'(jump_target);
+      state_nxt  = (retrain_jump && !bank_ok) ? ST_SILENT : train_state_e'(jump_target);
       frames_nxt = '0;
     end else if (advance) begin
-      state_nxt  = train_state_e'(state_r + 3'd1);
+      state_nxt  = (state_r == ST_RETRAIN) ? ST_DATA : train_state_e'(state_r + 3'd1);
+      frames_nxt = '0;
+    end else if (boundary && (state_r == ST_RETRAIN) && i_restore_busy) begin
       frames_nxt = '0;
     end else if (boundary && (frames_r != FRAMES_MAX)) begin
       frames_nxt = frames_r + FRAMES_W'(1);
@@ -108,7 +138,7 @@ module apd_sequencer
   always @(posedge i_clk) if (!i_rst_n) checks_on <= 1'b1;
 
   a_state_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) state_r <= ST_DATA);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) state_r <= ST_RETRAIN);
 
   a_boundary_en :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) i_frame_end |-> i_en);
@@ -121,6 +151,14 @@ module apd_sequencer
 
   a_silent_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !i_run |=> state_r == ST_SILENT);
+
+  a_restore_from_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_restore_start |-> i_bank_valid[o_restore_bank]);
+
+  a_no_restore_in_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_restore_start |-> !i_save_busy);
 
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(o_cmd_taken && o_sched_taken));

@@ -18,6 +18,9 @@ module apd_rx_front (
     input  logic             [                15:0] i_clip_window,
     input  apd_pkg::gain_t                          i_gain_init,
     input  logic             [                 4:0] i_agc_shift,
+    input  logic                                    i_load,
+    input  apd_pkg::gain_t                          i_load_gain,
+    input  apd_pkg::offset_t                        i_load_offset,
     output apd_pkg::eq_t     [                 1:0] o_z,
     output logic                                    o_clip_event,
     output logic                                    o_clip_active,
@@ -152,6 +155,7 @@ module apd_rx_front (
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) offset_r <= '0;
+    else if (i_load) offset_r <= i_load_offset;
     else if (offset_run) offset_r <= offset_nxt;
   end
 
@@ -205,6 +209,7 @@ module apd_rx_front (
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) gain_r <= i_gain_init;
+    else if (i_load) gain_r <= i_load_gain;
     else if (agc_run) gain_r <= gain_nxt;
   end
 
@@ -259,11 +264,15 @@ module apd_rx_front (
   else $error("clip event outside the run");
 
   a_offset_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !offset_run |=> $stable(offset_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !offset_run && !i_load |=> $stable(
+      offset_r
+  ))
   else $error("offset moved while the loop was stopped");
 
   a_gain_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !agc_run && !i_flush |=> $stable(gain_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !agc_run && !i_flush && !i_load |=> $stable(
+      gain_r
+  ))
   else $error("gain moved outside an AGC update");
 
   a_gain_init :

@@ -72,6 +72,7 @@ module apd_top
   logic          [                    31:0] symbol_count;
 
   train_state_e                             state;
+  train_state_e                             state_dp;
   logic                                     agc_active;
   logic                                     offset_on;
   logic                                     cmd_taken;
@@ -123,6 +124,64 @@ module apd_top
   logic                                     acc_done;
   logic                                     acc_err;
   lms_coef_t                                acc_rdata;
+
+  // ===========================================================================
+  // Save store and retrain
+  // ===========================================================================
+  logic                                     save_go;
+  logic          [                     1:0] retrain_mode;
+  logic          [                    15:0] retrain_dwell;
+  logic          [           STORE_BANKS-1:0] bank_valid;
+  logic                                     restore_start;
+  logic          [                     1:0] restore_bank;
+  logic                                     empty_err;
+  logic                                     retrain_leave;
+  logic                                     save_start;
+  logic          [                     1:0] save_bank;
+  logic                                     save_done;
+  logic                                     save_abort;
+  logic                                     save_busy;
+  logic                                     restore_done;
+  logic                                     restore_abort;
+  logic                                     restore_busy;
+  logic          [        STORE_CYCLES_W-1:0] store_cycles;
+  logic                                     store_freeze;
+  logic                                     save_capture;
+  logic          [         STORE_GROUP_W-1:0] save_group;
+  logic                                     save_valid;
+  lms_coef_t     [          STORE_FIELDS-1:0] save_word;
+  logic                                     restore_wr;
+  logic          [         STORE_GROUP_W-1:0] restore_group;
+  lms_coef_t     [          STORE_FIELDS-1:0] restore_word;
+  logic                                     hdr_apply;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] hdr_role_lag;
+  gain_t         [           NUM_PAIRS-1:0] hdr_gain;
+  offset_t       [           NUM_PAIRS-1:0] hdr_offset;
+  logic          [NUM_PAIRS-1:0][DESKEW_W-1:0] hdr_deskew;
+  logic          [NUM_PAIRS-1:0][1:0] hdr_lane_map;
+  tim_state_t                               hdr_tim_state;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] regs_manual_req;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] regs_manual_lag;
+
+  // The timing unit is not built yet, so the timing state carries only the PI
+  // code and a restore returns only the PI code, through the PI_CODE register.
+  tim_state_t                               tim_state;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     tim_restore;
+  tim_state_t                               tim_restore_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    tim_state         = '0;
+    tim_state.pi_code = o_pi_code;
+  end
+
+  assign tim_restore       = hdr_apply;
+  assign tim_restore_state = hdr_tim_state;
+
+  // every unit outside the sequencer, registers and LMS engine takes the
+  // retrain state as the DFE-export state
+  assign state_dp = (state == ST_RETRAIN) ? ST_DFE_EXPORT : state;
 
 
   // ===========================================================================
@@ -204,9 +263,9 @@ module apd_top
       .o_placer_shift        (placer_shift),
       .o_placer_hold         (placer_hold),
       .o_win_lock            (win_lock),
-      .o_win_manual_req      (win_manual_req),
-      .o_win_manual_lag      (win_manual_lag),
-      .i_win_manual_taken    (win_manual_taken),
+      .o_win_manual_req      (regs_manual_req),
+      .o_win_manual_lag      (regs_manual_lag),
+      .i_win_manual_taken    (win_manual_taken & regs_manual_req),
       .o_win_cmd_req         (win_cmd_req),
       .o_win_cmd_pair        (win_cmd_pair),
       .o_win_cmd_op          (win_cmd_op),
@@ -249,7 +308,26 @@ module apd_top
       .o_acc_wdata    (acc_wdata),
       .i_acc_done     (acc_done),
       .i_acc_err      (acc_err),
-      .i_acc_rdata    (acc_rdata)
+      .i_acc_rdata    (acc_rdata),
+      .o_save_go      (save_go),
+      .o_retrain_mode (retrain_mode),
+      .o_retrain_dwell(retrain_dwell),
+      .o_bank_valid   (bank_valid),
+      .i_save_start   (save_start),
+      .i_save_bank    (save_bank),
+      .i_save_done    (save_done),
+      .i_save_abort   (save_abort),
+      .i_save_busy    (save_busy),
+      .i_restore_start(restore_start),
+      .i_restore_done (restore_done),
+      .i_restore_abort(restore_abort),
+      .i_restore_busy (restore_busy),
+      .i_empty_err    (empty_err),
+      .i_store_cycles (store_cycles),
+      .i_hdr_apply    (hdr_apply),
+      .i_hdr_pi_code  (hdr_tim_state.pi_code),
+      .i_hdr_deskew   (hdr_deskew),
+      .i_hdr_lane_map (hdr_lane_map)
   );
 
   apd_cadence u_cadence (
@@ -258,6 +336,8 @@ module apd_top
       .i_soft_rst     (soft_rst),
       .i_mode_req     (mode_req),
       .i_state        (state),
+      .i_retrain_start(restore_start),
+      .i_retrain_mode (retrain_mode),
       .o_en           (sym_en),
       .o_phi          (phi),
       .o_frame_end    (frame_end),
@@ -282,6 +362,15 @@ module apd_top
       .i_sched_armed  (sched_armed),
       .i_sched_target (sched_target),
       .i_sched_symbol (sched_symbol),
+      .i_retrain_mode (retrain_mode),
+      .i_retrain_dwell(retrain_dwell),
+      .i_bank_valid   (bank_valid),
+      .i_save_busy    (save_busy),
+      .i_restore_busy (restore_busy),
+      .o_restore_start(restore_start),
+      .o_restore_bank (restore_bank),
+      .o_empty_err    (empty_err),
+      .o_retrain_leave(retrain_leave),
       .o_state        (state),
       .o_agc_active   (agc_active),
       .o_cmd_taken    (cmd_taken),
@@ -435,8 +524,21 @@ module apd_top
   logic      [NUM_PAIRS-1:0] move_taken;
   logic      [NUM_PAIRS-1:0] move_cancel;
 
-  // a window swap, copy, clear or placement waits for a pending window access
-  assign win_acc_pending = acc_req && (acc_addr.cls == 3'(CLASS_WINDOW));
+  // A window change also waits while a save is pending or a transfer runs,
+  // except for the placements of a restore at the end of its first frame.
+  assign win_acc_pending = (acc_req && (acc_addr.cls == 3'(CLASS_WINDOW))) ||
+      (!hdr_apply && (save_go || save_busy || restore_busy));
+
+  // a restore places every engine at the lag saved for its role
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        win_manual_req[p][w] = hdr_apply || regs_manual_req[p][w];
+        win_manual_lag[p][w] = hdr_apply ? hdr_role_lag[p][engine_role(win_shadow[p], w)] :
+            regs_manual_lag[p][w];
+      end
+    end
+  end
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_win
     assign hist_lag[pair] = {LAG_W'(0), win_lag[pair]};
@@ -449,7 +551,7 @@ module apd_top
         .i_en             (sym_en),
         .i_phi            (phi),
         .i_run            (run),
-        .i_state          (state),
+        .i_state          (state_dp),
         .i_stream         (hist_stream[pair][WIN_ENGINES-1:0]),
         .o_lag            (win_lag[pair]),
         .o_y              (win_y[pair]),
@@ -503,7 +605,7 @@ module apd_top
         .i_rst_n        (dp_rst_n),
         .i_en           (sym_en),
         .i_run          (run),
-        .i_state        (state),
+        .i_state        (state_dp),
         .i_lms_rd_phase (canc_rd_phase),
         .i_enable       (placer_enable),
         .i_dwell        (placer_dwell),
@@ -548,7 +650,7 @@ module apd_top
 
   // The far-end signal reaches the residual from the equalizer state on, so
   // the offset loop runs only while the partner is silent and holds after.
-  assign offset_on = (state == ST_SILENT) || (state == ST_ECHO) || (state == ST_XTALK);
+  assign offset_on = (state_dp == ST_SILENT) || (state_dp == ST_ECHO) || (state_dp == ST_XTALK);
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_rx
     apd_rx_pair u_rx_pair (
@@ -567,6 +669,9 @@ module apd_top
         .i_clip_window  (clip_window),
         .i_gain_init    (gain_init),
         .i_agc_shift    (agc_shift),
+        .i_load         (hdr_apply),
+        .i_load_gain    (hdr_gain[pair]),
+        .i_load_offset  (hdr_offset[pair]),
         .o_y            (ffe_y[pair]),
         .o_clip_event   (clip_event[pair]),
         .o_clip_active  (clip_active[pair]),
@@ -615,7 +720,7 @@ module apd_top
       .i_en             (sym_en),
       .i_phi            (phi),
       .i_run            (run),
-      .i_state          (state),
+      .i_state          (state_dp),
       .i_y              (ffe_y),
       .i_deskew         (deskew),
       .i_lane_map       (lane_map),
@@ -688,7 +793,7 @@ module apd_top
       .i_en            (sym_en),
       .i_phi           (phi),
       .i_run           (run),
-      .i_state         (state),
+      .i_state         (state_dp),
       .i_dec_bit       (mon_dec_bit),
       .i_err           (fext_err),
       .i_err_valid     (fext_err_valid),
@@ -726,7 +831,7 @@ module apd_top
       .i_en             (sym_en),
       .i_phi            (phi),
       .i_run            (run),
-      .i_state          (state),
+      .i_state          (state_dp),
       .i_freeze         (freeze),
       .i_clip_active    (clip_active),
       .i_step_cfg       (step_cfg),
@@ -772,7 +877,7 @@ module apd_top
       .i_fext_err_valid (fext_err_valid),
       .i_fext_regr      (fext_regr),
       .i_fext_dwell     (fext_dwell),
-      .i_state_entry    ((cmd_taken | sched_taken) & ~cmd_err),
+      .i_state_entry    (((cmd_taken | sched_taken) & ~cmd_err) | retrain_leave),
       .i_fext_rd_coef   (fext_rd_coef),
       .o_fext_wr_en     (fext_wr_en),
       .o_fext_wr_coef   (fext_wr_coef),
@@ -783,7 +888,69 @@ module apd_top
       .o_acc_done       (acc_done),
       .o_acc_err        (acc_err),
       .o_acc_rdata      (acc_rdata),
+      .i_retrain        (state == ST_RETRAIN),
+      .i_store_busy     (save_busy | restore_busy),
+      .i_store_freeze   (store_freeze),
+      .i_win_shadow_index(win_shadow),
+      .i_save_capture   (save_capture),
+      .i_save_group     (save_group),
+      .o_save_valid     (save_valid),
+      .o_save_word      (save_word),
+      .i_restore_wr     (restore_wr),
+      .i_restore_group  (restore_group),
+      .i_restore_word   (restore_word),
       .o_sat_event      (sat_event)
+  );
+
+  // ===========================================================================
+  // Save store
+  // ===========================================================================
+  apd_save_store #(
+      .ECHO_TAPS(ECHO_TAPS),
+      .NEXT_TAPS(NEXT_TAPS)
+  ) u_save_store (
+      .i_clk          (i_clk),
+      .i_rst_n        (dp_rst_n),
+      .i_en           (sym_en),
+      .i_phi          (phi),
+      .i_run          (run),
+      .i_save_go      (save_go),
+      .i_mode_active  (mode_active),
+      .i_acc_pending  (acc_req),
+      .i_restore_start(restore_start),
+      .i_restore_bank (restore_bank),
+      .i_retrain_leave(retrain_leave),
+      .i_win_lag      (win_lag),
+      .i_win_shadow   (win_shadow),
+      .i_gain         (gain),
+      .i_offset       (offset),
+      .i_deskew       (deskew),
+      .i_lane_map     (lane_map),
+      .i_tim_state    (tim_state),
+      .o_save_capture (save_capture),
+      .o_save_group   (save_group),
+      .i_save_valid   (save_valid),
+      .i_save_word    (save_word),
+      .o_restore_wr   (restore_wr),
+      .o_restore_group(restore_group),
+      .o_restore_word (restore_word),
+      .o_freeze       (store_freeze),
+      .o_hdr_apply    (hdr_apply),
+      .o_hdr_role_lag (hdr_role_lag),
+      .o_hdr_gain     (hdr_gain),
+      .o_hdr_offset   (hdr_offset),
+      .o_hdr_deskew   (hdr_deskew),
+      .o_hdr_lane_map (hdr_lane_map),
+      .o_hdr_tim_state(hdr_tim_state),
+      .o_save_start   (save_start),
+      .o_save_bank    (save_bank),
+      .o_save_done    (save_done),
+      .o_save_abort   (save_abort),
+      .o_save_busy    (save_busy),
+      .o_restore_done (restore_done),
+      .o_restore_abort(restore_abort),
+      .o_restore_busy (restore_busy),
+      .o_cycles       (store_cycles)
   );
 
   // ===========================================================================

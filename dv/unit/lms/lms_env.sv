@@ -173,6 +173,17 @@ module lms_env #(
       .o_acc_done      (acc_done),
       .o_acc_err       (acc_err),
       .o_acc_rdata     (acc_rdata),
+      .i_retrain       (1'b0),
+      .i_store_busy    (1'b0),
+      .i_store_freeze  (1'b0),
+      .i_win_shadow_index('0),
+      .i_save_capture  (1'b0),
+      .i_save_group    ('0),
+      .o_save_valid    (),
+      .o_save_word     (),
+      .i_restore_wr    (1'b0),
+      .i_restore_group ('0),
+      .i_restore_word  ('0),
       .o_sat_event     (sat_event)
   );
 

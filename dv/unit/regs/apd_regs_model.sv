@@ -65,6 +65,7 @@ package apd_regs_model_pkg;
 
   localparam int FLUSH_LEN = 128;
   localparam int LAST_STATE = 5;
+  localparam int RETRAIN_STATE = 6;
   localparam int LAG_MAX = 1000;
   localparam int LAST_CLASS = 5;
 
@@ -106,6 +107,11 @@ package apd_regs_model_pkg;
     bit     [15:0] clip_window;
     bit     [ 7:0] soft_scale;
     bit     [ 6:0] pi_code;
+    // save store: no save or restore runs in this testbench, so every bank stays empty
+    bit            store_go;
+    bit            store_empty_err;
+    bit     [ 1:0] retrain_mode;
+    bit     [15:0] retrain_dwell;
     bit     [ 4:0] deskew              [4];
     bit     [ 1:0] lane_map            [4];
     bit     [ 3:0] st_clip;
@@ -204,6 +210,10 @@ package apd_regs_model_pkg;
       clip_window  = 64;
       soft_scale   = 64;
       pi_code      = 0;
+      store_go      = 0;
+      store_empty_err = 0;
+      retrain_mode  = 0;
+      retrain_dwell = 64;
       for (int p = 0; p < 4; p++) begin
         deskew[p]     = 0;
         lane_map[p]   = 2'(p);
@@ -419,6 +429,15 @@ package apd_regs_model_pkg;
       end else if (offset == 12'h230) begin
         for (int p = 0; p < 4; p++) value[8*p+:8] = 8'(in.mon_skew[p]);
         read_only = 1;
+      end else if (offset == 12'h3C0) begin
+        value = {store_go, 31'd0};
+      end else if (offset == 12'h3C4) begin
+        value = {retrain_dwell, 14'd0, retrain_mode};
+      end else if (offset == 12'h3C8) begin
+        value = {23'd0, store_empty_err, 8'd0};
+      end else if (offset == 12'h3CC || offset == 12'h3D0) begin
+        value     = 0;
+        read_only = 1;
       end else if (offset >= 12'h340 && offset < 12'h360) begin
         int p;
         p = (offset - 12'h340) / 8;
@@ -469,8 +488,8 @@ package apd_regs_model_pkg;
       out.prdata = acc_req ? sext(32'(in.acc_rdata), 20) : read_latched;
       out.cmd_taken = run && frame_end && cmd_go;
       out.sched_taken = run && frame_end && !cmd_go && schedule_due();
-      out.cmd_err     = (out.cmd_taken && cmd_target > LAST_STATE) ||
-                        (out.sched_taken && sched_target > LAST_STATE);
+      out.cmd_err     = (out.cmd_taken && cmd_target > RETRAIN_STATE) ||
+                        (out.sched_taken && sched_target > RETRAIN_STATE);
       out.agc_active = (state == 3) && (frames < int'(agc_dwell));
       return out;
     endfunction
@@ -529,6 +548,10 @@ package apd_regs_model_pkg;
           if (target <= LAST_STATE) begin
             next_state  = target;
             next_frames = 0;
+          end else if (target == RETRAIN_STATE) begin
+            // the retrain state names an empty bank here, so the state is silent
+            next_state  = 0;
+            next_frames = 0;
           end else if (frames < 65535) begin
             next_frames = frames + 1;
           end
@@ -577,6 +600,16 @@ package apd_regs_model_pkg;
 
       if (out.cmd_taken) cmd_go = 0;
       if (out.sched_taken) sched_armed = 0;
+
+      // the store status survives the soft reset, and a set wins over a clear
+      begin
+        bit empty_event;
+        bit empty_clear;
+        empty_event = (out.cmd_taken && cmd_target == RETRAIN_STATE) ||
+                      (out.sched_taken && sched_target == RETRAIN_STATE);
+        empty_clear = write && in.paddr == 12'h3C8 && in.pstrb[1] && in.pwdata[8];
+        store_empty_err = (store_empty_err && !empty_clear) || empty_event;
+      end
 
       // window handshakes: GO and pending placements clear when taken
       if (in.win_cmd_taken[win_cmd_pair]) win_cmd_go = 0;
@@ -677,6 +710,11 @@ package apd_regs_model_pkg;
             mon_det_start = merged[31:16];
           end
           12'h224: mon_ref = merged[19:0];
+          12'h3C0: if (in.pstrb[3]) store_go = in.pwdata[31];
+          12'h3C4: begin
+            retrain_mode  = merged[1:0];
+            retrain_dwell = merged[31:16];
+          end
           default: begin
             if (in.paddr >= 12'h020 && in.paddr <= 12'h034) begin
               index        = (in.paddr - 12'h020) / 4;

@@ -26,6 +26,7 @@ module tb;
   localparam bit [11:0] A_GAIN_INIT = 12'h060;
   localparam bit [11:0] A_AGC_CTRL = 12'h064;
   localparam bit [11:0] A_STATUS = 12'h080;
+  localparam bit [11:0] A_STORE_STATUS = 12'h3C8;
   localparam bit [11:0] A_CLIP_COUNT = 12'h084;
   localparam bit [11:0] A_GAIN = 12'h0A0;
   localparam bit [11:0] A_OFFSET = 12'h0B0;
@@ -114,6 +115,15 @@ module tb;
   logic                                               cmd_taken;
   logic                                               sched_taken;
   logic                                               cmd_err;
+  // save store, idle in this testbench
+  logic                                               save_go;
+  logic         [            1:0]                     retrain_mode;
+  logic         [           15:0]                     retrain_dwell;
+  logic         [            2:0]                     bank_valid;
+  logic                                               restore_start;
+  logic         [            1:0]                     restore_bank;
+  logic                                               empty_err;
+  logic                                               retrain_leave;
   train_state_e                                       state;
   logic                                               agc_active;
   logic                                               en;
@@ -208,6 +218,8 @@ module tb;
       .i_soft_rst    (soft_rst),
       .i_mode_req    (mode_req),
       .i_state       (state),
+      .i_retrain_start(restore_start),
+      .i_retrain_mode(retrain_mode),
       .o_en          (en),
       .o_phi         (phi),
       .o_frame_end   (frame_end),
@@ -236,7 +248,16 @@ module tb;
       .o_agc_active  (agc_active),
       .o_cmd_taken   (cmd_taken),
       .o_sched_taken (sched_taken),
-      .o_cmd_err     (cmd_err)
+      .o_cmd_err     (cmd_err),
+      .i_retrain_mode (retrain_mode),
+      .i_retrain_dwell(retrain_dwell),
+      .i_bank_valid   (bank_valid),
+      .i_save_busy    (1'b0),
+      .i_restore_busy (1'b0),
+      .o_restore_start(restore_start),
+      .o_restore_bank (restore_bank),
+      .o_empty_err    (empty_err),
+      .o_retrain_leave(retrain_leave)
   );
 
   apd_regfile u_regfile (
@@ -339,7 +360,26 @@ module tb;
       .i_mon_skew           (mon_skew),
       .i_mon_apply          (mon_apply),
       .i_mon_apply_deskew   (mon_apply_deskew),
-      .i_mon_apply_lane_map (mon_apply_lane_map)
+      .i_mon_apply_lane_map (mon_apply_lane_map),
+      .o_save_go            (save_go),
+      .o_retrain_mode       (retrain_mode),
+      .o_retrain_dwell      (retrain_dwell),
+      .o_bank_valid         (bank_valid),
+      .i_save_start         (1'b0),
+      .i_save_bank          (2'd0),
+      .i_save_done          (1'b0),
+      .i_save_abort         (1'b0),
+      .i_save_busy          (1'b0),
+      .i_restore_start      (1'b0),
+      .i_restore_done       (1'b0),
+      .i_restore_abort      (1'b0),
+      .i_restore_busy       (1'b0),
+      .i_empty_err          (empty_err),
+      .i_store_cycles       ('0),
+      .i_hdr_apply          (1'b0),
+      .i_hdr_pi_code        ('0),
+      .i_hdr_deskew         ('0),
+      .i_hdr_lane_map       ('0)
   );
 
   // ===========================================================================
@@ -1507,22 +1547,25 @@ module tb;
     if (state != ST_DATA) fail("dwell expiry");
     for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'd0);
 
-    // targets 6 and 7
+    // target 7 is refused, target 6 with every bank empty returns to silent
     wr(A_STATUS, '1);
-    wr(A_CMD, GO | 32'd6);
+    wr(A_CMD, GO | 32'd7);
     wait_boundaries(2);
-    if (state != ST_DATA) fail("target 6 changed the state");
-    rd_expect(A_CMD, 32'd6);
+    if (state != ST_DATA) fail("target 7 changed the state");
+    rd_expect(A_CMD, 32'd7);
     rd_expect(A_STATUS, 32'h0001_0000, 32'h0001_0000);
     wr(A_STATUS, 32'h0001_0000);
     rd_expect(A_STATUS, 32'h0, 32'h0001_0000);
-    wr(A_SCHED_CTRL, GO | 32'd7);
-    wait_boundaries(2);
-    if (state != ST_DATA) fail("target 7 changed the state");
-    rd_expect(A_SCHED_CTRL, 32'd7);
-    rd_expect(A_STATUS, 32'h0001_0000, 32'h0001_0000);
     apb(0, A_STATE, 0, 0, data, err);
     if (err || data[2:0] != 3'd5) fail("STATE register");
+    wr(A_SCHED_CTRL, GO | 32'd6);
+    wait_boundaries(2);
+    if (state != ST_SILENT) fail("target 6 with an empty bank did not return to silent");
+    rd_expect(A_SCHED_CTRL, 32'd6);
+    rd_expect(A_STATUS, 32'h0, 32'h0001_0000);
+    rd_expect(A_STORE_STATUS, 32'h0000_0100, 32'h0000_0100);
+    wr(A_STORE_STATUS, 32'h0000_0100);
+    rd_expect(A_STORE_STATUS, 32'h0, 32'h0000_0100);
   endtask
 
   // ===========================================================================

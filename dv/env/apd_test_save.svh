@@ -1,0 +1,535 @@
+// =============================================================================
+// apd_test_save.svh : save store and fast retrain test sequences
+// =============================================================================
+
+  // ===========================================================================
+  // Coefficients through the access channel
+  // ===========================================================================
+  // every built coefficient read through COEF_DATA, each checked against the model
+  task read_all_taps(int step);
+    int value;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int t = 0; t < echo_taps; t += step) read_coef(CLASS_ECHO, p, 0, t, value, 0);
+      for (int j = 0; j < OTHER_PAIRS; j++)
+        for (int t = 0; t < next_taps; t += step) read_coef(CLASS_NEXT, p, j, t, value, 0);
+      for (int k = 0; k < FFE_TAPS; k += step) read_coef(CLASS_FFE, p, 0, k, value, 0);
+      for (int k = 1; k <= DFE_TAPS; k += step) read_coef(CLASS_DFE, p, 0, k, value, 0);
+      for (int w = 0; w < WIN_ENGINES; w++)
+        for (int k = 0; k < WIN_TAPS; k += step)
+          read_coef(CLASS_WINDOW, p, 0, WIN_TAP_STRIDE_ENV * w + k, value, 0);
+      for (int j = 0; j < OTHER_PAIRS; j++)
+        for (int k = 0; k < FEXT_TAPS; k += step) read_coef(CLASS_FEXT, p, j, k, value, 0);
+    end
+  endtask
+
+  // ===========================================================================
+  // Save store: registers, transfers and their figures
+  // ===========================================================================
+  localparam int RETRAIN_DWELL      = 48;
+  localparam int SAVE_DATA_CYCLES   = 6000;
+  localparam int TRANSFER_LIMIT     = 8000;
+  localparam int CTRL_MASTER        = 32'h10;
+
+  // lanes, groups and frames of a transfer at the size of this build
+  function int transfer_frames();
+    int lanes;
+    lanes = 8 * (echo_taps / BLOCK_TAPS) + 24 * (next_taps / BLOCK_TAPS) + 128;
+    return (lanes + 11) / 12 + 1;
+  endfunction
+
+  function int mode_period(int mode);
+    return 1 << ((mode > 2) ? 2 : mode);
+  endfunction
+
+  task expect_store(string what, int unsigned mask, int unsigned expected);
+    int unsigned data;
+    read_reg(REG_STORE_STATUS, data, 0);
+    expect_field({"STORE_STATUS ", what}, data & mask, expected);
+  endtask
+
+  // SAVE_GO, then the start boundary as the model takes it
+  task start_save(longint limit = TRANSFER_LIMIT);
+    longint start;
+    write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
+    start = env.cycle;
+    while (!env.sb.model.store.saving) begin
+      tick();
+      if (env.cycle - start > limit)
+        env.sb.fail(env.cycle, "start of the save", "within the limit", "not started");
+    end
+  endtask
+
+  task wait_store_idle(string what, longint limit = TRANSFER_LIMIT);
+    longint start;
+    start = env.cycle;
+    while (env.sb.model.store.busy()) begin
+      tick();
+      if (env.cycle - start > limit) env.sb.fail(env.cycle, what, "completed", "still running");
+    end
+  endtask
+
+  // a whole save, then VALID and SAVE_CYCLES of the bank
+  task save_bank(int mode);
+    int unsigned data;
+    int          expected;
+    start_save();
+    wait_store_idle("save");
+    expect_store("VALID after the save", 32'h7 & (1 << mode), 1 << mode);
+    read_reg(REG_STORE_CYCLES, data, 0);
+    expected = 8 * transfer_frames() * mode_period(mode) + 2;
+    $display("SAVE bank %0d: %0d clock cycles, %0d frames", mode, data & 'hFFFF, transfer_frames());
+    expect_field("SAVE_CYCLES", data & 'hFFFF, expected);
+  endtask
+
+  // state 6 by command, taken at the next frame boundary
+  task command_retrain(int mode, int dwell);
+    write_reg(REG_RETRAIN_CTRL, (dwell << RETRAIN_DWELL_LSB) | mode, 4'hF, 0);
+    write_reg(REG_CMD, CMD_GO | ST_RETRAIN, 4'hF, 0);
+  endtask
+
+  // the partner returns to THP data so that its first symbol meets the
+  // first data-state cycle, as in go_data
+  task data_after_restore(int dwell, output longint boundary);
+    wait_store_idle("restore");
+    if (env.model_state != ST_RETRAIN)
+      env.sb.fail(env.cycle, "state at the end of the restore", "6", $sformatf("%0d", env.model_state));
+    boundary = env.sb.model.cycle - 1 + FRAME_CYCLES * dwell;
+    env.partner_data_time = env.time_at_e0 + 2 * (boundary - SLICER_LAG) - FAR_PRE;
+    wait_state(ST_DATA, (FRAME_CYCLES * dwell + 64) * 4);
+    if (env.enabled != boundary + 1)
+      env.sb.fail(env.cycle, "dwell of state 6 ended at enabled cycle", $sformatf("%0d", boundary),
+                  $sformatf("%0d", env.enabled - 1));
+  endtask
+
+  task cold_start_to_data(longint data_cycles);
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * 4);
+    run(EXPORT_CYCLES * mode_period(env.sb.model.mode_active));
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(data_cycles);
+  endtask
+
+  // ===========================================================================
+  // Fast retrain from 10G to 5G on the master with pair skew
+  // ===========================================================================
+  task test_retrain();
+    int          skew [NUM_PAIRS];
+    int          saved_pi;
+    int          moved_pi;
+    int          frames;
+    int unsigned saved_deskew;
+    int unsigned data;
+    longint      entry_cycle;
+    longint      entry_enabled;
+    longint      boundary;
+    longint      retrain_cycles;
+    longint      target_cycles;
+    foreach (skew[p]) skew[p] = env.rng_test.range(0, 6);
+    foreach (skew[p]) env.channel.skew[p] = skew[p];
+    setup_channel(20.0);
+    env.follow_lanes = 1'b1;
+    env.check_pi_on  = 1'b1;
+    frames = transfer_frames();
+
+    // 5G link with skew, saved into bank 1
+    write_reg(REG_CTRL, CTRL_MASTER | (MODE_5G << CTRL_MODE_LSB), 4'hF, 0);
+    wait_live();
+    program_skew(skew);
+    read_reg(REG_DESKEW, saved_deskew, 0);
+    cold_start_to_data(2 * SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+    saved_pi = env.rng_test.range(0, 127);
+    write_reg(REG_PI_CODE, saved_pi, 4'hF, 0);
+    save_bank(MODE_5G);
+
+    // the same coefficients carry a 10G link, entered through silent
+    env.partner_data_time = -1;
+    write_reg(REG_CMD, CMD_GO | ST_SILENT, 4'hF, 0);
+    wait_state(ST_SILENT, 64);
+    write_reg(REG_CTRL, CTRL_MASTER | (MODE_10G << CTRL_MODE_LSB), 4'hF, 0);
+    run(4 * FRAME_CYCLES);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE.MODE_ACTIVE in silent", (data >> 4) & 3, MODE_10G);
+    write_reg(REG_CMD, CMD_GO | ST_DFE_EXPORT, 4'hF, 0);
+    wait_state(ST_DFE_EXPORT, 64);
+    run(EXPORT_CYCLES);
+    go_data();
+    env.meter.clear();
+    run(SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+
+    // PI code half a UI away and wrapped, DESKEW and LANE_MAP wrong, adaptation frozen
+    moved_pi = (saved_pi + 64 + env.rng_test.range(1, 20)) & 127;
+    write_reg(REG_CTRL, CTRL_MASTER | CTRL_FREEZE, 4'hF, 0);
+    write_reg(REG_PI_CODE, moved_pi, 4'hF, 0);
+    write_reg(REG_DESKEW, 0, 4'hF, 0);
+    write_reg(REG_LANE_MAP, 32'h1B, 4'hF, 0);
+
+    // state 6: cadence change and restore at one boundary, refinement, data
+    env.check_cadence_on = 1'b1;
+    command_retrain(MODE_5G, RETRAIN_DWELL);
+    wait_state(ST_RETRAIN, 64);
+    entry_cycle   = env.cycle;
+    entry_enabled = env.enabled - 1;
+    write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    read_reg(REG_STORE_STATUS, data, 0);
+    expect_field("RESTORE_BUSY in state 6", (data >> 5) & 1, 1);
+    data_after_restore(RETRAIN_DWELL, boundary);
+    retrain_cycles = env.cycle - entry_cycle;
+    target_cycles  = longint'(8 * (frames + RETRAIN_DWELL) * mode_period(MODE_5G));
+    $display("FIGURE retrain_10g_5g %0d clock cycles target %0d (restore %0d frames, dwell %0d frames)",
+             retrain_cycles, target_cycles, frames, RETRAIN_DWELL);
+    if (boundary - entry_enabled != 8 * (frames + RETRAIN_DWELL))
+      env.sb.fail(env.cycle, "enabled cycles from state 6 to data", $sformatf("%0d", 8 * (frames + RETRAIN_DWELL)),
+                  $sformatf("%0d", boundary - entry_enabled));
+
+    // the saved set is back
+    read_reg(REG_PI_CODE, data, 0);
+    expect_field("PI_CODE after the restore", data, saved_pi);
+    read_reg(REG_DESKEW, data, 0);
+    expect_field("DESKEW after the restore", data, saved_deskew);
+    read_reg(REG_LANE_MAP, data, 0);
+    expect_field("LANE_MAP after the restore", data, 32'hE4);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE.MODE_ACTIVE after the retrain", (data >> 4) & 3, MODE_5G);
+    read_reg(REG_STORE_COUNT, data, 0);
+    expect_field("RETRAIN_COUNT", data & 'hFFFF, 1);
+    read_reg(REG_STORE_CYCLES, data, 0);
+    expect_field("RESTORE_CYCLES", data >> 16, 8 * frames * mode_period(MODE_5G));
+
+    // zero symbol errors once data mode resumes
+    env.meter.clear();
+    run(2 * SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+    $display("o_pi_code compared in %0d cycles", env.pi_checks);
+  endtask
+
+  // ===========================================================================
+  // Save across a due swap and a pending copy, then restore by role
+  // ===========================================================================
+  task test_save_window();
+    localparam int SHADOW_DWELL = 4;
+    int          pair;
+    int          other;
+    int          source;
+    int          lags   [WIN_ENGINES];
+    int          shadow;
+    int          slot_lag [NUM_PAIRS][WIN_ENGINES];
+    int          blocked;
+    int          engine;
+    int unsigned data;
+    longint      placed;
+    longint      swap_boundary;
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    program_windows();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    pair  = env.rng_test.range(0, NUM_PAIRS - 1);
+    other = (pair + 1) % NUM_PAIRS;
+    start_fast_moves(SHADOW_DWELL);
+
+    // SAVE_GO a little before the swap falls due, and no further moves
+    wait_move(pair, 1200);
+    placed        = env.sb.model.cycle - 1;
+    swap_boundary = placed + 32 + FRAME_CYCLES * SHADOW_DWELL;
+    write_reg(REG_PLACER_THRESH, 32'hFF_FFFF, 4'hF, 0);
+    run_to_cycle(swap_boundary - 20);
+    blocked = env.sb.model.window.blocked_boundaries;
+    write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
+    $display("SAVE_GO at enabled cycle %0d, swap of pair %0d due at the boundary of cycle %0d",
+             env.sb.model.cycle, pair, swap_boundary);
+    run_to_cycle(swap_boundary + 2);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY after the due boundary", (data >> 24) & 1, 1);
+
+    // positions held from SAVE_GO on, read by role
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int slot;
+      read_windows(p, lags, shadow);
+      slot = 0;
+      for (int w = 0; w < WIN_ENGINES; w++)
+        if (w != shadow) slot_lag[p][slot++] = lags[w];
+      slot_lag[p][WIN_ACTIVE] = lags[shadow];
+    end
+
+    // a copy into the shadow of another pair waits as well
+    read_windows(other, lags, shadow);
+    source = (shadow + 2) % WIN_ENGINES;
+    write_reg(REG_WIN_CMD, WIN_CMD_GO | (1 << WIN_CMD_OP_LSB) | (other << WIN_CMD_PAIR_LSB) |
+              (source << WIN_CMD_SRC_LSB) | shadow, 4'hF, 0);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY while the save runs", (data >> 24) & 1, 1);
+    read_reg(REG_WIN_CMD, data, 0);
+    expect_field("WIN_CMD.GO while the save runs", data >> 31, 1);
+    expect_store("SAVE_BUSY", STORE_BUSY_SAVE, STORE_BUSY_SAVE);
+    wait_store_idle("save");
+    if (env.sb.model.window.blocked_boundaries <= blocked)
+      env.sb.fail(env.cycle, "boundaries held by the save", "some", "none");
+    expect_store("VALID after the save", 32'h1, 32'h1);
+
+    // the held swap and copy are taken after the save
+    run(3 * FRAME_CYCLES);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    expect_field("MOVE_BUSY after the save", (data >> 24) & 1, 0);
+    read_reg(REG_WIN_CMD, data, 0);
+    expect_field("WIN_CMD.GO after the save", data >> 31, 0);
+    run(WIN_SETTLE_WAIT);
+
+    // restore of the 10G bank: every role slot back at its saved lag
+    command_retrain(MODE_10G, 0);
+    wait_state(ST_RETRAIN, 64);
+    wait_store_idle("restore");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      read_windows(p, lags, shadow);
+      for (int r = 0; r < WIN_ENGINES; r++) begin
+        engine = (r == WIN_ACTIVE) ? shadow : ((r < shadow) ? r : r + 1);
+        expect_field($sformatf("pair %0d role slot %0d lag after the restore", p, r), lags[engine],
+                     slot_lag[p][r]);
+      end
+    end
+    read_all_taps(1);
+    run(400);
+  endtask
+
+  // ===========================================================================
+  // Soft reset in mid-save and in mid-restore
+  // ===========================================================================
+  task test_save_soft_reset();
+    int unsigned data;
+    int          frames;
+    frames = transfer_frames();
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    wait_state(ST_XTALK, STATE_LIMIT);
+    run(200);
+    save_bank(MODE_10G);
+
+    // a stopped save leaves its bank invalid, and state 6 finds it empty
+    start_save();
+    run(env.rng_test.range(8, 8 * frames - 8));
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    expect_store("after a soft reset in mid-save", 32'h0000_0731, STORE_SAVE_ABORT);
+    write_reg(REG_CTRL, 0, 4'hF, 0);
+    wait_live();
+    command_retrain(MODE_10G, 16);
+    run(2 * FRAME_CYCLES + 4);
+    expect_store("restore from the stopped save", 32'h0000_0731, STORE_SAVE_ABORT | STORE_EMPTY_ERR);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE after the empty bank", data & 7, ST_SILENT);
+    write_reg(REG_STORE_STATUS, STORE_SAVE_ABORT | STORE_EMPTY_ERR, 4'h2, 0);
+    expect_store("after W1C", 32'h0000_0700, 0);
+
+    // a stopped restore keeps the bank, and a second restore runs to the end
+    wait_state(ST_XTALK, STATE_LIMIT);
+    run(200);
+    save_bank(MODE_10G);
+    command_retrain(MODE_10G, 0);
+    wait_state(ST_RETRAIN, 64);
+    run(env.rng_test.range(4, 8 * frames - 12));
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    expect_store("after a soft reset in mid-restore", 32'h0000_0731, STORE_RESTORE_ABORT | 1);
+    write_reg(REG_CTRL, 0, 4'hF, 0);
+    wait_live();
+    command_retrain(MODE_10G, 0);
+    wait_state(ST_RETRAIN, 64);
+    wait_store_idle("restore after the soft reset");
+    read_all_taps(3);
+
+    // a save requested in the soft reset is taken after the flush
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
+    run(10);
+    write_reg(REG_CTRL, 0, 4'hF, 0);
+    wait_live();
+    if (!env.sb.model.store.saving && env.sb.model.store.save_go)
+      run(2 * FRAME_CYCLES);
+    if (!env.sb.model.store.saving)
+      env.sb.fail(env.cycle, "save requested in the soft reset", "running after the flush", "not started");
+    wait_store_idle("save after the flush");
+    read_reg(REG_STORE_COUNT, data, 0);
+    expect_field("SAVE_COUNT", data >> 16, 3);
+    run(200);
+  endtask
+
+  // ===========================================================================
+  // State 6 with an empty bank
+  // ===========================================================================
+  task test_save_empty();
+    int unsigned data;
+    int          mode;
+    setup_channel(10.0);
+    wait_live();
+    program_training();
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(env.rng_test.range(0, 200));
+
+    // command to silent with EMPTY_ERR, no CMD_ERR and the cadence of CTRL.MODE
+    mode = env.rng_test.range(0, 3);
+    env.check_cadence_on = 1'b1;
+    command_retrain(mode, 16);
+    wait_state(ST_SILENT, 64);
+    expect_store("after state 6 on an empty bank", 32'h0000_0737, STORE_EMPTY_ERR);
+    read_reg(REG_STATUS, data, 0);
+    expect_field("STATUS.CMD_ERR after state 6", (data >> 16) & 1, 0);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE.MODE_ACTIVE", (data >> 4) & 3, MODE_10G);
+    read_reg(REG_STORE_COUNT, data, 0);
+    expect_field("RETRAIN_COUNT", data & 'hFFFF, 0);
+    write_reg(REG_STORE_STATUS, STORE_EMPTY_ERR, 4'h2, 0);
+
+    // schedule, with bank 0 valid and the 5G bank named
+    wait_state(ST_XTALK, STATE_LIMIT);
+    save_bank(MODE_10G);
+    write_reg(REG_RETRAIN_CTRL, (16 << RETRAIN_DWELL_LSB) | MODE_5G, 4'hF, 0);
+    write_reg(REG_SCHED_SYMBOL, env.sb.model.symbol_count + 200, 4'hF, 0);
+    write_reg(REG_SCHED_CTRL, SCHED_ARMED | ST_RETRAIN, 4'hF, 0);
+    wait_state(ST_SILENT, 400);
+    expect_store("after a schedule for state 6 on an empty bank", 32'h0000_0737,
+                 STORE_EMPTY_ERR | 1);
+    read_reg(REG_SCHED_CTRL, data, 0);
+    expect_field("SCHED_CTRL.ARMED after the schedule", data >> 31, 0);
+
+    // state 7 stays a command error
+    write_reg(REG_CMD, CMD_GO | 3'd7, 4'hF, 0);
+    run(2 * FRAME_CYCLES);
+    read_reg(REG_STATUS, data, 0);
+    expect_field("STATUS.CMD_ERR after state 7", (data >> 16) & 1, 1);
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(400);
+  endtask
+
+  // ===========================================================================
+  // Accesses in the first cycle after a hard and a soft reset in mid-save
+  // ===========================================================================
+  task test_save_reset_access();
+    int unsigned data;
+    int          value;
+    apd_apb_txn  first;
+    apd_apb_txn  release_txn;
+    apd_apb_txn  coef;
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(100);
+    save_bank(MODE_10G);
+
+    // hard reset in mid-save, STORE_STATUS read in the first cycle after it
+    start_save();
+    run(env.rng_test.range(4, 60));
+    env.hard_reset(env.rng_test.range(1, 6));
+    first = new(1'b0, REG_STORE_STATUS, 0, 4'h0, 3'b000, 0);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != env.reset_release_cycle + 1)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after the hard reset",
+                  $sformatf("cycle %0d", env.reset_release_cycle), $sformatf("cycle %0d", first.access_cycle - 1));
+    expect_field("STORE_STATUS after the hard reset", first.rdata, 0);
+    read_reg(REG_STORE_COUNT, data, 0);
+    expect_field("STORE_COUNT after the hard reset", data, 0);
+
+    // soft reset in mid-save, released with a read and a COEF_DATA access behind it
+    wait_live();
+    program_training();
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(100);
+    save_bank(MODE_10G);
+    start_save();
+    run(env.rng_test.range(4, 60));
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    write_reg(REG_COEF_ADDR, coef_address(CLASS_ECHO, 0, 0, 5), 4'hF, 0);
+    release_txn = new(1'b1, REG_CTRL, 0, 4'hF, 3'b000, 0);
+    first       = new(1'b0, REG_STORE_STATUS, 0, 4'h0, 3'b000, 0);
+    coef        = new(1'b0, REG_COEF_DATA, 0, 4'h0, 3'b000, 1);
+    env.apb.push(release_txn);
+    env.apb.push(first);
+    env.apb.push(coef);
+    while (!coef.done) tick();
+    if (first.access_cycle != release_txn.end_cycle + 2)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after the soft reset",
+                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+    expect_field("STORE_STATUS after the soft reset", first.rdata, STORE_SAVE_ABORT);
+
+    // the bank of the stopped save is empty, the store goes on working
+    wait_live();
+    command_retrain(MODE_10G, 0);
+    wait_state(ST_SILENT, 64);
+    expect_store("restore from the stopped save", 32'h0000_0737, STORE_SAVE_ABORT | STORE_EMPTY_ERR);
+    wait_state(ST_ECHO, STATE_LIMIT);
+    save_bank(MODE_10G);
+    read_coef(CLASS_ECHO, 0, 0, 5, value, 0);
+    run(200);
+  endtask
+
+  // ===========================================================================
+  // COEF_DATA during a save and a restore
+  // ===========================================================================
+  task test_save_coef();
+    int unsigned data;
+    int          held_value [NUM_PAIRS];
+    int          value;
+    int          tap;
+    apd_apb_txn  command;
+    apd_apb_txn  access;
+    setup_channel(20.0);
+    wait_live();
+    program_training();
+    wait_state(ST_ECHO, STATE_LIMIT);
+    run(200);
+
+    // FFE taps hold still in the echo-only state
+    tap = env.rng_test.range(0, FFE_TAPS - 1);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      write_coef(CLASS_FFE, p, 0, tap, env.rng_test.range(-4000, 4000), 0);
+      read_coef(CLASS_FFE, p, 0, tap, held_value[p], 0);
+    end
+
+    // refused reads and writes of every class while the save has a frame left
+    start_save();
+    while (env.sb.model.store.saving && env.sb.model.store.save_frame < transfer_frames() - 2) begin
+      int cls;
+      cls = env.rng_test.range(0, 5);
+      if (env.rng_test.range(0, 1) == 0)
+        write_coef(CLASS_FFE, env.rng_test.range(0, NUM_PAIRS - 1), 0, tap, 12345, -1);
+      else
+        read_coef(cls, env.rng_test.range(0, NUM_PAIRS - 1), 0, env.rng_test.range(0, 15), value, -1);
+    end
+    wait_store_idle("save");
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      read_coef(CLASS_FFE, p, 0, tap, value, 0);
+      expect_field($sformatf("FFE tap %0d of pair %0d after refused writes", tap, p), value, held_value[p]);
+    end
+    if (env.sb.coef_checks < 8)
+      env.sb.fail(env.cycle, "COEF_DATA accesses during the save", "several", $sformatf("%0d", env.sb.coef_checks));
+
+    // an access pending at the boundary that starts the restore ends with PSLVERR
+    write_reg(REG_RETRAIN_CTRL, MODE_10G, 4'hF, 0);
+    // The command lands in the frame's third cycle and the access begins in
+    // its fifth, while FFE tap 2 is read in phase 1, so the access is still
+    // waiting for its slot at the boundary.
+    write_reg(REG_COEF_ADDR, coef_address(CLASS_FFE, 0, 0, 2), 4'hF, 0);
+    while (env.sb.model.phi() != 0) tick();
+    command = new(1'b1, REG_CMD, CMD_GO | ST_RETRAIN, 4'hF, 3'b000, 0);
+    access  = new(1'b0, REG_COEF_DATA, 0, 4'h0, 3'b000, 1);
+    env.apb.push(command);
+    env.apb.push(access);
+    while (!access.done) tick();
+    if (env.sb.model.store.accesses_ended != 1)
+      env.sb.fail(env.cycle, "COEF_DATA accesses pending at the start of the restore", "1",
+                  $sformatf("%0d", env.sb.model.store.accesses_ended));
+    if (env.model_state != ST_RETRAIN)
+      env.sb.fail(env.cycle, "state after the command", "6", $sformatf("%0d", env.model_state));
+
+    // refused while the restore runs, served after it
+    while (env.sb.model.store.restoring) read_coef(CLASS_DFE, 1, 0, 3, value, 1);
+    read_coef(CLASS_DFE, 1, 0, 3, value, 0);
+    read_reg(REG_STORE_STATUS, data, 0);
+    run(200);
+  endtask
