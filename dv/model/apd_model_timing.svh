@@ -386,6 +386,20 @@ class apd_model_timing;
     endcase
   endfunction
 
+  // restore at the end of a boundary cycle, after every other change of it
+  function void restore(input int saved_code, input int saved_wrap, input int saved_phase,
+                        input int saved_ref, input int saved_origin, input int saved_integ);
+    code           = saved_code & (TIM_CODES - 1);
+    wrap_count     = saved_wrap & 'hFF;
+    phase_count    = saved_phase;
+    phase_ref      = saved_ref;
+    integrator     = saved_integ;
+    accumulator    = 0;
+    walk_count     = 0;
+    split_origin   = saved_origin;
+    split_fraction = 0;
+  endfunction
+
   // PI_CODE loads the code; a step of the same clock is dropped
   function void load_code(input int value);
     if (stepped_now) begin
