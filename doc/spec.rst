@@ -91,6 +91,7 @@ ADC word a             10      1 code    two's complement, rails -512 and 511
 DAC word x             10      1 code    two's complement
 Offset o               16      2^-6      ADC codes
 Replica r, residual s  18      2^-6      ADC codes, saturating
+Fast-FIR output Y      24      2^-8      ADC codes, exact sum
 Gain G                 14      2^-14     unsigned, unit per ADC code
 Gained sample z        16      2^-8      units, saturating
 FFE output y           16      2^-8      units, saturating
@@ -171,22 +172,36 @@ Every tap product is formed from the radix-4 Booth digits of the coefficient.
 For a coefficient c of width W (sign-extended to an even width), digit
 t_j = -2 c[2j+1] + c[2j] + c[2j-1] with c[-1] = 0, so that c = sum t_j 4^j.
 The broadcast input multiples 0, +-x, +-2x are formed once per sub-filter.
-Row j is R_j = t_j x 4^j. Each row is rounded half up at column
-CANC_TRUNC = 10 and the bits below it are dropped, so the product of one tap,
-in units of 2^10 coefficient-input LSBs (2^-6 ADC code), is
+Row j is R_j = t_j x 4^j, in units of the coefficient LSB times one DAC code
+(2^-16 ADC code). Each row is rounded to the nearest multiple of 2^8, with
+ties to even, at column CANC_TRUNC = 8, so the product of one tap in units of
+2^-8 ADC code is
 
-   P(c, x) = sum_j floor((R_j + 2^9) / 2^10).
+   P(c, x) = sum_j rne8(R_j)
+   rne8(R) = (R + 2^7 - 1 + ((R >>> 8) AND 1)) >>> 8
 
-In hardware the rounding is bit 9 of the row, added into column 10. Rows with
-2j >= 10 are exact, and a zero digit gives an exact zero. The architecture
-names a rounding constant here. A constant per product does not survive the
-fast-FIR combination, because Y1 = C - A - B subtracts the constants of A and
-B, so the two lanes would carry different offsets that no canceller can
-remove. Rounding each row keeps the error of every sub-filter near zero mean.
+Rows with 2j >= 8 are exact, and a zero digit gives an exact zero. In
+hardware the kept part of row j is bits 8 - 2j and up of t_j x, and the
+increment into column 8 is
+
+   g_j = b[7-2j] AND ( b[8-2j] OR (b[6-2j] OR ... OR b[0]) )
+
+where b is t_j x in two's complement. Ties are common because the low 2j bits
+of a row are zero, so rounding half up would add a bias that depends on the
+input statistics. A bias of that kind changes the replica DC between the PAM2
+training signal and data, while the offset loop is held in data mode.
+Rounding each row to even keeps every sub-filter free of bias. A constant per
+product would not survive the fast-FIR combination, because Y1 = C - A - B
+subtracts the constants of A and B.
 
 The sum of a sub-filter is the exact integer sum of its tap products, and
 every partial-sum register is wide enough that it never overflows (package
-function canc_psum_w).
+function canc_psum_w). Y0 and Y1 are exact sums of 24 bits (FFIR_OUT_W) at
+2^-8 ADC code, and they are rounded only once, in the replica sum.
+
+Rounding at column 8 rather than 10 adds two columns to every rounded row,
+every partial-sum register and the post-add. At 192 echo taps with rail
+inputs, the head partial sums of A, B and C are 21, 21 and 23 bits.
 
 Timing and Coefficient Lag
 --------------------------
@@ -263,15 +278,17 @@ Replica Pipeline and L_AFE
 Canceller lag 0 is defined at L_AFE = 24 symbols (12 cycles). The replica for
 ADC symbol n is
 
-   r[n] = sat18( E_p[n] + sum_q N_qp[n] )
+   S[n] = E_p[n] + sum_q N_qp[n]
+   r[n] = sat18( (S[n] + 1 + ((S[n] >>> 2) AND 1)) >>> 2 )
 
 where E_p[n] = sum_l P(c_l, x_p[n - 24 - l]) over the dense echo taps of pair
 p, and N_qp is the same sum over the NEXT path from disturber q into pair p
-with x_q. The sums follow the fast-FIR arithmetic above, with Y1 formed as
-C - A - B. Because each sub-filter rounds its own rows, Y1 differs from a
-direct-form sum by up to 256 LSB (4 ADC codes) at 192 taps with rail inputs,
-so a model must form the three sub-filters as the RTL does. The stages from the DAC port to
-the residual subtraction are listed below.
+with x_q. S is exact at 2^-8 ADC code and is rounded to the replica LSB of
+2^-6 with ties to even, then saturated. The sums follow the fast-FIR
+arithmetic above, with Y1 formed as C - A - B. Because each sub-filter rounds
+its own rows, Y1 differs from a direct-form sum, so a model must form the
+three sub-filters as the RTL does. The stages from the DAC port to the
+residual subtraction are listed below.
 
 ======  ==============================================================
 Cycles  Stage
@@ -279,7 +296,7 @@ Cycles  Stage
 1       DAC input register
 1       carrying the other pairs' words across the die (all paths)
 3       fast FIR: input multiples, head multiply-accumulate, post-add
-1       replica sum of echo and NEXT, saturated to 18 bits
+1       replica sum of echo and NEXT, rounded and saturated to 18 bits
 2       whole-symbol select range of +-4 symbols (look-ahead)
 2       interpolator look-ahead (8 taps)
 2       interpolator multiply and add
@@ -619,13 +636,14 @@ output Y_w for symbol n is
 
    Y_w[n] = sum_k P(c_{w,k}, x_p[n - 24 - L_w - k])
 
-formed with the three sub-filters of Section 5.1. Engine outputs are
-registered at the same point as the dense echo output, so the replica for
-ADC symbol n adds, ahead of the replica pipeline,
+formed with the three sub-filters of Section 5.1, at 2^-8 ADC code. Engine
+outputs are registered at the same point as the dense echo output, and the
+replica sum of Section 5.5 takes them in, ahead of its rounding to 2^-6 and
+its saturation:
 
-   r[n] = sat18( E_p[n] + sum_q N_qp[n] + sum_{w active, not settling} Y_w[n] )
+   S[n] = E_p[n] + sum_q N_qp[n] + sum_{w active, not settling} Y_w[n]
 
-and L_AFE and the 20-cycle latency do not change. The replica sum uses the
+L_AFE and the 20-cycle latency do not change. The replica sum uses the
 roles and settle flags held in the cycle in which it adds the engine
 outputs. The shadow is never added.
 
@@ -717,12 +735,12 @@ where e_q is the canceller error of Section 7.3 and w is the shadow
 difference after a reduced copy of the FFE:
 
    D[n]  = Y_shadow[n] - Y_victim[n]       (0 while no move is in flight or the shadow settles)
-   Dq[n] = sat8( D[n] >>> 4 )
+   Dq[n] = sat8( D[n] >>> 6 )
    t[n]  = sum_{k=0..7} fq_k Dq[n + 4 - k],  fq_k = f_k >>> 8
    w[n]  = sat8( (t[n] Gq + 2^9) >>> 10 ),    Gq = G >>> 6
 
 D is taken in the cycle in which the replica sum adds the engine outputs of
-symbol n. The FFE coefficients f_k (filter value, 16 bits) and the gain G are
+symbol n, at the fast-FIR output LSB of 2^-8 ADC code. The FFE coefficients f_k (filter value, 16 bits) and the gain G are
 those held in enabled cycle floor(n/2) + 4. The copy covers the FFE taps 0 to
 7 (four precursors, the main tap and three postcursors) at 8 bits, because
 the far postcursors change the shadow error by less than its quantization.

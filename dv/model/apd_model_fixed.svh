@@ -479,7 +479,7 @@ class apd_model extends apd_model_ctrl;
   endfunction
 
   // ===========================================================================
-  // Cancellers: two-parallel fast FIR with Booth-row rounding
+  // Cancellers: two-parallel fast FIR with Booth rows rounded to even
   // ===========================================================================
   // The multiples of DAC cycle t are broadcast now with the taps held now, and
   // the transposed sums are kept by output index, so index t is complete here.
@@ -512,12 +512,9 @@ class apd_model extends apd_model_ctrl;
         c0   = canc_coef[p][path][2 * i] >>> COEF_XFRAC;
         c1   = canc_coef[p][path][2 * i + 1] >>> COEF_XFRAC;
         hs   = canc_sum[p][path][i];
-        pa   = x0 * ((c0 - ((c0 <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
-               int'(booth_low_table[row0][c0 & (BOOTH_LOW_SIZE - 1)]);
-        pb   = x1 * ((c1 - ((c1 <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
-               int'(booth_low_table[row1][c1 & (BOOTH_LOW_SIZE - 1)]);
-        pc   = xs * ((hs - ((hs <<< 22) >>> 22)) >>> BOOTH_LOW_BITS) +
-               int'(booth_low_table[rows][hs & (BOOTH_LOW_SIZE - 1)]);
+        pa   = x0 * booth_high(c0) + int'(booth_low_table[row0][c0 & (BOOTH_LOW_SIZE - 1)]);
+        pb   = x1 * booth_high(c1) + int'(booth_low_table[row1][c1 & (BOOTH_LOW_SIZE - 1)]);
+        pc   = xs * booth_high(hs) + int'(booth_low_table[rows][hs & (BOOTH_LOW_SIZE - 1)]);
         slot = (t + i) & CYC_MASK;
         replica_acc[p][0][slot]                  += pa;
         replica_acc[p][0][(slot + 1) & CYC_MASK] += pb;

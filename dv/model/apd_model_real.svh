@@ -56,6 +56,32 @@ class apd_real_model extends apd_model_ctrl;
   apd_err_meter meter    [NUM_PAIRS];
 
   // ===========================================================================
+  // Window engines, placed by register and command only
+  // ===========================================================================
+  int          win_lag     [NUM_PAIRS][WIN_ENGINES];
+  int          win_shadow  [NUM_PAIRS];
+  int          win_settle  [NUM_PAIRS][WIN_ENGINES];
+  int          win_fill    [NUM_PAIRS][WIN_ENGINES];
+  real         win_coef    [NUM_PAIRS][WIN_ENGINES][WIN_TAPS];
+  real         win_sum     [NUM_PAIRS][WIN_ENGINES][WIN_SUB_TAPS];
+  real         win_acc     [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
+  real         win_out     [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
+  int          win_dac     [NUM_PAIRS][WIN_HIST];
+  real         win_chain   [NUM_PAIRS][WIN_CHAIN];
+  real         win_err     [NUM_PAIRS][LANES];
+  bit          win_err_ok  [NUM_PAIRS][LANES];
+  bit          manual_pending [NUM_PAIRS][WIN_ENGINES];
+  int          manual_lag  [NUM_PAIRS][WIN_ENGINES];
+  int unsigned win_cmd;
+
+  // ===========================================================================
+  // FEXT canceller
+  // ===========================================================================
+  real fext_coef [NUM_PAIRS][OTHER_PAIRS][FEXT_TAPS];
+  int  fext_line [NUM_PAIRS][SYM_RING];
+  real fext_term [NUM_PAIRS][SYM_RING];
+
+  // ===========================================================================
   // Coefficient writes in flight, one list per read cycle modulo 4
   // ===========================================================================
   int  write_count [4];
@@ -130,6 +156,38 @@ class apd_real_model extends apd_model_ctrl;
     end
     valid_out = 0;
     for (int s = 0; s < 4; s++) write_count[s] = 0;
+    clear_windows();
+    foreach (fext_coef[p, j, k]) fext_coef[p][j][k] = 0.0;
+    foreach (fext_line[p, n]) begin
+      fext_line[p][n] = 0;
+      fext_term[p][n] = 0.0;
+    end
+  endfunction
+
+  function void clear_windows();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      win_shadow[p] = WIN_SHADOW_RESET;
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        win_lag[p][w]        = int'(WIN_LAG_RESET[w]);
+        win_settle[p][w]     = 0;
+        win_fill[p][w]       = WIN_FILL_CLEAR;
+        manual_pending[p][w] = 0;
+        manual_lag[p][w]     = 0;
+        foreach (win_coef[p][w][k]) win_coef[p][w][k] = 0.0;
+        foreach (win_sum[p][w][i]) win_sum[p][w][i] = 0.0;
+        for (int l = 0; l < LANES; l++)
+          for (int t = 0; t < CYC_RING; t++) begin
+            win_acc[p][w][l][t] = 0.0;
+            win_out[p][w][l][t] = 0.0;
+          end
+      end
+      foreach (win_dac[p][n]) win_dac[p][n] = 0;
+      foreach (win_chain[p][f]) win_chain[p][f] = 0.0;
+      for (int l = 0; l < LANES; l++) begin
+        win_err[p][l]    = 0.0;
+        win_err_ok[p][l] = 0;
+      end
+    end
   endfunction
 
   virtual function void on_soft_reset_set();
@@ -150,20 +208,68 @@ class apd_real_model extends apd_model_ctrl;
 
   function real get_coef(int cls, int pair, int path, int tap);
     case (cls)
-      ECHO_CLASS: return canc_coef[pair][0][tap];
-      NEXT_CLASS: return canc_coef[pair][1 + path][tap];
-      FFE_CLASS:  return ffe_coef[pair][tap];
-      default:    return dfe_coef[pair][tap];
+      ECHO_CLASS:   return canc_coef[pair][0][tap];
+      NEXT_CLASS:   return canc_coef[pair][1 + path][tap];
+      FFE_CLASS:    return ffe_coef[pair][tap];
+      WINDOW_CLASS: return win_coef[pair][tap / WIN_TAP_STRIDE][tap % WIN_TAP_STRIDE];
+      FEXT_CLASS:   return fext_coef[pair][path][tap];
+      default:      return dfe_coef[pair][tap];
     endcase
   endfunction
 
   function void set_coef(int cls, int pair, int path, int tap, real value);
     case (cls)
-      ECHO_CLASS: canc_coef[pair][0][tap] = value;
-      NEXT_CLASS: canc_coef[pair][1 + path][tap] = value;
-      FFE_CLASS:  ffe_coef[pair][tap] = value;
-      default:    dfe_coef[pair][tap] = value;
+      ECHO_CLASS:   canc_coef[pair][0][tap] = value;
+      NEXT_CLASS:   canc_coef[pair][1 + path][tap] = value;
+      FFE_CLASS:    ffe_coef[pair][tap] = value;
+      WINDOW_CLASS: win_coef[pair][tap / WIN_TAP_STRIDE][tap % WIN_TAP_STRIDE] = value;
+      FEXT_CLASS:   fext_coef[pair][path][tap] = value;
+      default:      dfe_coef[pair][tap] = value;
     endcase
+  endfunction
+
+  function int stored_width(input int cls, input int tap);
+    case (cls)
+      ECHO_CLASS:   return echo_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
+      NEXT_CLASS:   return next_coef_w(tap / BLOCK_TAPS) + COEF_XFRAC;
+      FFE_CLASS:    return FFE_COEF_W + COEF_XFRAC;
+      WINDOW_CLASS: return WIN_STORED_W;
+      FEXT_CLASS:   return FEXT_STORED_W;
+      default:      return DFE_COEF_W + COEF_XFRAC;
+    endcase
+  endfunction
+
+  // stored range of the tap, the only limit the real-valued taps keep
+  function real clamp_stored(input int cls, input int tap, input real value);
+    real limit;
+    limit = 2.0 ** (stored_width(cls, tap) - 1);
+    if (value > limit - 1.0) return limit - 1.0;
+    if (value < -limit) return -limit;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // Window and monitor registers
+  // ===========================================================================
+  virtual function bit datapath_reg_writable(input int unsigned addr);
+    return apd_model_window::reg_writable(addr) || apd_model_mon::reg_writable(addr);
+  endfunction
+
+  // Only the lag registers and WIN_CMD act here, because the real-valued
+  // model has no placer and no monitor apply.
+  virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
+                                           input bit [3:0] strb);
+    int          p;
+    int          w;
+    int unsigned value;
+    if (addr == REG_ADDR_WIN_CMD) begin
+      win_cmd = win_merge(win_cmd, data, strb, 'h8000_3377);
+      return;
+    end
+    if (apd_model_window::pair_register(addr, p, w) != 0) return;
+    value = win_merge(manual_pending[p][w] ? manual_lag[p][w] : win_lag[p][w], data, strb, 'h3FF);
+    manual_pending[p][w] = 1;
+    manual_lag[p][w]     = win_lag_clamp(int'(value));
   endfunction
 
   // ===========================================================================
@@ -204,17 +310,13 @@ class apd_real_model extends apd_model_ctrl;
     end
   endfunction
 
-  function void stage_slicers(input int p);
+  function void stage_tentative(input int p);
     int  n;
-    int  m;
-    int  source;
     real y;
     real u;
-    real v;
     real feedback;
     int  d;
     real level;
-    // tentative slicer and DFE
     for (int l = 0; l < LANES; l++) begin
       n = 2 * (cycle - 7) + l;
       y = ffe_out[p][n & SYM_MASK];
@@ -235,9 +337,17 @@ class apd_real_model extends apd_model_ctrl;
       tent_d[p][n & SYM_MASK]     = d;
       tent_data[p][n & SYM_MASK]  = (train_state == DATA_STATE);
       tent_valid[p][n & SYM_MASK] = slicer_on();
-    end
 
-    // deskew
+      // FEXT decision line, zero outside data mode and in the clip window
+      if (train_state == DATA_STATE && !clip_open(p))
+        fext_line[p][n & SYM_MASK] = 2 * $rtoi($floor(u / (1 << FOLD_SHIFT))) + 1;
+      else fext_line[p][n & SYM_MASK] = 0;
+    end
+  endfunction
+
+  function void stage_deskew(input int p);
+    int m;
+    int source;
     for (int l = 0; l < LANES; l++) begin
       m      = 2 * (cycle - 8) + l;
       source = (m - deskew_active[p]) & SYM_MASK;
@@ -246,11 +356,16 @@ class apd_real_model extends apd_model_ctrl;
       desk_data[p][m & SYM_MASK]  = tent_data[p][source];
       desk_valid[p][m & SYM_MASK] = tent_valid[p][source];
     end
+  endfunction
 
-    // final slicer after the FEXT delay
+  function void stage_final(input int p);
+    int  m;
+    real u;
+    real v;
+    real level;
     for (int l = 0; l < LANES; l++) begin
       m = (2 * (cycle - 11) + l) & SYM_MASK;
-      u = desk_u[p][m];
+      u = desk_u[p][m] - fext_term[p][m];
       if (desk_data[p][m]) begin
         v = u - 8192.0 * $floor((u + 4096.0) / 8192.0);
         level = 2.0 * $floor(v / (1 << FOLD_SHIFT)) + 1.0;
@@ -263,6 +378,63 @@ class apd_real_model extends apd_model_ctrl;
       if (desk_valid[p][m]) meter[p].add(pair_err[p][l], desk_data[p][m]);
       valid_out |= desk_valid[p][m];
     end
+  endfunction
+
+  // ===========================================================================
+  // FEXT canceller
+  // ===========================================================================
+  function int fext_entry(input int q, input int age);
+    return fext_line[q][(2 * (cycle - 8) + 1 - age) & SYM_MASK];
+  endfunction
+
+  function int fext_skew(input int p, input int q);
+    return (deskew_active[p] < deskew_active[q]) ? deskew_active[p] : deskew_active[q];
+  endfunction
+
+  function void stage_fext(input int p);
+    int  m;
+    int  q;
+    int  skew;
+    real total;
+    for (int l = 0; l < LANES; l++) begin
+      m     = 2 * (cycle - FEXT_PRODUCT_LAG) + l;
+      total = 0.0;
+      for (int j = 0; j < OTHER_PAIRS; j++) begin
+        q    = (j < p) ? j : j + 1;
+        skew = fext_skew(p, q);
+        for (int k = 0; k < FEXT_TAPS; k++)
+          total += fext_coef[p][j][k] * fext_entry(q, 1 - l + k + skew);
+      end
+      fext_term[p][m & SYM_MASK] = total / real'(1 << (COEF_XFRAC + FEXT_DROP));
+    end
+  endfunction
+
+  // The regressor is the decision at the scale of its 4-bit code, unclamped.
+  function void fext_lms();
+    int  phase;
+    int  m;
+    int  q;
+    int  tap;
+    real err;
+    bit  enable;
+    phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int par = 0; par < LANES; par++) begin
+        m      = (2 * (cycle - ALIGN_ERR_LAT) + par) & SYM_MASK;
+        err    = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
+        enable = final_valid[p][m] && !freeze && !clip_open(p) && class_enabled(FEXT_CLASS);
+        tap    = 2 * phase + par;
+        for (int j = 0; j < OTHER_PAIRS; j++) begin
+          if (train_state != DATA_STATE) begin
+            push_write(FEXT_CLASS, p, j, tap, 0.0);
+            continue;
+          end
+          q = (j < p) ? j : j + 1;
+          lane_update(FEXT_CLASS, p, j, tap, err,
+                      real'(fext_entry(q, 7 - par + tap + fext_skew(p, q))) / 2.0,
+                      mu_shift(FEXT_CLASS), enable);
+        end
+      end
   endfunction
 
   // ===========================================================================
@@ -294,32 +466,170 @@ class apd_real_model extends apd_model_ctrl;
         replica_acc[p][1][slot]                  += pc - pa - pb;
       end
     end
-    slot = t & CYC_MASK;
+  endfunction
+
+  // ===========================================================================
+  // Window engines and the replica sum
+  // ===========================================================================
+  function bit win_active(input int p, input int w);
+    return w != win_shadow[p];
+  endfunction
+
+  function void stage_windows(input int p);
+    int  t;
+    int  slot;
+    real x0;
+    real x1;
+    real pa;
+    real pb;
+    real pc;
+    real sum;
+    real scale;
+    scale = 1.0 / real'(1 << (CANC_COEF_FRAC + COEF_XFRAC - RES_FRAC));
+    t     = cycle - 3;
+    for (int w = 0; w < WIN_ENGINES; w++) begin
+      x0 = win_dac[p][(2 * t - win_lag[p][w]) & WIN_HIST_MASK] * scale;
+      x1 = win_dac[p][(2 * t + 1 - win_lag[p][w]) & WIN_HIST_MASK] * scale;
+      for (int i = 0; i < WIN_SUB_TAPS; i++) begin
+        pa   = win_coef[p][w][2 * i] * x0;
+        pb   = win_coef[p][w][2 * i + 1] * x1;
+        pc   = win_sum[p][w][i] * (x0 + x1);
+        slot = (t + i) & CYC_MASK;
+        win_acc[p][w][0][slot]                  += pa;
+        win_acc[p][w][0][(slot + 1) & CYC_MASK] += pb;
+        win_acc[p][w][1][slot]                  += pc - pa - pb;
+      end
+      slot = t & CYC_MASK;
+      for (int l = 0; l < LANES; l++) begin
+        win_out[p][w][l][slot] = win_acc[p][w][l][slot];
+        win_acc[p][w][l][slot] = 0.0;
+      end
+    end
+
+    // replica sum with the roles and settle counts held now
+    slot = (cycle - REPLICA_SUM_LAG) & CYC_MASK;
     for (int l = 0; l < LANES; l++) begin
-      replica[p][l][slot]     = replica_acc[p][l][slot];
+      sum = replica_acc[p][l][slot];
+      for (int w = 0; w < WIN_ENGINES; w++)
+        if (win_active(p, w) && win_settle[p][w] == 0) sum += win_out[p][w][l][slot];
+      replica[p][l][slot]     = sum;
       replica_acc[p][l][slot] = 0.0;
+    end
+  endfunction
+
+  // Lane schedule of the block at absolute lag L_w + k. The shadow never
+  // adapts, because the real-valued model starts no shadow move.
+  function void window_lms();
+    int  phase;
+    int  frame;
+    int  j;
+    int  k;
+    int  par;
+    int  shift;
+    int  block;
+    real value;
+    bit  adapt;
+    phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
+    frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
+    shift = (train_state <= XTALK_STATE) ? mu_train[WINDOW_CLASS] : mu_track[WINDOW_CLASS];
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int w = 0; w < WIN_ENGINES; w++) begin
+        adapt = win_active(p, w) && train_state >= ECHO_STATE && train_state <= DATA_STATE &&
+                win_settle[p][w] == 0;
+        for (int b = 0; b < WIN_BLOCKS; b++)
+          for (int tp = 0; tp < LANES; tp++) begin
+            j = (phase - (win_lag[p][w] >>> 1) - (tp & win_lag[p][w] & 1)) & (FRAME_CYCLES - 1);
+            k = BLOCK_TAPS * b + 2 * j + tp;
+            if (k >= WIN_TAPS) continue;
+            par = (tp + (win_lag[p][w] & 1)) & 1;
+
+            // copy or clear in the first cycles of a settle
+            if (win_settle[p][w] > WIN_SETTLE_CYCLES - WIN_FILL_CYCLES) begin
+              value = (win_fill[p][w] == WIN_FILL_CLEAR) ? 0.0 : win_coef[p][win_fill[p][w]][k];
+              push_write(WINDOW_CLASS, p, 0, WIN_TAP_STRIDE * w + k, value);
+              continue;
+            end
+
+            if (!win_err_ok[p][par] || freeze || clip_open(p)) continue;
+            block = (win_lag[p][w] + k) / BLOCK_TAPS;
+            lane_update(WINDOW_CLASS, p, 0, WIN_TAP_STRIDE * w + k, win_err[p][par],
+                        win_chain[p][(frame - block - 2) & WIN_CHAIN_MASK], shift, adapt);
+          end
+      end
+  endfunction
+
+  function void window_place(input int p, input int w, input int new_lag, input int source);
+    win_lag[p][w]    = new_lag;
+    win_settle[p][w] = WIN_SETTLE_CYCLES;
+    win_fill[p][w]   = source;
+  endfunction
+
+  // manual placements first, then a copy into the shadow or a clear
+  function void window_boundary(input int p);
+    bit any;
+    int op;
+    int dst;
+    int src;
+    any = 0;
+    for (int w = 0; w < WIN_ENGINES; w++)
+      if (manual_pending[p][w]) begin
+        window_place(p, w, manual_lag[p][w], WIN_FILL_CLEAR);
+        manual_pending[p][w] = 0;
+        any                  = 1;
+      end
+    if (any || !win_cmd[31] || int'(win_cmd[9:8]) != p) return;
+    op         = int'(win_cmd[13:12]);
+    dst        = int'(win_cmd[2:0]);
+    src        = int'(win_cmd[6:4]);
+    win_cmd[31] = 1'b0;
+    if (op == int'(WIN_OP_COPY) && dst < WIN_ENGINES && src < WIN_ENGINES && dst == win_shadow[p])
+      window_place(p, dst, win_lag[p][src], src);
+    else if (op == int'(WIN_OP_CLEAR) && dst < WIN_ENGINES)
+      window_place(p, dst, win_lag[p][dst], WIN_FILL_CLEAR);
+  endfunction
+
+  function void window_end_of_cycle();
+    int n;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int w = 0; w < WIN_ENGINES; w++)
+        for (int i = 0; i < WIN_SUB_TAPS; i++)
+          win_sum[p][w][i] = win_coef[p][w][2 * i] + win_coef[p][w][2 * i + 1];
+      for (int l = 0; l < LANES; l++) begin
+        n = 2 * cycle + l;
+        win_dac[p][n & WIN_HIST_MASK] = dac_hist[p][n & SYM_MASK];
+        if ((n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
+          win_chain[p][(n >>> 4) & WIN_CHAIN_MASK] =
+              dac_hist[p][n & SYM_MASK] / real'(1 << (CANC_REG_SHIFT - 1));
+      end
+      for (int w = 0; w < WIN_ENGINES; w++) if (win_settle[p][w] != 0) win_settle[p][w]--;
+      if (frame_phase() == FRAME_CYCLES - 1) window_boundary(p);
     end
   endfunction
 
   // ===========================================================================
   // LMS engine, real step equal to the fixed-point step
   // ===========================================================================
-  function void lane_update(input int cls, input int pair, input int path, input int tap,
-                            input real err, input real regr, input bit enable);
-    real stored;
-    real updated;
-    int  slot;
-    if (!enable) return;
-    stored  = get_coef(cls, pair, path, tap);
-    updated = stored + ((cls == FFE_CLASS) ? -1.0 : 1.0) * err * regr / (2.0 ** mu_shift(cls));
-    if (leak_shift[cls] != 0) updated -= stored / (2.0 ** leak_shift[cls]);
+  function void push_write(input int cls, input int pair, input int path, input int tap,
+                           input real value);
+    int slot;
     slot = cycle & 3;
     write_class[slot][write_count[slot]] = cls;
     write_pair[slot][write_count[slot]]  = pair;
     write_path[slot][write_count[slot]]  = path;
     write_tap[slot][write_count[slot]]   = tap;
-    write_value[slot][write_count[slot]] = updated;
+    write_value[slot][write_count[slot]] = value;
     write_count[slot]++;
+  endfunction
+
+  function void lane_update(input int cls, input int pair, input int path, input int tap,
+                            input real err, input real regr, input int shift, input bit enable);
+    real stored;
+    real updated;
+    if (!enable) return;
+    stored  = get_coef(cls, pair, path, tap);
+    updated = stored + ((cls == FFE_CLASS) ? -1.0 : 1.0) * err * regr / (2.0 ** shift);
+    if (leak_shift[cls] != 0) updated -= stored / (2.0 ** leak_shift[cls]);
+    push_write(cls, pair, path, tap, clamp_stored(cls, tap, updated));
   endfunction
 
   function void stage_lms();
@@ -356,6 +666,8 @@ class apd_real_model extends apd_model_ctrl;
           canc_err = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
           canc_ok  = final_valid[p][m];
         end
+        win_err[p][par]    = canc_err;
+        win_err_ok[p][par] = canc_ok;
         canc_ok &= pair_ok;
 
         for (int path = 0; path < CANC_PATHS; path++) begin
@@ -364,7 +676,8 @@ class apd_real_model extends apd_model_ctrl;
             for (int b = 0; b < path_taps[path] / BLOCK_TAPS; b++) begin
               tap = BLOCK_TAPS * b + 2 * canc_phase + par;
               lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_err,
-                          dac_regr[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK], 1);
+                          dac_regr[path_source[p][path]][(canc_frame - b - 2) & FRAME_MASK],
+                          mu_shift(cls), 1);
             end
         end
 
@@ -375,14 +688,15 @@ class apd_real_model extends apd_model_ctrl;
           tap = BLOCK_TAPS * b + 2 * eq_phase + par;
           if (tap < FFE_TAPS)
             lane_update(FFE_CLASS, p, 0, tap, eq_err, gained_regr[p][(eq_frame - b) & FRAME_MASK],
-                        eq_ok && class_enabled(FFE_CLASS));
+                        mu_shift(FFE_CLASS), eq_ok && class_enabled(FFE_CLASS));
         end
 
         tap       = 2 * eq_phase + par;
         if (tap == 0) tap = DFE_TAPS;
         regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
                                         tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
-        lane_update(DFE_CLASS, p, 0, tap, eq_err, regressor, eq_ok && class_enabled(DFE_CLASS));
+        lane_update(DFE_CLASS, p, 0, tap, eq_err, regressor, mu_shift(DFE_CLASS),
+                    eq_ok && class_enabled(DFE_CLASS));
       end
     end
   endfunction
@@ -424,10 +738,16 @@ class apd_real_model extends apd_model_ctrl;
     valid_out = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       stage_front(p);
-      stage_slicers(p);
+      stage_tentative(p);
+      stage_deskew(p);
+      stage_fext(p);
+      stage_final(p);
       stage_canceller(p);
+      stage_windows(p);
     end
     stage_lms();
+    window_lms();
+    fext_lms();
 
     // port words of this cycle
     for (int p = 0; p < NUM_PAIRS; p++)
@@ -463,6 +783,7 @@ class apd_real_model extends apd_model_ctrl;
           canc_sum[p][path][i] = canc_coef[p][path][2 * i] + canc_coef[p][path][2 * i + 1];
       for (int k = 1; k <= DFE_TAPS; k++) dfe_held[p][k] = dfe_coef[p][k] / real'(1 << COEF_XFRAC);
     end
+    window_end_of_cycle();
     apply_writes();
     end_of_cycle();
   endfunction

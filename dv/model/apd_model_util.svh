@@ -148,11 +148,16 @@ endfunction
 // =============================================================================
 // Booth row rounding table
 // =============================================================================
-// The low five Booth digits of a coefficient depend only on its bits 9:0, and
-// the rows above column 10 are exact, so a tap product is x * high + a table
+// The low four Booth digits of a coefficient depend only on its bits 7:0, and
+// the rows above column 8 are exact, so a tap product is x * high + a table
 // entry. The table is laid out by input so one broadcast input walks one row.
 shortint booth_low_table [BOOTH_X_SIZE][BOOTH_LOW_SIZE];
 bit      booth_table_ready;
+
+// row rounded to the nearest multiple of 2^CANC_TRUNC, ties to even
+function automatic longint booth_row_round(input longint row);
+  return (row + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((row >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
+endfunction
 
 function automatic int booth_row_sum(input int coef, input int x, input int first, input int last);
   int sum;
@@ -162,8 +167,7 @@ function automatic int booth_row_sum(input int coef, input int x, input int firs
   for (int j = first; j <= last; j++) begin
     bit_low = (j == 0) ? 0 : ((coef >>> (2 * j - 1)) & 1);
     digit   = -2 * ((coef >>> (2 * j + 1)) & 1) + ((coef >>> (2 * j)) & 1) + bit_low;
-    sum    += int'((longint'(digit) * x * (64'sd1 <<< (2 * j)) + (64'sd1 <<< (CANC_TRUNC - 1)))
-                   >>> CANC_TRUNC);
+    sum    += int'(booth_row_round(longint'(digit) * x * (64'sd1 <<< (2 * j))));
   end
   return sum;
 endfunction
@@ -177,12 +181,12 @@ function automatic void booth_table_init();
   booth_table_ready = 1;
 endfunction
 
-// exact coefficient above the low ten bits, in units of 2^10
+// exact coefficient above the low bits, in units of 2^CANC_TRUNC
 function automatic int booth_high(input int coef);
   return (coef - sign_extend(coef, BOOTH_LOW_BITS)) >>> BOOTH_LOW_BITS;
 endfunction
 
-// tap product P(c, x) through the table
+// tap product P(c, x) through the table, LSB 2^-8 ADC code
 function automatic int booth_product(input int coef, input int x);
   return x * booth_high(coef) +
          int'(booth_low_table[x + BOOTH_X_OFFSET][coef & (BOOTH_LOW_SIZE - 1)]);
@@ -193,6 +197,12 @@ function automatic int booth_product_direct(input int coef, input int x, input i
   int width;
   width = coef_w + (coef_w % 2);
   return booth_row_sum(coef, x, 0, width / 2 - 1);
+endfunction
+
+// replica sum S at 2^-8 ADC code to the 18-bit replica, ties to even
+function automatic int replica_round(input longint sum);
+  return int'(sat_signed((sum + (64'sd1 <<< (REPLICA_DROP - 1)) - 1 + ((sum >>> REPLICA_DROP) & 1))
+                         >>> REPLICA_DROP, RES_W));
 endfunction
 
 // =============================================================================

@@ -32,7 +32,7 @@ localparam int WIN_CHAIN_MASK     = WIN_CHAIN - 1;
 localparam int WIN_FILL_CLEAR     = -1;
 
 // shadow difference and the reduced FFE copy
-localparam int SHADOW_DIFF_DROP   = 4;
+localparam int SHADOW_DIFF_DROP   = 6;
 localparam int SHADOW_FFE_DROP    = 8;
 localparam int SHADOW_GAIN_DROP   = 6;
 localparam int SHADOW_OUT_DROP    = 10;
@@ -272,7 +272,7 @@ class apd_model_window;
       sum = model.replica_acc[p][l][slot];
       for (int w = 0; w < WIN_ENGINES; w++)
         if (is_active(p, w) && !settling(p, w)) sum += engine_out[p][w][l][slot];
-      model.replica[p][l][slot]     = int'(sat_signed(longint'(sum), RES_W));
+      model.replica[p][l][slot]     = replica_round(longint'(sum));
       model.replica_acc[p][l][slot] = 0;
 
       diff = 0;

@@ -231,11 +231,12 @@ module apd_ffir
           else row = '0;
         end
 
-        // truncated row with inverted sign, rounding bit 9 into column 10
+        // kept row with inverted sign
         assign row_term[j] = PSUM_W'({~row[MULT_W-1], row[MULT_W-2:DROP]}) << SHIFT;
 
+        // round to even at the kept LSB; DROP is even, so a rounded row drops at least two bits
         if (DROP > 0) begin : g_round
-          assign round_bit[j] = row[DROP-1];
+          assign round_bit[j] = row[DROP-1] & (row[DROP] | (|row[DROP-2:0]));
         end else begin : g_exact
           assign round_bit[j] = 1'b0;
         end
@@ -304,6 +305,8 @@ module apd_ffir
     else $fatal(1, "NUM_TAPS must be even, and a multiple of BLOCK_TAPS for echo and NEXT");
     assert (out_bound_w() <= FFIR_OUT_W)
     else $fatal(1, "fast-FIR output width too narrow for Y1");
+    assert (CANC_TRUNC % 2 == 0 && CANC_TRUNC > 0)
+    else $fatal(1, "row rounding needs an even, nonzero CANC_TRUNC");
   end
 
   // lane writes land in enabled cycles only

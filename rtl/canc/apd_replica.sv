@@ -17,6 +17,7 @@ module apd_replica
   localparam int SUM_W = FFIR_OUT_W + 3;
   localparam logic signed [SUM_W-1:0] RES_HI = SUM_W'(2 ** (RES_W - 1) - 1);
   localparam logic signed [SUM_W-1:0] RES_LO = -SUM_W'(2 ** (RES_W - 1));
+  localparam int HALF_LSB = 2 ** (REPLICA_DROP - 1);
 
   // Until the timing unit is built, the select stages carry the centre
   // sample and the interpolator stages are plain delays.
@@ -28,19 +29,25 @@ module apd_replica
   res_t [NUM_PAIRS-1:0][LANES-1:0] replica_r;
 
   // ===========================================================================
-  // Replica sum, saturated to the residual width
+  // Replica sum, rounded to even and saturated to the residual width
   // ===========================================================================
   always_comb begin
     logic signed [SUM_W-1:0] total;
+    logic signed [SUM_W-1:0] tie_up;
+    logic signed [SUM_W-1:0] rounded;
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         total = SUM_W'($signed(i_echo[pair][lane])) + SUM_W'($signed(i_win[pair][lane]));
         for (int j = 0; j < OTHER_PAIRS; j++) begin
           total += SUM_W'($signed(i_next[OTHER_PAIRS*pair+j][lane]));
         end
-        if (total > RES_HI) sum_nxt[pair][lane] = res_t'(RES_HI);
-        else if (total < RES_LO) sum_nxt[pair][lane] = res_t'(RES_LO);
-        else sum_nxt[pair][lane] = res_t'(total);
+
+        tie_up  = SUM_W'(HALF_LSB - 1) + SUM_W'({1'b0, total[REPLICA_DROP]});
+        rounded = (total + tie_up) >>> REPLICA_DROP;
+
+        if (rounded > RES_HI) sum_nxt[pair][lane] = res_t'(RES_HI);
+        else if (rounded < RES_LO) sum_nxt[pair][lane] = res_t'(RES_LO);
+        else sum_nxt[pair][lane] = res_t'(rounded);
       end
     end
   end

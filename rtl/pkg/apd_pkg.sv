@@ -131,11 +131,12 @@ package apd_pkg;
   // ===========================================================================
   // filter coefficients: LSB 2^-16 ADC code per DAC code
   localparam int CANC_COEF_FRAC = 16;
-  // partial-product truncation column (product LSB 2^-16 -> 2^-6 ADC code);
-  // each Booth row is rounded half up at this column
-  localparam int CANC_TRUNC     = 10;
-  // fast-FIR output: exact sum, saturated only at the replica sum
-  localparam int FFIR_OUT_W     = 22;
+  // Booth rows are rounded to even at this column (product LSB 2^-16 -> 2^-8)
+  localparam int CANC_TRUNC     = 8;
+  localparam int CANC_FRAC      = CANC_COEF_FRAC - CANC_TRUNC;
+  // fast-FIR output: exact sum, rounded and saturated only at the replica sum
+  localparam int FFIR_OUT_W     = 24;
+  localparam int REPLICA_DROP   = CANC_FRAC - RES_FRAC;
 
   // ===========================================================================
   // Adaptive coefficient storage

@@ -40,7 +40,7 @@ module apd_shadow_err
   // Widths
   // ===========================================================================
   localparam int D_W = FFIR_OUT_W + 1;
-  localparam int DQ_SHIFT = 4;
+  localparam int DQ_SHIFT = REPLICA_DROP + 4;
   localparam int FQ_SHIFT = 8;
   localparam int GQ_SHIFT = 6;
   localparam int FQ_W = FFE_COEF_W - FQ_SHIFT;

@@ -130,6 +130,11 @@ module tb;
     return value;
   endfunction
 
+  // replica sum rounded to the residual LSB, ties to even, then saturated
+  function automatic longint replica_of(input longint total);
+    return sat_res((total + 1 + ((total >>> 2) & 1)) >>> 2);
+  endfunction
+
   function automatic longint out_value(input logic [FFIR_OUT_W-1:0] word);
     return longint'($signed(word));
   endfunction
@@ -142,8 +147,8 @@ module tb;
       1: return -(longint'(1) <<< (FFIR_OUT_W - 1));
       2:
       return rng.range(-(longint'(1) <<< (FFIR_OUT_W - 1)), (longint'(1) <<< (FFIR_OUT_W - 1)) - 1);
-      3: return rng.range(RES_HI / 4 - 64, RES_HI / 4 + 64);
-      4: return rng.range(RES_LO / 4 - 64, RES_LO / 4 + 64);
+      3: return rng.range(RES_HI * 4 / 5 - 256, RES_HI * 4 / 5 + 256);
+      4: return rng.range(RES_LO * 4 / 5 - 256, RES_LO * 4 / 5 + 256);
       default: return rng.range(-2000, 2000);
     endcase
   endfunction
@@ -229,13 +234,13 @@ module tb;
       for (int lane = 0; lane < LANES; lane++) begin
         total = out_value(echo_y[pair][lane]) + out_value(win_y[pair][lane]);
         for (int j = 0; j < OTHER_PAIRS; j++) total += out_value(next_y[OTHER_PAIRS*pair+j][lane]);
-        bank_sum.push_back(sat_res(total));
+        bank_sum.push_back(replica_of(total));
         total = out_value(sat_echo[pair][lane]) + out_value(sat_win[pair][lane]);
         for (int j = 0; j < OTHER_PAIRS; j++)
         total += out_value(sat_next[OTHER_PAIRS*pair+j][lane]);
-        if (total > RES_HI) sat_high++;
-        if (total < RES_LO) sat_low++;
-        direct_sum.push_back(sat_res(total));
+        if (replica_of(total) == RES_HI) sat_high++;
+        if (replica_of(total) == RES_LO) sat_low++;
+        direct_sum.push_back(replica_of(total));
       end
     end
   endtask

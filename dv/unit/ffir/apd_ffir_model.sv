@@ -116,7 +116,7 @@ package apd_ffir_model_pkg;
       return (longint'(1) <<< (stored_w(tap) - 1)) - 1;
     endfunction
 
-    // P(c, x): radix-4 Booth rows of c, each rounded half up at 2^10
+    // P(c, x): radix-4 Booth rows of c, each rounded to even at 2^8
     static function longint tap_product(input longint c, input longint x);
       longint total;
       longint digit;
@@ -129,7 +129,7 @@ package apd_ffir_model_pkg;
         if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
         check += digit * (longint'(1) <<< (2 * j));
         row = digit * x * (longint'(1) <<< (2 * j));
-        total += (row + 512) >>> 10;
+        total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
       end
       if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
       return total;

@@ -54,18 +54,20 @@ module tb;
   // Booth tap product and fast-FIR lanes
   // ===========================================================================
   // c = 12345 has the radix-4 digits 1, -2, 0, 1, 0, 0, -1, 1 (j = 0 to 7).
-  // With x = -301 the rounded rows are 0, 2, 0, -19, 0, 0, 1204, -4816.
+  // With x = -301 the rows rounded to even at column 8 are -1, 9, 0, -75, 0, 0,
+  // 4816, -19264.
   task automatic test_booth();
     apd_model model;
     int       x0;
     int       x1;
     int       base;
-    check("booth row sum c=12345 x=-301", booth_product_direct(12345, -301, 16), -3629);
-    check("booth table c=12345 x=-301", booth_product(12345, -301), -3629);
-    // c = -7000: digits 0, -2, -1, -1, 1, 1, -2, 0
-    check("booth c=-7000 x=413", booth_product(-7000, 413), -2823);
-    check("booth c=-7000 x=163", booth_product(-7000, 163), -1114);
-    check("booth c=-7000 x=-250", booth_product(-7000, -250), 1710);
+    check("booth row sum c=12345 x=-301", booth_product_direct(12345, -301, 16), -14515);
+    check("booth table c=12345 x=-301", booth_product(12345, -301), -14515);
+    // c = -7000: digits 0, -2, -1, -1, 1, 1, -2, 0, and x = -250 gives the tie
+    // 62.5 in row 3
+    check("booth c=-7000 x=413", booth_product(-7000, 413), -11293);
+    check("booth c=-7000 x=163", booth_product(-7000, 163), -4457);
+    check("booth c=-7000 x=-250", booth_product(-7000, -250), 6836);
 
     // table against digit-by-digit rows over random operands
     for (int i = 0; i < 20000; i++) begin
@@ -98,9 +100,10 @@ module tb;
     for (int n = base - 4; n < base + 12; n++) begin
       int expected;
       expected = 0;
-      // lane 1: C - A - B = P(c, x0 + x1) - P(c, x1), lane 0: z^-1 B = P(c, x1)
-      if (n == base + 5) expected = -(-1114 - 1710);
-      if (n == base + 6) expected = -1710;
+      // lane 1: C - A - B = P(c, x0 + x1) - P(c, x1), lane 0: z^-1 B = P(c, x1),
+      // each rounded to even from 2^-8 to 2^-6 in the replica sum
+      if (n == base + 5) expected = 2823;
+      if (n == base + 6) expected = -1709;
       check($sformatf("fast FIR residual symbol %0d", n), model.residual[0][n & SYM_MASK],
             expected);
     end

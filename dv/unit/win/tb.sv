@@ -626,7 +626,7 @@ module tb;
       // shadow difference of the symbols whose outputs the replica adds now
       for (int lane = 0; lane < LANES; lane++) begin
         n = 2 * (t_now - (-7)) + lane;
-        want = diff_on ? sat((ey[m_shadow][lane] - ey[m_victim][lane]) >>> 4, 8) : 0;
+        want = diff_on ? sat((ey[m_shadow][lane] - ey[m_victim][lane]) >>> 6, 8) : 0;
         if (diff_on) cov_d_on++;
         if (want == 127 || want == -128) cov_dq_sat++;
         dq_sym[n] = want;

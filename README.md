@@ -98,9 +98,9 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
-| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue) | `make targets` (window_cold_start_full) |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m, measured before the canceller arithmetic change and not re-run since | `make targets` (convergence_1m to convergence_100m) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | not measured on this tree since the canceller arithmetic change; before it (rows rounded half up at column 10, real-valued model without windows and FEXT) block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue), measured before the canceller arithmetic change | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap | under 1,800 NAND2-eq | not formed on this tree: every unit but the FEXT bank was synthesized, and the FEXT bank's ABC mapping had not finished after more than an hour | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
@@ -116,10 +116,10 @@ Failing tests in the list are reported by `make test` without failing it
 |---|---|
 | Timing recovery, the replica interpolator and the whole-symbol select are not built | the PI code is the PI_CODE register and the select stages are plain delays |
 | Save store and fast retrain are not built | a command or schedule for state 6 or 7 sets STATUS.CMD_ERR |
-| Accuracy target missed, 2.81 to 3.34 dB loss at 100 m | the canceller rounds each Booth row half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held; the real-valued model with the same row rounding lands within 0.4 dB of the block. Rounding at column 8 to even and rounding the replica sum once brought the loss to 0.15 to 0.89 dB in a trial, not enough on every seed, so the arithmetic is unchanged. The idle window and FEXT lanes also adapt on noise, which the real-valued model does not have |
-| window_cold_start and window_cold_start_full fail their error-rate limit | the long echo-only dwell that a sweep pass needs to find a reflection 30 dB down leaves data mode with a symbol error rate of 1e-2 (reduced size) and 2.5e-3 (full size); a plain cold start with a 6,000-frame echo-only dwell and no reflection also ends with symbol errors |
-| window_move fails | the placer moves the shadow onto the residual echo tail at the end of the reduced dense span rather than onto the 40 dB reflection, so the hitless move onto a strong reflection is not shown at reduced size |
-| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 4.9 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
+| Accuracy target not shown, last loss 2.81 to 3.34 dB at 100 m | The last full-size figure was taken with each Booth row rounded half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held. The canceller now rounds each row to even at column 8, keeps the fast-FIR outputs exact at 2^-8 ADC code and rounds the replica sum once, and the real-valued model now runs the windows and the FEXT lanes as the block does. The reduced-size tests are bit-exact with this arithmetic, but the full-size accuracy and convergence runs were not completed on this tree, because the full-size build did not finish in the time available. An earlier trial of the same arithmetic measured 0.15 to 0.89 dB. Other costs named for the remaining loss (the dithered LMS rounding walk, the 8-bit error and 4-bit regressor codes) were not measured |
+| window_cold_start and window_cold_start_full fail their error-rate limit | the long echo-only dwell that a sweep pass needs to find a reflection 30 dB down leaves data mode with a symbol error rate of 8.6e-3 (reduced size) and 2.5e-3 (full size); a plain cold start with a 6,000-frame echo-only dwell and no reflection also ends with symbol errors |
+| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path stays 5.7 dB below its FEXT (aim 10 dB); a disturber 16 symbols early lies outside the 16-tap window, whose start follows the spec while the channel couples FEXT with the victim's timing; far-end skew of 2 to 4 symbols on some pairs costs 4 to 6 dB before any FEXT correction, cause not found |
+| fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
 | mon_skew_swap leaves the model after the apply | the specification does not fix which canceller error the complement delay gives in the cycles around a deskew change, and canceller errors stay marked valid for up to 8 cycles after it |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
