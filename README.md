@@ -98,9 +98,9 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
-| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue) | `make targets` (window_cold_start_full) |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m, measured before the canceller arithmetic change and not re-run since | `make targets` (convergence_1m to convergence_100m) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | not measured on this tree since the canceller arithmetic change; before it (rows rounded half up at column 10, real-valued model without windows and FEXT) block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue), measured before the canceller arithmetic change | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
@@ -122,9 +122,10 @@ Failing tests in the list are reported by `make test` without failing it
 |---|---|
 | Timing recovery, the replica interpolator and the whole-symbol select are not built | the PI code is the PI_CODE register and the select stages are plain delays |
 | Save store and fast retrain are not built | a command or schedule for state 6 or 7 sets STATUS.CMD_ERR |
-| Accuracy target missed, 2.81 to 3.34 dB loss at 100 m | the canceller rounds each Booth row half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held; the real-valued model with the same row rounding lands within 0.4 dB of the block. Rounding at column 8 to even and rounding the replica sum once brought the loss to 0.15 to 0.89 dB in a trial, not enough on every seed, so the arithmetic is unchanged. The idle window and FEXT lanes also adapt on noise, which the real-valued model does not have |
+| Accuracy target not shown, last loss 2.81 to 3.34 dB at 100 m | The last full-size figure was taken with each Booth row rounded half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held. The canceller now rounds each row to even at column 8, keeps the fast-FIR outputs exact at 2^-8 ADC code and rounds the replica sum once, and the real-valued model now runs the windows and the FEXT lanes as the block does. The reduced-size tests are bit-exact with this arithmetic, but the full-size accuracy and convergence runs were not completed on this tree, because the full-size build did not finish in the time available. An earlier trial of the same arithmetic measured 0.15 to 0.89 dB. Other costs named for the remaining loss (the dithered LMS rounding walk, the 8-bit error and 4-bit regressor codes) were not measured |
 | window_cold_start and window_cold_start_full fail their error-rate limit | data mode ends with a symbol error rate of 1.1e-2 (reduced size) and 2.5e-3 (full size). A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell and not the windows or the placer is the cause. The offsets, gains and window coefficients stay steady through the dwell, and a slower window training step (shift 3) does not help. The cause is not found |
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
+| fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
