@@ -65,7 +65,8 @@ The findings of the first review are listed below.
      - unwrapped phase count split into whole symbols and a fraction
      - tim_wrap (phase ramp across the code wrap both ways), tim_step
        (one-code steps at the half-UI point)
-     - not built
+     - built; bit-exact across the wraps and steps, both tests known
+       failures on symbol errors (README)
    * - R4
      - serious
      - Soft reset during an indirect coefficient access leaves the access
@@ -81,7 +82,7 @@ The findings of the first review are listed below.
      - the saved set holds phase count, lag origin, deskew and lane map
      - retrain_10g_5g (10G to 5G on the master with pair skew, DESKEW and
        LANE_MAP restored)
-     - not built
+     - built; retrain_10g_5g is a known failure (README)
    * - R6
      - serious
      - The latency table left out the FFE precursor wait
@@ -192,7 +193,8 @@ for the plan and is listed below.
      - tim_half (master loop and reference walk from the equalizer state at
        100 m, echo residual against the real-valued model without
        interpolator)
-     - rule only, timing unit not built
+     - built; tim_half passes but settles only 4 codes from the training
+       phase, so the half-UI case is not reached
    * - S2
      - serious
      - Moving the lag origin at the filter inputs leaves stale partial sums
@@ -202,7 +204,8 @@ for the plan and is listed below.
        stay at fixed lags
      - tim_step (phase count 63 to 64 to 65 and jitter across them in data
        mode)
-     - structure built, select not built
+     - built; bit-exact through the 63 to 65 steps, tim_step a known
+       failure on symbol errors
    * - S3
      - serious
      - Rounding every update to the coefficient LSB adds a random walk that
@@ -219,8 +222,8 @@ for the plan and is listed below.
      - the saved set holds the PI code and its wrap count, and the AFE is
        returned to it before adaptation
      - retrain_10g_5g (PI code moved by half a UI and wrapped between save
-       and restore; the testbench AFE does not use the code)
-     - rule only, save store not built
+       and restore; the testbench AFE samples at the code)
+     - built; retrain_10g_5g is a known failure (README)
    * - S5
      - moderate
      - One training PRBS on all lanes with a short lane delay makes echo and
@@ -241,4 +244,4 @@ for the plan and is listed below.
        the wrap rule applies to the master only
      - tim_slave_fast and tim_slave_slow (slave at +100 and -100 ppm with
        the elastic buffer of the AFE model checked)
-     - rule only, timing unit not built
+     - built; the slave loop does not lock, known failures (README)

@@ -539,35 +539,19 @@ C17     PSTRB of every byte pattern on read-write registers              apb_reg
 C18     data-mode fold of symbols beyond +-16 units                      cold_start_long
 ======  ===============================================================  =====================
 
-Units Not Built Yet
+Second Review Cases
 ===================
 
-The save store and fast retrain are not built. Their tests are planned as
-follows.
-
-=====================  ===========================================================================
-Unit                   Planned test
-=====================  ===========================================================================
-Windows, placer        reflections on (+REFLECTIONS) beyond the dense span, window placement and
-                       cancellation of each reflection, placer moves under live traffic
-Save store, retrain    state 6 and 7 commands, restore of a saved set, retrain time
-=====================  ===========================================================================
-
-Second Review Cases
--------------------
-
-The cases of the second design review are taken by the tests below. S4 and
-S5 concern units not built yet and are planned. The timing rules are in the
-functional specification, Timing Recovery.
+The cases of the second design review are taken by the tests below. The
+timing rules are in the functional specification, Timing Recovery.
 
 ======  ======================================================================================
 Case    Test
 ======  ======================================================================================
 S1      tim_half
 S2      tim_step
-S4      fast retrain from 10G to 5G after the PI code has moved by half a UI and wrapped
-        since the 5G save, replica aligned before adaptation restarts
-S5      training with the old 64-symbol lane delay on the near-end transmitter, showing the
+S4      retrain_10g_5g
+S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
         of Section 2.3 already keeps every lane 2,048 symbols apart
 S6      tim_slave_fast, tim_slave_slow (the AFE checks its elastic buffer on the slave as

@@ -26,6 +26,8 @@ UNIT_TEST = {
     "win": "unit_win unit_placer",
     "fext": "unit_fext",
     "mon": "unit_mon",
+    "timing": "unit_timing",
+    "save": "unit_save",
 }
 
 # fixed operator list: (pattern, replacement), first match wins

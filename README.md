@@ -9,7 +9,7 @@ build, lint and test it.
 ```
  DAC words ──┬──► history store (SRAM per pair) ──► window streams, LMS regressor chains ──► placer
              ├──► dense echo (192 taps per pair) ──┐
-             ├──► NEXT bank (12 x 96 taps) ────────┼─► replica sum ─► select/interpolator slot ─┐
+             ├──► NEXT bank (12 x 96 taps) ────────┼─► replica sum ─► select, interpolator ────┐
              └──► window engines (5 x 24 per pair) ┘                                           │
  ADC words ─► offset, clip ─────────────────────────────────────────────────────────────► (−) ─► gain/AGC ─► FFE (24)
      ─► tentative slicer + DFE (16) ─► deskew ─► (− FEXT, 12 x 16 taps) ─► fold, final slicer, soft scaling ─► lane crossbar ─► soft out
@@ -52,12 +52,25 @@ Built and tested:
   steps per cycle, freezes, and the coefficient access channel for APB
   indirect access to every class.
 - APB4 register file, cadence generator for all three rates, training
-  sequencer (silent, echo-only, crosstalk, equalizer, DFE-export, data) with
+  sequencer (silent, echo-only, crosstalk, equalizer, DFE-export, data and
+  fast retrain) with
   commands, dwell timers and scheduled transitions, and a C register header
   (`sw/apd_regs.h`).
-
-Not built yet (see the known issues): timing recovery and the replica
-interpolator, the save store and fast retrain.
+- Timing recovery: Mueller-Muller detector on both symbols of every pair,
+  second-order loop with power-of-two gains moving the PI code by at most one
+  code per frame, manual step and freeze, slave (both paths) and master
+  (integral held) modes, and on the master the unwrapped phase count with a
+  walked reference, the whole-symbol select of the replica sums (origin up
+  to 4 symbols either way), an 8-tap polyphase interpolator from a generated
+  constant table (`scripts/gen_interp_table.py`) and the matching offset of
+  the canceller LMS schedule. The slave loop does not yet lock in the tests
+  (known issue).
+- Save store and fast retrain: one set per mode in a 256 x 256 SRAM behind the
+  RAM wrapper (every coefficient, window lags by role, gain, offset, deskew,
+  lane map and the timing state), saved as a snapshot in 15 to 32 frames and
+  restored at frame boundaries, the fast-retrain state (state 6) with its
+  cadence change and dwell, bank valid bits, the empty-bank error and the
+  aborts on reset.
 
 ## Layout
 
@@ -120,12 +133,17 @@ Failing tests in the list are reported by `make test` without failing it
 
 | Item | Reason |
 |---|---|
-| Timing recovery, the replica interpolator and the whole-symbol select are not built | the PI code is the PI_CODE register and the select stages are plain delays |
-| Save store and fast retrain are not built | a command or schedule for state 6 or 7 sets STATUS.CMD_ERR |
 | Accuracy target not shown, last loss 2.81 to 3.34 dB at 100 m | The last full-size figure was taken with each Booth row rounded half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held. The canceller now rounds each row to even at column 8, keeps the fast-FIR outputs exact at 2^-8 ADC code and rounds the replica sum once, and the real-valued model now runs the windows and the FEXT lanes as the block does. The reduced-size tests are bit-exact with this arithmetic, but the full-size accuracy and convergence runs were not completed on this tree, because the full-size build did not finish in the time available. An earlier trial of the same arithmetic measured 0.15 to 0.89 dB. Other costs named for the remaining loss (the dithered LMS rounding walk, the 8-bit error and 4-bit regressor codes) were not measured |
 | window_cold_start and window_cold_start_full fail their error-rate limit | data mode ends with a symbol error rate of 1.1e-2 (reduced size) and 2.5e-3 (full size). A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell and not the windows or the placer is the cause. The offsets, gains and window coefficients stay steady through the dwell, and a slower window training step (shift 3) does not help. The cause is not found |
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
+| The slave timing loop does not lock (tim_slave_fast, tim_slave_slow, tim_slave_5g, tim_slave_2g5) | bit-exact, but with the reset loop shifts the integrator reaches about a sixth of what 100 ppm needs, and at -100 ppm it moves with the wrong sign, so the far end slips by 3 to 4 symbols before data mode. The loop gains and the sign of the detector against the testbench AFE are not tuned, and the FFE adapts against the loop in training |
+| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps, but the reference walk lags the phase count (by up to 140 codes in tim_wrap), so the interpolator works near half a UI, where an 8-tap interpolator leaves the echo only about 13 dB down, and 16 and 340 symbol errors follow. tim_half settles only 4 codes from the training phase, so the half-UI case of the design review is not reached there |
+| The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
+| The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
+| retrain_10g_5g fails, so the fast-retrain corner case is not shown | bit-exact throughout, but the first symbol error falls during the save at 5G and after the jump through silent the data mode ends with most symbols wrong; the test passed in the save store's own tree before the timing unit, the canceller rounding change and the deskew-change rule were merged, and the cause is not found |
+| save_window and save_coef fail | save_window leaves the model by one LSB after a held WIN_CMD copy into the shadow, where the model keeps the shadow move in flight although the specification ends it (the model is the suspect); save_coef expects a wait state on a COEF_DATA access that the block completes at once at the end of a restore |
+| The save store's area and timing are not measured | the synthesis script and the area report name only the 64 x 256 macro, so the store's SRAM is not counted, and `make synth` was not run after the store was merged |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
