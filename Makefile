@@ -57,6 +57,11 @@ unit_%:
 	$(BUILD)/unit_$*/Vtb $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
 
+# The window and placer testbenches hold large model classes that take many
+# minutes to compile at -O1 and run for seconds, so they build at -O0, as
+# their mutants do.
+unit_win unit_placer: COPT := -O0
+
 units: $(addprefix unit_,$(UNITS))
 
 # -----------------------------------------------------------------------------

@@ -111,11 +111,11 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 189,830, 214,406 and 263,558 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m, measured before the canceller arithmetic change and not re-run since | `make targets` (convergence_1m to convergence_100m) |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | not measured on this tree since the canceller arithmetic change; before it (rows rounded half up at column 10, real-valued model without windows and FEXT) block 34.4 to 36.3 dB, real-valued model 37.7 to 39.3 dB, loss 2.81 to 3.34 dB per pair, missed (known issue) | `make targets` (accuracy) |
-| Cold start with windows placed by the placer, 100 m, full size | none | converged in 268,550 symbols, symbol error rate 2.5e-3 (known issue), measured before the canceller arithmetic change | `make targets` (window_cold_start_full) |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 181,638, 181,638 and 230,790 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.92 to 38.50 dB, real-valued model 37.43 to 38.94 dB, loss 0.20, 0.51, 0.93 and 0.43 dB on pairs 0 to 3, missed on pairs 0 and 2 (known issue) | `make targets` (accuracy) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
+| Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps before the canceller rounding change, the timing unit and the save store were merged, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 2,597 s (43 min), with one synthesis job running beside it; the mutants finish last | `.ci/run` |
 
@@ -133,8 +133,8 @@ Failing tests in the list are reported by `make test` without failing it
 
 | Item | Reason |
 |---|---|
-| Accuracy target not shown, last loss 2.81 to 3.34 dB at 100 m | The last full-size figure was taken with each Booth row rounded half up at column 10, which adds rounding noise and a replica DC that changes between training and data while the offset is held. The canceller now rounds each row to even at column 8, keeps the fast-FIR outputs exact at 2^-8 ADC code and rounds the replica sum once, and the real-valued model now runs the windows and the FEXT lanes as the block does. The reduced-size tests are bit-exact with this arithmetic, but the full-size accuracy and convergence runs were not completed on this tree, because the full-size build did not finish in the time available. An earlier trial of the same arithmetic measured 0.15 to 0.89 dB. Other costs named for the remaining loss (the dithered LMS rounding walk, the 8-bit error and 4-bit regressor codes) were not measured |
-| window_cold_start and window_cold_start_full fail their error-rate limit | data mode ends with a symbol error rate of 1.1e-2 (reduced size) and 2.5e-3 (full size). A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell and not the windows or the placer is the cause. The offsets, gains and window coefficients stay steady through the dwell, and a slower window training step (shift 3) does not help. The cause is not found |
+| Accuracy target missed on two pairs, loss 0.20 to 0.93 dB at 100 m | each canceller row is now rounded to even at column 8, the fast-FIR outputs are exact at 2^-8 ADC code and the replica sum is rounded once, and the real-valued model runs the windows and FEXT lanes as the block does. This took the loss from 2.81 to 3.34 dB down to 0.20 to 0.93 dB, with pairs 0 (0.51 dB) and 2 (0.93 dB) above the target. The rest is not attributed; the dithered LMS rounding walk and the 8-bit error and 4-bit regressor codes are named as candidates but not measured |
+| window_cold_start fails its error-rate limit at reduced size | data mode ends with 1,228 symbol errors in 106,972 (1.1e-2, limit 1e-3), while the full-size run (window_cold_start_full) now passes with 0 errors. A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell at the reduced dense span is the cause; it is not found further |
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
 | The slave timing loop does not lock (tim_slave_fast, tim_slave_slow, tim_slave_5g, tim_slave_2g5) | bit-exact, but with the reset loop shifts the integrator reaches about a sixth of what 100 ppm needs, and at -100 ppm it moves with the wrong sign, so the far end slips by 3 to 4 symbols before data mode. The loop gains and the sign of the detector against the testbench AFE are not tuned, and the FFE adapts against the loop in training |
@@ -153,6 +153,6 @@ Failing tests in the list are reported by `make test` without failing it
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
 | CI takes 43 min on 8 cores, above the half-hour aim | the mutants of the LMS, window and FEXT units build their unit tests at -O0 and run them to the end; the full-size target runs take two rounds of four |
-| Canceller area per tap is 1,967.8 NAND2-eq, above the 1,800 target | the 12 FEXT paths add 521,280 NAND2-eq. Their 32 plain products stalled the SAT sweeps of the default abc script for over an hour, so the path is mapped with a lighter script (`syn/abc_light.script`), which gives a larger area than the full script would. The units without the FEXT paths come to 1,759 NAND2-eq per tap |
+| Canceller area per tap is 1,967.8 NAND2-eq, above the 1,800 target | measured before the canceller rounding change (two more columns per row and partial sum) and without the save store. The 12 FEXT paths add 521,280 NAND2-eq. Their 32 plain products stalled the SAT sweeps of the default abc script for over an hour, so the path is mapped with a lighter script (`syn/abc_light.script`), which gives a larger area than the full script would. The units without the FEXT paths came to 1,759 NAND2-eq per tap |
 | FEXT path misses 2.5 ns by 503 ps before placement | the deskew offset selects the window, which feeds 16 products and their sum in one cycle (39 failing endpoints, ports at 20 percent of the period, register to register 610 ps of slack). Pipelining the products needs a change to the FEXT stage timing, which is not made |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
