@@ -17,7 +17,7 @@ export OBJCACHE   ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
 VERILATOR    ?= verilator
-VFLAGS       := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+VFLAGS       = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
                 --output-split 20000 -O1 -CFLAGS "$(COPT)"
 RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
