@@ -116,8 +116,8 @@ that produced it.
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps before the canceller rounding change, the timing unit and the save store were merged, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
-| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 40 of 40, none waived (12 new rows for the windows, placer, FEXT and monitor; rows M11 and M24 left the table because their lines are gone) | `make mutants` |
-| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 2,597 s (43 min), with one synthesis job running beside it; the mutants finish last | `.ci/run` |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, 1 waived (M52, equivalent by construction, `dv/mutants/waivers.txt`); 10 new rows for the timing unit, the save store and the FEXT path; rows M02, M35, M36 and M37 left the table because their lines are gone | `make mutants` |
+| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,416 s (23.6 min), with the LMS unit test stopping at its 20th mismatch, the window and placer unit tests built at -O0, and lint and elaboration run beside the builds | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
 at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
@@ -152,7 +152,6 @@ Failing tests in the list are reported by `make test` without failing it
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
-| CI takes 43 min on 8 cores, above the half-hour aim | the mutants of the LMS, window and FEXT units build their unit tests at -O0 and run them to the end; the full-size target runs take two rounds of four |
 | Canceller area per tap is 1,967.8 NAND2-eq, above the 1,800 target | measured before the canceller rounding change (two more columns per row and partial sum) and without the save store. The 12 FEXT paths add 521,280 NAND2-eq. Their 32 plain products stalled the SAT sweeps of the default abc script for over an hour, so the path is mapped with a lighter script (`syn/abc_light.script`), which gives a larger area than the full script would. The units without the FEXT paths came to 1,759 NAND2-eq per tap |
 | FEXT path misses 2.5 ns by 503 ps before placement | the deskew offset selects the window, which feeds 16 products and their sum in one cycle (39 failing endpoints, ports at 20 percent of the period, register to register 610 ps of slack). Pipelining the products needs a change to the FEXT stage timing, which is not made |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
