@@ -117,7 +117,7 @@ that produced it.
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps before the canceller rounding change, the timing unit and the save store were merged, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, 1 waived (M52, equivalent by construction, `dv/mutants/waivers.txt`); 10 new rows for the timing unit, the save store and the FEXT path; rows M02, M35, M36 and M37 left the table because their lines are gone | `make mutants` |
-| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,416 s (23.6 min), with the LMS unit test stopping at its 20th mismatch, the window and placer unit tests built at -O0, and lint and elaboration run beside the builds | `.ci/run` |
+| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,397 s (23.3 min), with the LMS unit test stopping at its 20th mismatch, the window and placer unit tests built at -O0, and lint and elaboration run beside the builds | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
 at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
