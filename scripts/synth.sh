@@ -24,7 +24,7 @@ for src in "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*; do
 done
 SYN_LIBS=$(ls "$out"/lib/*.lib | tr '\n' ' ')
 export SYN_LIBS
-export STA_MACRO_LIB=$platform/lib/NLDM/fakeram7_64x256.lib
+export STA_MACRO_LIBS="$platform/lib/NLDM/fakeram7_64x256.lib $platform/lib/NLDM/fakeram7_256x256.lib"
 
 # ------------------------------------------------------------------------------
 # One synthesis and one timing run per unit, SYN_JOBS at a time
@@ -85,5 +85,5 @@ fi
 # ------------------------------------------------------------------------------
 # Area and timing report
 # ------------------------------------------------------------------------------
-scripts/synth_report.py "$out" "$platform/lef/fakeram7_64x256.lef" | tee "$out/area.txt"
+scripts/synth_report.py "$out" "$platform/lef" | tee "$out/area.txt"
 exit $failed

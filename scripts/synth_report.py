@@ -4,7 +4,7 @@
 # =============================================================================
 """Combines the unit results of scripts/synth.sh into one report.
 
-Usage: synth_report.py OUTDIR MACRO_LEF
+Usage: synth_report.py OUTDIR LEF_DIR
 """
 import json
 import pathlib
@@ -13,7 +13,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 NAND2_CELL = "NAND2xp33_ASAP7_75t_R"
-MACRO = "fakeram7_64x256"
+MACROS = ("fakeram7_64x256", "fakeram7_256x256")
 TARGET_PER_TAP = 1800
 
 # top-level geometry
@@ -62,11 +62,12 @@ def nand2_area(lib_dir):
     sys.exit(f"no {NAND2_CELL} in {lib_dir}")
 
 
-def macro_area(lef):
-    match = re.search(r"MACRO\s+" + MACRO + r"\b.*?SIZE\s+([\d.]+)\s+BY\s+([\d.]+)",
-                      pathlib.Path(lef).read_text(), re.S)
+def macro_area(lef_dir, macro):
+    lef = pathlib.Path(lef_dir) / (macro + ".lef")
+    match = re.search(r"MACRO\s+" + macro + r"\b.*?SIZE\s+([\d.]+)\s+BY\s+([\d.]+)",
+                      lef.read_text(), re.S)
     if not match:
-        sys.exit(f"no SIZE for {MACRO} in {lef}")
+        sys.exit(f"no SIZE for {macro} in {lef}")
     return float(match.group(1)) * float(match.group(2))
 
 
@@ -106,7 +107,7 @@ def cross_timing(path):
 def main():
     out = pathlib.Path(sys.argv[1])
     nand2 = nand2_area(out / "lib")
-    macro = macro_area(sys.argv[2])
+    macro = {name: macro_area(sys.argv[2], name) for name in MACROS}
     units = load_units()
     by_name = {unit["unit"]: unit for unit in units}
     missing = []
@@ -126,7 +127,8 @@ def main():
             stat, area = None, None
         unit["stat"] = stat
         unit["cell_area"] = area
-        unit["macros"] = stat["num_cells_by_type"].get(MACRO, 0) if stat else 0
+        unit["macros"] = {name: stat["num_cells_by_type"].get(name, 0) if stat else 0
+                          for name in MACROS}
         times = {}
         if (folder / "time.txt").exists():
             for line in (folder / "time.txt").read_text().splitlines():
@@ -150,10 +152,12 @@ def main():
         unit["count"] = count(unit["unit"])
         unit["area"] = None
         if unit["cell_area"] is not None:
-            unit["area"] = unit["cell_area"] + unit["macros"] * macro
+            unit["area"] = unit["cell_area"] + sum(unit["macros"][name] * macro[name]
+                                                   for name in MACROS)
 
     print("Apus-DSP ASAP7 synthesis, RVT slow corner, hierarchy kept")
-    print(f"NAND2-eq = {NAND2_CELL} = {nand2:.5f} um2, {MACRO} = {macro:.1f} um2 (LEF size)")
+    print(f"NAND2-eq = {NAND2_CELL} = {nand2:.5f} um2, "
+          + ", ".join(f"{name} = {macro[name]:.1f} um2" for name in MACROS) + " (LEF size)")
     print()
     print("Area by distinct module (cells plus SRAM macros, per instance and in total)")
     print()
@@ -163,7 +167,7 @@ def main():
     print("-" * len(header))
     total = 0.0
     cell_total = 0.0
-    macro_total = 0
+    macro_total = {name: 0 for name in MACROS}
     for unit in units:
         if unit["area"] is None or unit["count"] is None:
             print(f"{unit['unit']:<12} {unit['module']:<16} {unit['params']:<50} not run")
@@ -171,14 +175,17 @@ def main():
         subtotal = unit["area"] * unit["count"]
         total += subtotal
         cell_total += unit["cell_area"] * unit["count"]
-        macro_total += unit["macros"] * unit["count"]
+        for name in MACROS:
+            macro_total[name] += unit["macros"][name] * unit["count"]
         print(f"{unit['unit']:<12} {unit['module']:<16} {unit['params']:<50} {unit['count']:>5} "
-              f"{unit['cell_area']:>11.1f} {unit['macros']:>6} {unit['area']:>11.1f} "
+              f"{unit['cell_area']:>11.1f} {sum(unit['macros'].values()):>6} {unit['area']:>11.1f} "
               f"{subtotal:>12.1f} {subtotal / nand2:>15,.0f}")
     print("-" * len(header))
     print(f"{'cells':<86} {cell_total:>32.1f} {cell_total / nand2:>15,.0f}")
-    print(f"{'SRAM macros (' + str(macro_total) + ')':<86} {macro_total * macro:>32.1f} "
-          f"{macro_total * macro / nand2:>15,.0f}")
+    for name in MACROS:
+        part = macro_total[name] * macro[name]
+        print(f"{name + ' (' + str(macro_total[name]) + ')':<86} {part:>32.1f} "
+              f"{part / nand2:>15,.0f}")
     print(f"{'apd_top':<86} {total:>32.1f} {total / nand2:>15,.0f}")
     print()
 
@@ -194,7 +201,8 @@ def main():
     fext_taps = NEXT_PATHS * FEXT_TAPS
     taps = NUM_PAIRS * ECHO_TAPS + NEXT_PATHS * NEXT_TAPS + win_taps + fext_taps
     engine = by_name["lms_engine"]
-    needed = list(CANCELLER_UNITS) + ["lms_engine"]
+    store = by_name["save_store"]
+    needed = list(CANCELLER_UNITS) + ["lms_engine", "save_store"]
     if any(by_name[name]["area"] is None or by_name[name]["count"] is None for name in needed):
         print("not formed: a canceller unit did not run")
         missing.append("canceller")
@@ -209,6 +217,10 @@ def main():
         canceller += engine_part
         print(f"  {'lms_engine':<12} {canc_lanes:>3} of {lanes} lanes x "
               f"{engine['area']:.1f} um2 {engine_part:>12.1f} um2")
+        store_part = store["area"] * share
+        canceller += store_part
+        print(f"  {'save_store':<12} {canc_lanes:>3} of {lanes} lanes x "
+              f"{store['area']:.1f} um2 {store_part:>12.1f} um2")
         print(f"  {'sum':<12} {'':>31} {canceller:>12.1f} um2 = {canceller / nand2:,.0f} NAND2-eq")
         per_tap = canceller / nand2 / taps
         verdict = "meets" if per_tap < TARGET_PER_TAP else "misses"
@@ -218,10 +230,10 @@ def main():
               f"{TARGET_PER_TAP:,})")
         print(f"  The LMS lanes are {ECHO_LANES} echo, {NEXT_LANES} NEXT, {WIN_LANES} window, "
               f"{FEXT_LANES} FEXT, {FFE_LANES} FFE and {DFE_LANES} DFE,")
-        print(f"  so the engine counts at {share:.4f} of its area. The history stores count whole,")
-        print("  with their SRAM macros. The window taps are the active ones; the shadow")
-        print("  engines, the shadow error path and the placers count in the area. The save")
-        print("  store is not built and is not in the figure.")
+        print(f"  so the engine and the save store, whose words hold one field per lane, count")
+        print(f"  at {share:.4f} of their area, SRAM macros included. The history stores count")
+        print("  whole, with their SRAM macros. The window taps are the active ones; the")
+        print("  shadow engines, the shadow error path and the placers count in the area.")
     print()
 
     # ------------------------------------------------------------------------

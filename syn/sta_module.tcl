@@ -4,7 +4,7 @@
 # Run from the repository root: sta -exit syn/sta_module.tcl
 #   SYN_TOP        module name, SYN_OUT  folder with netlist.v
 #   SYN_LIBS       ASAP7 RVT slow-corner liberty files
-#   STA_MACRO_LIB  liberty of the history SRAM macro
+#   STA_MACRO_LIBS liberty files of the SRAM macros
 #   STA_PERIOD     clock period in ps (2500)
 
 set top    $::env(SYN_TOP)
@@ -13,7 +13,7 @@ set period [expr {[info exists ::env(STA_PERIOD)] ? $::env(STA_PERIOD) : 2500}]
 set io     [expr {0.2 * $period}]
 
 foreach lib $::env(SYN_LIBS) { read_liberty $lib }
-read_liberty $::env(STA_MACRO_LIB)
+foreach lib $::env(STA_MACRO_LIBS) { read_liberty $lib }
 # The verilog reader takes no parameters, so they are stripped from the
 # black-box instances of wrapper netlists.
 set file [open $out/netlist.v]
