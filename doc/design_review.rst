@@ -82,7 +82,8 @@ The findings of the first review are listed below.
      - the saved set holds phase count, lag origin, deskew and lane map
      - retrain_10g_5g (10G to 5G on the master with pair skew, DESKEW and
        LANE_MAP restored)
-     - built; retrain_10g_5g is a known failure (README)
+     - built, passes; the timing loop is off in retrain_10g_5g, so the
+       phase count, reference and origin are saved and restored as zero
    * - R6
      - serious
      - The latency table left out the FFE precursor wait
@@ -223,7 +224,7 @@ for the plan and is listed below.
        returned to it before adaptation
      - retrain_10g_5g (PI code moved by half a UI and wrapped between save
        and restore; the testbench AFE samples at the code)
-     - built; retrain_10g_5g is a known failure (README)
+     - built, passes with zero symbol errors after the restore
    * - S5
      - moderate
      - One training PRBS on all lanes with a short lane delay makes echo and

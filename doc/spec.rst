@@ -1533,9 +1533,12 @@ The frame count of state 6 stays at zero at every boundary at which the
 restore is running and counts from the boundary that completes it. The
 dwell timer does not expire while the restore runs. When the count
 reaches RETRAIN_CTRL.DWELL frames, the sequencer moves to the data state,
-so the refinement lasts DWELL frames after the restore. A DWELL of 0 keeps
-the state until a command or schedule leaves it. A command or schedule for
-state 6 during state 6 starts a new restore from its frame 0.
+so the refinement lasts DWELL frames after the restore. The retrain time,
+from the boundary that takes state 6 to the boundary that enters the data
+state, is therefore T + DWELL frames (8 (T + DWELL) enabled cycles) at the
+target cadence. A DWELL of 0 keeps the state until a command or schedule
+leaves it. A command or schedule for state 6 during state 6 starts a new
+restore from its frame 0.
 
 Requests That Meet
 ------------------

@@ -412,15 +412,16 @@ mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 
                      back-to-back reads of MSE0 and MARGIN0 across their loads; again at
                      2.5G (mon_mse_2g5)
 retrain_10g_5g       20 m on the master with channel skews of 0 to 6 symbols and DESKEW
-                     programmed from them: cold start at 5G, zero symbol errors, PI_CODE set
-                     and a save into bank 1 (SAVE_CYCLES against 8T + 2 clock cycles per
-                     enabled cycle), the same coefficients to 10G through the silent state
-                     and zero symbol errors there; then, under FREEZE, the PI code moved by
-                     half a UI and wrapped, DESKEW 0 and LANE_MAP 0x1B, state 6 for 5G with
-                     a dwell of 48 frames: the strobe cadence from the entry boundary, both
-                     transmitters on PAM2, data exactly T + 48 frames after the entry, PI_CODE,
-                     o_pi_code, DESKEW and LANE_MAP back at the saved values, RETRAIN_COUNT,
-                     RESTORE_CYCLES and zero symbol errors over 12,000 cycles of data
+                     programmed from them, PI_CODE set in the silent state, cold start at 5G,
+                     zero symbol errors and a save into bank 1 (SAVE_CYCLES against 8T + 2
+                     clock cycles per enabled cycle), the same coefficients to 10G through
+                     the silent state and zero symbol errors there; then, under FREEZE, the
+                     PI code moved by half a UI and wrapped, DESKEW 0 and LANE_MAP 0x1B,
+                     state 6 for 5G with a dwell of 48 frames: the strobe cadence from the
+                     entry boundary, both transmitters on PAM2, data exactly T + 48 frames
+                     after the entry, PI_CODE, o_pi_code, DESKEW and LANE_MAP back at the
+                     saved values, RETRAIN_COUNT, RESTORE_CYCLES and zero symbol errors from
+                     the data-mode entry over 12,000 cycles of data
 save_window          fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
                      swap falls due and a copy command on another pair: the swap and the copy
                      wait until the save completes, are then taken, and a restore of the 10G
@@ -447,9 +448,9 @@ save_coef            COEF_DATA reads of every class and FFE writes while a save 
 The save and retrain tests take the transfer length T = G + 1 frames from
 the lane count of the build (G = 14, so T = 15 at the reduced size) and
 compare every register, output and coefficient read with the model. The
-retrain test trains its own link. The testbench AFE does not use the PI
-code, so the test checks the code that the block drives and not a sampling
-phase.
+retrain test trains its own link. On the master the testbench AFE samples
+at the PI code, so the restore of the saved code also returns the sampling
+phase at which the saved coefficients were trained.
 
 The window tests start from a cold start of the block. None of them loads a
 state trained by the model through the coefficient access channel. The tests

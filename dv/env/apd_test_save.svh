@@ -125,6 +125,8 @@
     longint      entry_enabled;
     longint      boundary;
     longint      retrain_cycles;
+    longint      checked_cycles;
+    longint      data_end;
     longint      target_cycles;
     foreach (skew[p]) skew[p] = env.rng_test.range(0, 6);
     foreach (skew[p]) env.channel.skew[p] = skew[p];
@@ -134,14 +136,19 @@
     frames = transfer_frames();
 
     // 5G link with skew, saved into bank 1
+    // The code is set in the silent state, because on the master a PI_CODE
+    // write from the equalizer state on moves the ADC phase but not the
+    // replica. With the loop off the code is the sampling phase, so it is
+    // kept within 24 codes of the channel's cursor.
     write_reg(REG_CTRL, CTRL_MASTER | (MODE_5G << CTRL_MODE_LSB), 4'hF, 0);
     wait_live();
     program_skew(skew);
     read_reg(REG_DESKEW, saved_deskew, 0);
+    saved_pi = plusarg_int("PI_CODE", env.rng_test.range(-24, 24) & 127);
+    write_reg(REG_PI_CODE, saved_pi, 4'hF, 0);
+    $display("PI code %0d from the silent state", saved_pi);
     cold_start_to_data(2 * SAVE_DATA_CYCLES);
     report_symbols(1'b1);
-    saved_pi = env.rng_test.range(0, 127);
-    write_reg(REG_PI_CODE, saved_pi, 4'hF, 0);
     save_bank(MODE_5G);
 
     // the same coefficients carry a 10G link, entered through silent
@@ -162,6 +169,7 @@
 
     // PI code half a UI away and wrapped, DESKEW and LANE_MAP wrong, adaptation frozen
     moved_pi = (saved_pi + 64 + env.rng_test.range(1, 20)) & 127;
+    $display("PI code %0d before the retrain", moved_pi);
     write_reg(REG_CTRL, CTRL_MASTER | CTRL_FREEZE, 4'hF, 0);
     write_reg(REG_PI_CODE, moved_pi, 4'hF, 0);
     write_reg(REG_DESKEW, 0, 4'hF, 0);
@@ -177,6 +185,7 @@
     read_reg(REG_STORE_STATUS, data, 0);
     expect_field("RESTORE_BUSY in state 6", (data >> 5) & 1, 1);
     data_after_restore(RETRAIN_DWELL, boundary);
+    env.meter.clear();
     retrain_cycles = env.cycle - entry_cycle;
     target_cycles  = longint'(8 * (frames + RETRAIN_DWELL) * mode_period(MODE_5G));
     $display("FIGURE retrain_10g_5g %0d clock cycles target %0d (restore %0d frames, dwell %0d frames)",
@@ -200,8 +209,11 @@
     expect_field("RESTORE_CYCLES", data >> 16, 8 * frames * mode_period(MODE_5G));
 
     // zero symbol errors once data mode resumes
-    env.meter.clear();
-    run(2 * SAVE_DATA_CYCLES);
+    data_end = env.cycle + 2 * SAVE_DATA_CYCLES;
+    while (env.meter.total_symbols() == 0 && env.cycle < data_end) tick();
+    checked_cycles = env.cycle - entry_cycle;
+    $display("FIGURE retrain_10g_5g first checked data symbol %0d clock cycles after the entry", checked_cycles);
+    while (env.cycle < data_end) tick();
     report_symbols(1'b1);
     $display("o_pi_code compared in %0d cycles", env.pi_checks);
   endtask

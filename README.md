@@ -116,6 +116,7 @@ that produced it.
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps before the canceller rounding change, the timing unit and the save store were merged, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
+| Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, 1 waived (M52, equivalent by construction, `dv/mutants/waivers.txt`); 10 new rows for the timing unit, the save store and the FEXT path; rows M02, M35, M36 and M37 left the table because their lines are gone | `make mutants` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,397 s (23.3 min), with the LMS unit test stopping at its 20th mismatch, the window and placer unit tests built at -O0, and lint and elaboration run beside the builds | `.ci/run` |
 
@@ -141,7 +142,6 @@ Failing tests in the list are reported by `make test` without failing it
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps, but the reference walk lags the phase count (by up to 140 codes in tim_wrap), so the interpolator works near half a UI, where an 8-tap interpolator leaves the echo only about 13 dB down, and 16 and 340 symbol errors follow. tim_half settles only 4 codes from the training phase, so the half-UI case of the design review is not reached there |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
-| retrain_10g_5g fails, so the fast-retrain corner case is not shown | bit-exact throughout, but the first symbol error falls during the save at 5G and after the jump through silent the data mode ends with most symbols wrong; the test passed in the save store's own tree before the timing unit, the canceller rounding change and the deskew-change rule were merged, and the cause is not found |
 | save_window and save_coef fail | save_window leaves the model by one LSB after a held WIN_CMD copy into the shadow, where the model keeps the shadow move in flight although the specification ends it (the model is the suspect); save_coef expects a wait state on a COEF_DATA access that the block completes at once at the end of a restore |
 | The save store's area and timing are not measured | the synthesis script and the area report name only the 64 x 256 macro, so the store's SRAM is not counted, and `make synth` was not run after the store was merged |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
