@@ -63,10 +63,11 @@ The findings of the first review are listed below.
      - A 7-bit offset cannot tell a wrapped master phase from a whole-symbol
        move
      - unwrapped phase count split into whole symbols and a fraction
-     - tim_wrap (phase ramp across the code wrap both ways), tim_step
-       (one-code steps at the half-UI point)
-     - built; bit-exact across the wraps and steps, both tests known
-       failures on symbol errors (README)
+     - tim_wrap (phase ramp of 160 codes across the code wrap both ways,
+       origins 1 to -2), tim_step (one-code steps at fraction 1 and across
+       the half-UI point)
+     - built; both tests are bit-exact across the wraps and steps and are
+       known failures on symbol errors (README)
    * - R4
      - serious
      - Soft reset during an indirect coefficient access leaves the access
@@ -190,11 +191,15 @@ for the plan and is listed below.
        only 13 dB down after the interpolator, which has a null at Nyquist
      - the canceller reference phase is walked one code at a time towards
        the current phase while the cancellers adapt
-     - tim_half (master loop and reference walk from the equalizer state at
-       100 m, echo residual against the real-valued model without
-       interpolator)
-     - built; tim_half passes but settles only 4 codes from the training
-       phase, so the half-UI case is not reached
+     - tim_half_ui (master at 100 m with the far-end phase half a UI from
+       the training phase, the loop moving the phase count by 63 codes in
+       the equalizer state, echo residual after the walk against the
+       real-valued model with its own interpolator); tim_half (the same 4
+       codes from the training phase)
+     - built; tim_half passes. tim_half_ui reaches the case and is a known
+       failure, with the bit-exact residual within 0.1 dB of the
+       real-valued model but both models 4 dB below the echo after the
+       walk (README)
    * - S2
      - serious
      - Moving the lag origin at the filter inputs leaves stale partial sums
@@ -203,9 +208,9 @@ for the plan and is listed below.
      - the whole-symbol select sits at the replica-sum output, filter inputs
        stay at fixed lags
      - tim_step (phase count 63 to 64 to 65 and jitter across them in data
-       mode)
-     - built; bit-exact through the 63 to 65 steps, tim_step a known
-       failure on symbol errors
+       mode, reference walk stopped)
+     - built; bit-exact through the 63 to 65 steps and the jitter, tim_step
+       a known failure on symbol errors (README)
    * - S3
      - serious
      - Rounding every update to the coefficient LSB adds a random walk that
@@ -243,5 +248,8 @@ for the plan and is listed below.
      - in slave mode the recovered clock drives the ADC, DAC and block, and
        the wrap rule applies to the master only
      - tim_slave_fast and tim_slave_slow (slave at +100 and -100 ppm with
-       the elastic buffer of the AFE model checked)
-     - built; the slave loop does not lock, known failures (README)
+       the elastic buffer of the AFE model checked), tim_slave_5g and
+       tim_slave_2g5 (the same at 5G and 2.5G)
+     - built; the AFE model keeps the slave's buffer at 4 words by
+       construction, so the runs show the rule as the testbench models it.
+       The slave loop does not lock, known failures (README)

@@ -390,10 +390,16 @@ tim_wrap             master as tim_step with the reference walked one code per 8
 tim_half             master at 100 m with the loop running from the equalizer state and the
                      reference walked (16 and 8 frames), the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
-                     phase count after 8,000 data cycles, then the echo residual of both
-                     models against the channel's echo over 2,000 cycles, the bit-exact
-                     residual within 3 dB of the real-valued model without interpolator,
-                     zero symbol errors
+                     phase count after 8,000 data cycles, then the echo, NEXT and
+                     reflection residual of both models against the channel over 2,000
+                     cycles, the bit-exact residual within 0.5 dB of the real-valued
+                     model, zero symbol errors
+tim_half_ui          tim_half with the far-end phase half a UI from the training phase
+                     (FAR_OFFSET -0.5), loop shift KP 2 and FFE training shift 3, so that
+                     the loop rather than the FFE takes up the phase: the phase count and
+                     the residual of both models every 2,000 cycles of the equalizer
+                     state, a phase count at least 56 codes from zero at its end, then
+                     the checks of tim_half
 tim_slave_fast       slave, partner 100 ppm fast, loop on from cold start: lock in the
                      equalizer state, data mode for 8,000 cycles with zero symbol errors
 tim_slave_slow       the same 100 ppm slow, with loop shifts KP 2 and KI 10
@@ -548,7 +554,7 @@ timing rules are in the functional specification, Timing Recovery.
 ======  ======================================================================================
 Case    Test
 ======  ======================================================================================
-S1      tim_half
+S1      tim_half_ui, and tim_half near the training phase
 S2      tim_step
 S4      retrain_10g_5g
 S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
@@ -637,7 +643,13 @@ TIM_STATUS W1C           a bit set in the enabled cycle of the clock whose write
 AFE phase delay          not given by the specifications; a code reaches the ADC words of the
                          third strobed cycle after it first shows on o_pi_code
 Real-valued timing       the real-valued model keeps the timing registers in a bit-exact copy,
-                         sums real detector terms and takes TIM_STEP requests the same way
+                         sums real detector terms and takes TIM_STEP requests the same way;
+                         in tim_half and tim_half_ui it runs on its own reference link, as in
+                         the accuracy run, and takes the phase steps of the block, because the
+                         AFE samples at the block's code; its interpolator rows are the
+                         windowed-sinc values of the specification in double precision
+Echo residual bound      0.5 dB, the accuracy target, which is the only figure that bounds the
+                         block against the real-valued model
 =======================  ==========================================================================
 
 Running
@@ -671,7 +683,9 @@ Plusarg             Meaning
 +PPM                partner frequency offset of the slave tests, parts per million
 +TIM_KP, +TIM_KI    loop shifts of the timing tests (6 and 16, the reset values)
 +TIM_INVERT         TIM_CTRL.INVERT of the timing tests
-+FAR_OFFSET         far-end phase of tim_half at phase count zero, symbols
++FAR_OFFSET         far-end phase of tim_half and tim_half_ui at phase count zero, symbols
++TIM_WALK_TRAIN     walk dwell of tim_half_ui in the equalizer and DFE-export states, frames
++TIM_WALK_DATA      walk dwell of tim_half_ui in the data state, frames
 +RAMP               codes of each ramp of tim_wrap
-+MEASURE_CYCLES     cycles of the echo-residual measurement of tim_half
++MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 ==================  =================================================================

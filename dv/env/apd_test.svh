@@ -19,7 +19,8 @@ class apd_test;
     this.seed      = seed;
     this.echo_taps = echo_taps;
     this.next_taps = next_taps;
-    env = new(test_name, seed, echo_taps, next_taps, test_name == "accuracy" || test_name == "tim_half");
+    env = new(test_name, seed, echo_taps, next_taps, test_name == "accuracy" || test_name == "tim_half" ||
+              test_name == "tim_half_ui");
     env.hard_reset(RESET_CYCLES);
   endfunction
 
@@ -67,6 +68,7 @@ class apd_test;
       "tim_step":          test_tim_step();
       "tim_wrap":          test_tim_wrap();
       "tim_half":          test_tim_half();
+      "tim_half_ui":       test_tim_half_ui();
       "tim_slave":         test_tim_slave();
       "tim_reset":         test_tim_reset();
       "retrain":           test_retrain();
@@ -2429,7 +2431,12 @@ class apd_test;
   localparam int TIM_STEP_LIMIT     = 64;
   localparam int TIM_SETTLE_CYCLES  = 2000;
   localparam int TIM_LOCK_TOLERANCE = 8;
-  localparam real TIM_ECHO_MARGIN_DB = 3.0;
+  // The echo bound is the accuracy target against the real-valued model,
+  // because the walk may cost no more than the fixed-point arithmetic does.
+  localparam real TIM_ECHO_MARGIN_DB = 0.5;
+  // far-end phase of tim_half_ui and the phase count it must reach
+  localparam real TIM_HALF_UI_OFFSET = -0.5;
+  localparam int  TIM_HALF_UI_MOVE   = 56;
 
   function int mode_plusarg();
     return plusarg_int("MODE", 0);
@@ -2567,39 +2574,37 @@ class apd_test;
   // ===========================================================================
   // Master: loop acquisition far from the training phase, reference walk
   // ===========================================================================
-  task test_tim_half();
-    int unsigned phase;
-    real         fixed_power;
-    real         real_power;
-    real         echo_power;
-    longint      count;
-    tim_setup(1'b1, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
-    env.sb.real_model.tim.bypass = 1'b1;
-    env.afe.far_offset = plusarg_real("FAR_OFFSET", 0.0);
-    tim_train(plusarg_real("LENGTH", 100.0));
-    tim_report("data mode");
-    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
-    tim_report("after the walk");
-    read_reg(REG_TIM_PHASE, phase, 0);
-    if (field(phase, 0, 16) - field(phase, 16, 16) > TIM_LOCK_TOLERANCE ||
-        field(phase, 16, 16) - field(phase, 0, 16) > TIM_LOCK_TOLERANCE)
-      env.sb.fail(env.cycle, "reference phase after the walk", "within 8 codes of P",
-                  $sformatf("P %0d P_ref %0d", field(phase, 0, 16), field(phase, 16, 16)));
-
-    // echo residual of both models against the channel's own echo
-    fixed_power = 0.0;
-    real_power  = 0.0;
-    echo_power  = 0.0;
-    count       = 0;
+  // echo, NEXT and reflection residual of both models against the channel
+  task tim_echo_residual(string name, bit check);
+    real    fixed_power [NUM_PAIRS];
+    real    real_power  [NUM_PAIRS];
+    real    echo_power  [NUM_PAIRS];
+    real    fixed_total;
+    real    real_total;
+    real    echo_total;
+    real    excess;
+    longint count;
+    foreach (echo_power[p]) begin
+      fixed_power[p] = 0.0;
+      real_power[p]  = 0.0;
+      echo_power[p]  = 0.0;
+    end
+    count = 0;
     repeat (plusarg_int("MEASURE_CYCLES", TIM_SETTLE_CYCLES)) begin
       tick();
       if (!env.out_strobe) continue;
+      if (env.sb.real_model.tim.phase_count != env.sb.model.tim.phase_count ||
+          env.sb.real_model.tim.phase_ref != env.sb.model.tim.phase_ref)
+        env.sb.fail(env.cycle, "real-valued phase count and reference",
+                    $sformatf("P %0d P_ref %0d", env.sb.model.tim.phase_count, env.sb.model.tim.phase_ref),
+                    $sformatf("P %0d P_ref %0d", env.sb.real_model.tim.phase_count,
+                              env.sb.real_model.tim.phase_ref));
       for (int p = 0; p < NUM_PAIRS; p++)
         for (int l = 0; l < LANES; l++) begin
-          int     n;
-          real    echo;
-          real    fixed_res;
-          real    real_res;
+          int  n;
+          real echo;
+          real fixed_res;
+          real real_res;
           n         = 2 * (env.sb.model.cycle - 2) + l;
           echo      = env.channel.echo_part[p][(n + env.time_at_e0) & (apd_channel::HIST - 1)] +
                       env.afe.offset[p];
@@ -2607,18 +2612,121 @@ class apd_test;
                       real'(env.sb.model.residual[p][n & 255]) / 64.0;
           real_res  = echo - env.sb.real_model.adc_hist[p][n & 255] +
                       env.sb.real_model.residual[p][n & 255] / 64.0;
-          fixed_power += fixed_res * fixed_res;
-          real_power  += real_res * real_res;
-          echo_power  += echo * echo;
-          count++;
+          fixed_power[p] += fixed_res * fixed_res;
+          real_power[p]  += real_res * real_res;
+          echo_power[p]  += echo * echo;
+          if (p == 0) count++;
         end
     end
-    $display("FIGURE tim_half echo residual: bit-exact %0.2f dB, real-valued %0.2f dB below the echo over %0d samples",
-             10.0 * $log10(echo_power / fixed_power), 10.0 * $log10(echo_power / real_power), count);
-    if (10.0 * $log10(fixed_power / real_power) > TIM_ECHO_MARGIN_DB)
+    fixed_total = 0.0;
+    real_total  = 0.0;
+    echo_total  = 0.0;
+    foreach (echo_power[p]) begin
+      if (check)
+        $display("FIGURE %s echo residual pair %0d: bit-exact %0.2f dB, real-valued %0.2f dB below the echo",
+                 name, p, 10.0 * $log10(echo_power[p] / fixed_power[p]),
+                 10.0 * $log10(echo_power[p] / real_power[p]));
+      fixed_total += fixed_power[p];
+      real_total  += real_power[p];
+      echo_total  += echo_power[p];
+    end
+    excess = 10.0 * $log10(fixed_total / real_total);
+    $display("%s %s echo residual cycle %0d: bit-exact %0.2f dB, real-valued %0.2f dB below the echo over %0d samples per pair, excess %0.2f dB (limit %0.1f dB)",
+             check ? "FIGURE" : "TIM", name, env.cycle, 10.0 * $log10(echo_total / fixed_total),
+             10.0 * $log10(echo_total / real_total), count, excess, TIM_ECHO_MARGIN_DB);
+    if (check && excess > TIM_ECHO_MARGIN_DB)
       env.sb.fail(env.cycle, "echo residual against the real-valued model",
-                  $sformatf("within %0.1f dB", TIM_ECHO_MARGIN_DB),
-                  $sformatf("%0.2f dB above", 10.0 * $log10(fixed_power / real_power)));
+                  $sformatf("within %0.1f dB", TIM_ECHO_MARGIN_DB), $sformatf("%0.2f dB above", excess));
+  endtask
+
+  task tim_check_walk();
+    int unsigned phase;
+    read_reg(REG_TIM_PHASE, phase, 0);
+    if (field(phase, 0, 16) - field(phase, 16, 16) > TIM_LOCK_TOLERANCE ||
+        field(phase, 16, 16) - field(phase, 0, 16) > TIM_LOCK_TOLERANCE)
+      env.sb.fail(env.cycle, "reference phase after the walk",
+                  $sformatf("within %0d codes of P", TIM_LOCK_TOLERANCE),
+                  $sformatf("P %0d P_ref %0d", field(phase, 0, 16), field(phase, 16, 16)));
+  endtask
+
+  // The real-valued model runs on its own reference link, so that its
+  // data-mode decisions use its own DFE, and it takes the block's phase steps.
+  function apd_ref_link tim_real_link();
+    apd_ref_partner ref_partner;
+    apd_ref_link    ref_link;
+    ref_partner = new(seed, env.prbs);
+    env.partner = ref_partner;
+    ref_link = new(echo_taps, next_taps, env, ref_partner);
+    env.sb.real_model = ref_link;
+    ref_link.tim.follow = env.sb.model.tim;
+    return ref_link;
+  endfunction
+
+  task tim_go_data(apd_ref_link ref_link);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    ref_link.export_dfe();
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
+  endtask
+
+  task test_tim_half();
+    apd_ref_link ref_link;
+    ref_link = tim_real_link();
+    tim_setup(1'b1, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    env.afe.far_offset = plusarg_real("FAR_OFFSET", 0.0);
+    setup_channel(plusarg_real("LENGTH", 100.0));
+    wait_live();
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    tim_go_data(ref_link);
+    tim_report("data mode");
+    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
+    tim_report("after the walk");
+    tim_check_walk();
+    tim_echo_residual("tim_half", 1'b1);
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Master: equalizer state settles half a UI from the training phase
+  // ===========================================================================
+  task test_tim_half_ui();
+    apd_ref_link ref_link;
+    int unsigned phase;
+    int          moved;
+    ref_link = tim_real_link();
+    tim_setup(1'b1, 1'b1, 1'b0, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
+              plusarg_int("TIM_WALK_DATA", TIM_WALK_DATA));
+    env.afe.far_offset = plusarg_real("FAR_OFFSET", TIM_HALF_UI_OFFSET);
+    setup_channel(plusarg_real("LENGTH", 100.0));
+    wait_live();
+    program_training();
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    tim_report("equalizer entry");
+
+    // the loop moves the phase count while the equalizer trains
+    while (env.model_state == ST_EQUALIZER) begin
+      tim_echo_residual("equalizer", 1'b0);
+      tim_report("equalizer");
+    end
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    tim_report("equalizer end");
+    read_reg(REG_TIM_PHASE, phase, 0);
+    moved = field(phase, 0, 16);
+    $display("FIGURE tim_half_ui phase count at the end of the equalizer state: %0d codes", moved);
+    if (moved < TIM_HALF_UI_MOVE && moved > -TIM_HALF_UI_MOVE)
+      env.sb.fail(env.cycle, "phase count moved in the equalizer state",
+                  $sformatf("at least %0d codes", TIM_HALF_UI_MOVE), $sformatf("%0d codes", moved));
+
+    tim_go_data(ref_link);
+    tim_report("data mode");
+    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
+    tim_report("after the walk");
+    tim_check_walk();
+    tim_echo_residual("tim_half_ui", 1'b1);
+    tim_report("end");
     report_symbols(1'b1);
   endtask
 

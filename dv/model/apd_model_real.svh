@@ -568,6 +568,13 @@ class apd_real_model extends apd_model_ctrl;
     end
   endfunction
 
+  // a negative lag origin presents chain output block + 1, past the end a zero sample
+  function real window_regressor(input int p, input int frame, input int block);
+    if (!tim.regressor_shift(cycle)) return win_chain[p][(frame - block - 2) & WIN_CHAIN_MASK];
+    if (block == REGR_BLOCKS_FULL - 1) return 0.0;
+    return win_chain[p][(frame - block - 3) & WIN_CHAIN_MASK];
+  endfunction
+
   // Lane schedule of the block at absolute lag L_w + k. The shadow never
   // adapts, because the real-valued model starts no shadow move.
   function void window_lms();
@@ -604,7 +611,7 @@ class apd_real_model extends apd_model_ctrl;
             if (!win_err_ok[p][par] || freeze || clip_open(p)) continue;
             block = (win_lag[p][w] + k) / BLOCK_TAPS;
             lane_update(WINDOW_CLASS, p, 0, WIN_TAP_STRIDE * w + k, win_err[p][par],
-                        win_chain[p][(frame - block - 2) & WIN_CHAIN_MASK], shift, adapt);
+                        window_regressor(p, frame, block), shift, adapt);
           end
       end
   endfunction

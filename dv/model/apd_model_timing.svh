@@ -100,6 +100,8 @@ class apd_model_timing;
   int          wrap_before;
   int          phase_added;
   bit [1:0]    status_set_now;
+  // step added to P in this enabled cycle, read by the real-valued model
+  int          step_taken;
 
   function new(apd_model_ctrl ctrl);
     this.ctrl = ctrl;
@@ -115,6 +117,7 @@ class apd_model_timing;
     wrap_count       = 0;
     stepped_now      = 0;
     status_set_now   = '0;
+    step_taken       = 0;
     clear();
   endfunction
 
@@ -329,12 +332,14 @@ class apd_model_timing;
         end
       end
     end
+    step_taken = phase_added;
   endfunction
 
   // end of every clock
   function void end_of_clock();
     stepped_now    = 0;
     status_set_now = '0;
+    step_taken     = 0;
   endfunction
 
   // ===========================================================================
@@ -405,6 +410,7 @@ class apd_model_timing;
     if (stepped_now) begin
       wrap_count   = wrap_before;
       phase_count -= phase_added;
+      step_taken   = 0;
       stepped_now  = 0;
     end
     code = value & (TIM_CODES - 1);
@@ -417,8 +423,10 @@ endclass
 class apd_real_timing;
   apd_model_timing regs;
   apd_model_ctrl   ctrl;
-  // no select and interpolator: the cancellers follow every code step
-  bit              bypass;
+  // The testbench AFE samples at the code of the block, so a model that runs
+  // beside the block takes its phase steps from the unit set here. Its own
+  // loop then only decides when no unit is set.
+  apd_model_timing follow;
 
   real cycle_sum;
   real frame_sum;
@@ -441,7 +449,7 @@ class apd_real_timing;
   function new(apd_model_ctrl ctrl, apd_model_timing regs);
     this.ctrl   = ctrl;
     this.regs   = regs;
-    this.bypass = 0;
+    this.follow = null;
     for (int f = -TIM_CODES / 2; f < TIM_CODES / 2; f++) begin
       real g [TIM_TAPS];
       real sum;
@@ -513,6 +521,10 @@ class apd_real_timing;
     if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) frame_sum = cycle_sum;
   endfunction
 
+  static function real clamp(input real value, input real low, input real high);
+    return (value > high) ? high : (value < low) ? low : value;
+  endfunction
+
   function void end_cycle();
     int  phi;
     int  state;
@@ -521,9 +533,16 @@ class apd_real_timing;
     int  difference;
     int  whole;
     real signed_sum;
-    phi   = ctrl.cycle & (FRAME_CYCLES - 1);
-    state = ctrl.train_state;
+    real integ_limit;
+    real acc_high;
+    real acc_low;
+    phi         = ctrl.cycle & (FRAME_CYCLES - 1);
+    state       = ctrl.train_state;
+    integ_limit = 2.0 ** (TIM_INTEG_W - 1);
+    acc_high    = real'(TIM_ACC_LIMIT - 1);
+    acc_low     = -real'(TIM_ACC_LIMIT);
 
+    // split of the D held in this cycle
     difference = phase_count - phase_ref;
     whole      = (difference + TIM_CODES / 2) >>> 7;
     if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
@@ -534,6 +553,7 @@ class apd_real_timing;
       split_fraction = difference - TIM_CODES * whole;
     end
 
+    // loop filter over three cycles
     step = 0;
     if (phi == 2) begin
       run_held     = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze &&
@@ -541,31 +561,34 @@ class apd_real_timing;
       master_held  = ctrl.master;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
       proportional = signed_sum / (2.0 ** regs.kp());
-      if (run_held && !master_held) integrator += signed_sum / (2.0 ** regs.ki());
+      if (run_held && !master_held)
+        integrator = clamp(integrator + signed_sum / (2.0 ** regs.ki()), -integ_limit,
+                           integ_limit - 1.0);
     end else if (phi == 3) begin
       total = accumulator + proportional + (master_held ? 0.0 : integrator);
     end else if (phi == 4) begin
       if (run_held) begin
         if (total >= real'(TIM_ACC_LIMIT)) begin
           step        = 1;
-          accumulator = total - real'(TIM_ACC_LIMIT);
+          accumulator = clamp(total - real'(TIM_ACC_LIMIT), acc_low, acc_high);
         end else if (total < -real'(TIM_ACC_LIMIT)) begin
           step        = -1;
-          accumulator = total + real'(TIM_ACC_LIMIT);
+          accumulator = clamp(total + real'(TIM_ACC_LIMIT), acc_low, acc_high);
         end else begin
           accumulator = total;
         end
-        if (accumulator > real'(TIM_ACC_LIMIT)) accumulator = real'(TIM_ACC_LIMIT);
-        if (accumulator < -real'(TIM_ACC_LIMIT)) accumulator = -real'(TIM_ACC_LIMIT);
       end
 
       // manual request in place of the loop step
       if (regs.step_request != 0) begin
         step              = regs.step_request;
         regs.step_request = 0;
+        if (run_held) accumulator = clamp(total, acc_low, acc_high);
       end
     end
+    if (follow != null) step = follow.step_taken;
 
+    // phase count and the reference walk
     if (!ctrl.master || regs.sweep_state(state)) begin
       phase_count = 0;
       phase_ref   = 0;
@@ -584,11 +607,7 @@ class apd_real_timing;
           walk_count++;
         end
       end
-      phase_count += step;
-    end
-    if (bypass) begin
-      phase_count = 0;
-      phase_ref   = 0;
+      if (phase_count + step <= 32767 && phase_count + step >= -32768) phase_count += step;
     end
   endfunction
 endclass
