@@ -74,8 +74,11 @@ The findings of the first review are listed below.
      - COEF_DATA ends with PSLVERR during a reset or flush, and an access in
        flight is ended
      - regfile unit test (PSLVERR when SOFT_RST is set or the run ends
-       mid-access); save part: save_soft_reset, save_reset_access
-     - built for the access
+       mid-access); save part: save_soft_reset (soft reset in mid-save and
+       in mid-restore, then a restore from that bank), save_reset_access
+       (hard and soft reset in mid-save, an access in the first cycle after
+       each)
+     - built; unit_regs, save_soft_reset and save_reset_access pass
    * - R5
      - serious
      - Fast retrain restores a set with the wrong phase reference and deskew
@@ -130,9 +133,10 @@ The findings of the first review are listed below.
      - swaps wait while a save, restore or window access is pending
      - access part: window_meet (swap due while a window COEF_DATA access is
        pending) and unit_win; save part: save_window (swap and copy held by
-       a save, then a restore by role)
-     - access part built and window_meet passes; save part built, save_window
-       a known failure
+       a save, the copy ending the move of its pair, then a restore by role)
+     - access part built and window_meet passes; save_window is bit-exact on
+       seeds 51 and 1 to 8 and a known failure on MOVE_CANCEL after the copy
+       (README)
    * - R12
      - moderate
      - A clip burst on one pair corrupts the others' FEXT

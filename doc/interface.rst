@@ -269,6 +269,8 @@ Window change due while a window access is pending      the swap, copy, clear or
                                                         completes
 Manual placement and a placer move in flight on a pair  the move is cancelled, MOVE_CANCEL is set and
                                                         the placement is taken
+Copy or clear of the shadow or victim in a move         the move ends without a swap, and MOVE_CANCEL
+                                                        is not set
 COEF_DATA access and a window copy or clear write       the access replaces the copy or clear write in
                                                         that lane slot
 Several window changes of a pair due at one boundary    one kind is taken per pair and boundary, in the
@@ -280,6 +282,10 @@ MON_CTRL written with DETECT during a detection         the detection and a pend
 State-6 command or schedule while a save runs           the sequencer leaves that boundary unused and
                                                         the request stays pending
 STORE_CMD.SAVE_GO and a state-6 entry at one boundary   the restore starts and the save waits for it
-PI_CODE, DESKEW or LANE_MAP written as a restore        the restored value stands
-applies its header
+PI_CODE, DESKEW or LANE_MAP write and a restore header  the restored value stands
+COEF_DATA access while a save or restore runs           the access ends with PSLVERR and has no effect
+COEF_DATA access pending when a restore starts          the access ends with PSLVERR, and a write it
+                                                        has made is overwritten by the restore
+COEF_DATA access set up as a save or restore ends       the access begins after the transfer and is
+                                                        served
 ======================================================  ===============================================

@@ -1568,7 +1568,10 @@ PI_CODE, DESKEW or LANE_MAP written as the header is applied         the restore
 A save is pending from the clock cycle in which SAVE_GO is set. A restore
 runs from the clock cycle after its start boundary to its last boundary,
 and a save from the clock cycle after its start boundary to its completion
-cycle.
+cycle. A COEF_DATA access meets a transfer when the transfer runs in the
+first clock cycle of the access phase, in which the access begins. An access
+set up in the last boundary cycle of a restore or in the completion cycle of
+a save therefore begins after the transfer and is served.
 
 Resets
 ------

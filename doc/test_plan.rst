@@ -422,8 +422,11 @@ retrain_10g_5g       20 m on the master with channel skews of 0 to 6 symbols and
                      o_pi_code, DESKEW and LANE_MAP back at the saved values, RETRAIN_COUNT,
                      RESTORE_CYCLES and zero symbol errors over 12,000 cycles of data
 save_window          fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
-                     swap falls due and a copy command on another pair: the swap and the copy
-                     wait until the save completes, are then taken, and a restore of the 10G
+                     swap falls due and a copy command into the shadow of another pair whose
+                     move is in flight: the swap and the copy wait until the save completes
+                     and are then taken (the victim becomes the shadow and MOVE_COUNT rises,
+                     the copy takes the source lag and ends the other move without a swap,
+                     with MOVE_COUNT and MOVE_CANCEL unchanged), and a restore of the 10G
                      bank places every role slot of every pair at the lag read while the save
                      was pending, with every window, echo, NEXT, FFE, DFE and FEXT tap read
                      through COEF_DATA
@@ -439,9 +442,12 @@ save_reset_access    hard reset in mid-save with a STORE_STATUS read whose setup
                      STORE_STATUS read in the first cycle after it (SAVE_ABORT) and a
                      COEF_DATA read behind it (refused in the flush)
 save_coef            COEF_DATA reads of every class and FFE writes while a save runs, each
-                     ending with PSLVERR, the FFE taps unchanged afterwards; a COEF_DATA read
-                     pending at the boundary that takes state 6 (PSLVERR), reads refused while
-                     the restore runs and served after it
+                     ending with PSLVERR, and a read whose access phase is the completion
+                     cycle refused as well, the FFE taps unchanged afterwards; a COEF_DATA
+                     read pending at the boundary that takes state 6 (PSLVERR), reads refused
+                     while the restore runs, its last boundary cycle included, and served
+                     after it; a read set up in the last boundary cycle of a second restore
+                     and one set up in the completion cycle of a second save, both served
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from

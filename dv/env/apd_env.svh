@@ -268,7 +268,8 @@ class apd_env;
         end
         if (finished == coef_txn) begin
           if (!coef_txn.model_done)
-            sb.fail(cycle, "COEF_DATA completion", "wait state", "PREADY");
+            sb.fail(cycle, "COEF_DATA completion", "wait state",
+                    $sformatf("PREADY with PSLVERR %0d", coef_txn.err));
           if (!coef_txn.model_err && cycle != coef_txn.model_done_cycle + 1)
             sb.fail(cycle, "COEF_DATA PREADY cycle", $sformatf("%0d", coef_txn.model_done_cycle + 1),
                     $sformatf("%0d", cycle));

@@ -219,6 +219,11 @@
     int          slot_lag [NUM_PAIRS][WIN_ENGINES];
     int          blocked;
     int          engine;
+    int          victim;
+    int          moves;
+    int          other_moves;
+    int          other_shadow;
+    int          other_lags [WIN_ENGINES];
     int unsigned data;
     longint      placed;
     longint      swap_boundary;
@@ -236,6 +241,10 @@
     placed        = env.sb.model.cycle - 1;
     swap_boundary = placed + 32 + FRAME_CYCLES * SHADOW_DWELL;
     write_reg(REG_PLACER_THRESH, 32'hFF_FFFF, 4'hF, 0);
+    read_reg(win_ctrl_reg(pair), data, 0);
+    victim = int'((data >> WIN_VICTIM_LSB) & 7);
+    read_reg(win_status_reg(pair), data, 0);
+    moves = int'(data >> WIN_MOVE_COUNT_LSB);
     run_to_cycle(swap_boundary - 20);
     blocked = env.sb.model.window.blocked_boundaries;
     write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
@@ -253,13 +262,20 @@
       for (int w = 0; w < WIN_ENGINES; w++)
         if (w != shadow) slot_lag[p][slot++] = lags[w];
       slot_lag[p][WIN_ACTIVE] = lags[shadow];
+      if (p == other) begin
+        other_lags   = lags;
+        other_shadow = shadow;
+      end
     end
 
-    // a copy into the shadow of another pair waits as well
-    read_windows(other, lags, shadow);
-    source = (shadow + 2) % WIN_ENGINES;
+    // A copy into the shadow of another pair waits as well. The save leaves
+    // little time, so the move in flight and its count come from the model.
+    if (!model_move_busy(other))
+      env.sb.fail(env.cycle, $sformatf("move of pair %0d at the copy", other), "in flight", "none");
+    other_moves = env.sb.model.window.move_count[other];
+    source      = (other_shadow + 2) % WIN_ENGINES;
     write_reg(REG_WIN_CMD, WIN_CMD_GO | (1 << WIN_CMD_OP_LSB) | (other << WIN_CMD_PAIR_LSB) |
-              (source << WIN_CMD_SRC_LSB) | shadow, 4'hF, 0);
+              (source << WIN_CMD_SRC_LSB) | other_shadow, 4'hF, 0);
     read_reg(win_ctrl_reg(pair), data, 0);
     expect_field("MOVE_BUSY while the save runs", (data >> 24) & 1, 1);
     read_reg(REG_WIN_CMD, data, 0);
@@ -274,8 +290,19 @@
     run(3 * FRAME_CYCLES);
     read_reg(win_ctrl_reg(pair), data, 0);
     expect_field("MOVE_BUSY after the save", (data >> 24) & 1, 0);
+    expect_field("shadow after the swap", (data >> WIN_SHADOW_LSB) & 7, victim);
+    read_reg(win_status_reg(pair), data, 0);
+    expect_field("MOVE_COUNT after the swap", data >> WIN_MOVE_COUNT_LSB, (moves + 1) & 'hFFFF);
     read_reg(REG_WIN_CMD, data, 0);
     expect_field("WIN_CMD.GO after the save", data >> 31, 0);
+
+    // the copy ends the other pair's move without a swap
+    read_reg(win_ctrl_reg(other), data, 0);
+    expect_field($sformatf("MOVE_BUSY of pair %0d after the copy", other), (data >> 24) & 1, 0);
+    expect_field($sformatf("shadow of pair %0d after the copy", other), (data >> WIN_SHADOW_LSB) & 7,
+                 other_shadow);
+    read_reg(win_lag_reg(other, other_shadow), data, 0);
+    expect_field($sformatf("lag of the copy on pair %0d", other), data, other_lags[source]);
     run(WIN_SETTLE_WAIT);
 
     // restore of the 10G bank: every role slot back at its saved lag
@@ -292,6 +319,15 @@
     end
     read_all_taps(1);
     run(400);
+
+    // The restore found no move in flight on the other pair, so its status
+    // still shows the copy alone. Only a manual placement or the placer enable
+    // sets MOVE_CANCEL.
+    read_reg(win_status_reg(other), data);
+    expect_field($sformatf("MOVE_COUNT of pair %0d after the copy", other),
+                 data >> WIN_MOVE_COUNT_LSB, other_moves);
+    expect_field($sformatf("MOVE_CANCEL of pair %0d after the copy", other),
+                 (data & WIN_MOVE_CANCEL) != 0, 0);
   endtask
 
   // ===========================================================================
@@ -423,6 +459,8 @@
     // hard reset in mid-save, STORE_STATUS read in the first cycle after it
     start_save();
     run(env.rng_test.range(4, 60));
+    if (!env.sb.model.store.saving)
+      env.sb.fail(env.cycle, "save at the hard reset", "running", "completed");
     env.hard_reset(env.rng_test.range(1, 6));
     first = new(1'b0, REG_STORE_STATUS, 0, 4'h0, 3'b000, 0);
     env.apb.push(first);
@@ -471,13 +509,50 @@
   // ===========================================================================
   // COEF_DATA during a save and a restore
   // ===========================================================================
+  // clock cycles left free ahead of a timed access
+  localparam int EDGE_MARGIN = 16;
+
+  // COEF_DATA read whose setup phase falls in clock cycle setup
+  task coef_read_at(int cls, int pair, int tap, longint setup, int expect_err, output int value);
+    apd_apb_txn access;
+    write_reg(REG_COEF_ADDR, coef_address(cls, pair, 0, tap), 4'hF, 0);
+    if (env.cycle >= setup)
+      env.sb.fail(env.cycle, "setup cycle of a timed COEF_DATA read", $sformatf("%0d", setup),
+                  $sformatf("%0d or later", env.cycle + 1));
+    while (env.cycle < setup - 1) tick();
+    access = new(1'b0, REG_COEF_DATA, 0, 4'h0, 3'b000, expect_err);
+    env.apb.push(access);
+    while (!access.done) tick();
+    if (access.access_cycle != setup + 1)
+      env.sb.fail(env.cycle, "access phase of a timed COEF_DATA read", $sformatf("%0d", setup + 1),
+                  $sformatf("%0d", access.access_cycle));
+    value = int'(access.rdata);
+  endtask
+
+  task wait_restore_start(output longint boundary);
+    longint start;
+    start = env.cycle;
+    while (!env.sb.model.store.restoring) begin
+      tick();
+      if (env.cycle - start > 2 * FRAME_CYCLES)
+        env.sb.fail(env.cycle, "start of the restore", "within two frames", "not started");
+    end
+    boundary = env.cycle - 1;
+  endtask
+
+  // Every cycle is enabled at 10G, so a save runs for 8T + 2 clock cycles and
+  // a restore for 8T from the clock after the start boundary. An access meets
+  // the transfer when it runs in the first cycle of the access phase.
   task test_save_coef();
     int unsigned data;
     int          held_value [NUM_PAIRS];
     int          value;
     int          tap;
+    int          frames;
+    longint      last;
     apd_apb_txn  command;
     apd_apb_txn  access;
+    frames = transfer_frames();
     setup_channel(20.0);
     wait_live();
     program_training();
@@ -491,23 +566,26 @@
       read_coef(CLASS_FFE, p, 0, tap, held_value[p], 0);
     end
 
-    // refused reads and writes of every class while the save has a frame left
+    // refused reads and writes of every class while the save runs
     start_save();
-    while (env.sb.model.store.saving && env.sb.model.store.save_frame < transfer_frames() - 2) begin
-      int cls;
-      cls = env.rng_test.range(0, 5);
+    last = env.cycle - 1 + 8 * frames + 2;
+    while (env.cycle + EDGE_MARGIN < last) begin
       if (env.rng_test.range(0, 1) == 0)
-        write_coef(CLASS_FFE, env.rng_test.range(0, NUM_PAIRS - 1), 0, tap, 12345, -1);
+        write_coef(CLASS_FFE, env.rng_test.range(0, NUM_PAIRS - 1), 0, tap, 12345, 1);
       else
-        read_coef(cls, env.rng_test.range(0, NUM_PAIRS - 1), 0, env.rng_test.range(0, 15), value, -1);
+        read_coef(env.rng_test.range(0, 5), env.rng_test.range(0, NUM_PAIRS - 1), 0,
+                  env.rng_test.range(0, 15), value, 1);
     end
+    if (env.sb.coef_checks < 8)
+      env.sb.fail(env.cycle, "COEF_DATA accesses during the save", "several", $sformatf("%0d", env.sb.coef_checks));
+
+    // an access whose access phase is the completion cycle is refused as well
+    coef_read_at(CLASS_FFE, 0, tap, last - 1, 1, value);
     wait_store_idle("save");
     for (int p = 0; p < NUM_PAIRS; p++) begin
       read_coef(CLASS_FFE, p, 0, tap, value, 0);
       expect_field($sformatf("FFE tap %0d of pair %0d after refused writes", tap, p), value, held_value[p]);
     end
-    if (env.sb.coef_checks < 8)
-      env.sb.fail(env.cycle, "COEF_DATA accesses during the save", "several", $sformatf("%0d", env.sb.coef_checks));
 
     // an access pending at the boundary that starts the restore ends with PSLVERR
     write_reg(REG_RETRAIN_CTRL, MODE_10G, 4'hF, 0);
@@ -527,9 +605,40 @@
     if (env.model_state != ST_RETRAIN)
       env.sb.fail(env.cycle, "state after the command", "6", $sformatf("%0d", env.model_state));
 
-    // refused while the restore runs, served after it
-    while (env.sb.model.store.restoring) read_coef(CLASS_DFE, 1, 0, 3, value, 1);
+    // refused while the restore runs, its last boundary cycle included, and served after it
+    last = env.state_entry[ST_RETRAIN] + 8 * frames;
+    while (env.cycle + EDGE_MARGIN < last) read_coef(CLASS_DFE, 1, 0, 3, value, 1);
+    coef_read_at(CLASS_DFE, 1, 3, last - 1, 1, value);
+    read_reg(REG_STORE_STATUS, data, 0);
+    expect_field("RESTORE_BUSY after the last boundary", (data & STORE_BUSY_RESTORE) != 0, 0);
     read_coef(CLASS_DFE, 1, 0, 3, value, 0);
+
+    // an access set up in the last boundary cycle of a restore begins after it and is served
+    write_reg(REG_CMD, CMD_GO | ST_RETRAIN, 4'hF, 0);
+    wait_restore_start(last);
+    last += 8 * frames;
+    coef_read_at(CLASS_DFE, 1, 3, last, 0, value);
+
+    // An access set up in the start boundary cycle of a save begins while the
+    // save runs and is refused. SAVE_GO is written from phase 0, so it is set
+    // from phase 3 and the save starts at the boundary four cycles later.
+    write_reg(REG_COEF_ADDR, coef_address(CLASS_DFE, 1, 0, 3), 4'hF, 0);
+    while (env.sb.model.phi() != 0) tick();
+    write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
+    last   = env.cycle + FRAME_CYCLES - 1 - env.sb.model.phi();
+    access = new(1'b0, REG_COEF_DATA, 0, 4'h0, 3'b000, 1);
+    while (env.cycle < last - 1) tick();
+    env.apb.push(access);
+    while (!access.done) tick();
+    if (access.access_cycle != last + 1 || !env.sb.model.store.saving)
+      env.sb.fail(env.cycle, "save start and access phase",
+                  $sformatf("cycles %0d and %0d", last, last + 1),
+                  $sformatf("save %0d, access phase %0d", env.sb.model.store.saving,
+                            access.access_cycle));
+
+    // and one set up in its completion cycle begins after it and is served
+    last += 8 * frames + 2;
+    coef_read_at(CLASS_DFE, 1, 3, last, 0, value);
     read_reg(REG_STORE_STATUS, data, 0);
     run(200);
   endtask

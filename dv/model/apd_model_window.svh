@@ -483,10 +483,12 @@ class apd_model_window;
       cmd_word[31] = 1'b0;
       if (op == int'(WIN_OP_COPY) && dst < WIN_ENGINES && src < WIN_ENGINES && dst == shadow[p]) begin
         place(p, dst, lag[p][src], src);
+        end_move(p, dst);
         return;
       end
       if (op == int'(WIN_OP_CLEAR) && dst < WIN_ENGINES) begin
         place(p, dst, lag[p][dst], WIN_FILL_CLEAR);
+        end_move(p, dst);
         return;
       end
       cmd_err[p] = 1;
@@ -508,6 +510,7 @@ class apd_model_window;
     for (int w = 0; w < WIN_ENGINES; w++)
       if (direct_pending[p][w]) begin
         place(p, w, direct_lag[p][w], WIN_FILL_CLEAR);
+        end_move(p, w);
         direct_pending[p][w] = 0;
         any                  = 1;
       end
@@ -519,6 +522,13 @@ class apd_model_window;
       victim[p]       = pending_victim[p];
       move_frames[p]  = 0;
     end
+  endfunction
+
+  // A copy, clear or direct placement of the shadow or the victim ends a move
+  // in flight without a swap. MOVE_CANCEL is left alone, because only a manual
+  // placement and the placer enable cancel a move.
+  function void end_move(input int p, input int w);
+    if (move_busy[p] && (w == shadow[p] || w == victim[p])) move_busy[p] = 0;
   endfunction
 
   // a move in flight or about to start ends without a swap

@@ -142,7 +142,7 @@ Failing tests in the list are reported by `make test` without failing it
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
 | retrain_10g_5g fails, so the fast-retrain corner case is not shown | bit-exact throughout, but the first symbol error falls during the save at 5G and after the jump through silent the data mode ends with most symbols wrong; the test passed in the save store's own tree before the timing unit, the canceller rounding change and the deskew-change rule were merged, and the cause is not found |
-| save_window and save_coef fail | save_window leaves the model by one LSB after a held WIN_CMD copy into the shadow, where the model keeps the shadow move in flight although the specification ends it (the model is the suspect); save_coef expects a wait state on a COEF_DATA access that the block completes at once at the end of a restore |
+| save_window and save_coef fail | save_window is bit-exact through the swap and the WIN_CMD copy held by a save and through the restore, but the block sets MOVE_CANCEL when the copy ends the other pair's shadow move, which the interface datasheet does not list; in save_coef the block refuses a COEF_DATA access set up in the last boundary cycle of a restore, which begins after the restore and is served by the specification, and with that read left out the test shows the same at the completion cycle of a save |
 | The save store's area and timing are not measured | the synthesis script and the area report name only the 64 x 256 macro, so the store's SRAM is not counted, and `make synth` was not run after the store was merged |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
