@@ -1271,6 +1271,18 @@ using the P and P_ref held in that cycle, before its step is added).
 Otherwise the counter rises by one. A dwell of 0 stops the walk and holds the counter
 at 0. The counter is cleared with P.
 
+Each move of the reference hands one code of phase from the interpolator to
+the cancellers, which relearn it at their tracking step. A walk faster than
+the tracking can follow leaves the cancellers behind the reference, and the
+residual then grows as for cancellers that have not moved over the same
+distance. A walk slower than a ramp of P leaves the interpolator away from
+its centre row, where it is least accurate near half a UI. TIM_WALK.DATA is
+therefore chosen from the tracking step of the echo and NEXT LMS, and a ramp
+of P is followed without loss only when it is slower than both the walk and
+the tracking. Note that the cancellers have no tap ahead of lag 0. Once the
+walk has taken P_ref far enough for part of the echo to arrive ahead of lag
+0 while k is 0, that part stays uncancelled.
+
 Split, Select and Interpolator
 ------------------------------
 

@@ -387,6 +387,10 @@ tim_wrap             master as tim_step with the reference walked one code per 8
                      phase count stepped up 160 codes, down 320 and up 160 with the partner's
                      delay held, crossing the code wrap both ways with origins -2 to 1, the
                      elastic buffer moving by at least two words, zero symbol errors
+tim_step_walk        tim_step with the reference walked at the reset dwells (16 and 256
+                     frames) and the steps to phase 63 paced one per 1,024 frames, so the
+                     reference stays on the phase count through 63 to 64 and 64 to 65,
+                     zero symbol errors
 tim_half             master at 100 m with the loop running from the equalizer state and the
                      reference walked (16 and 8 frames), the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
@@ -549,7 +553,7 @@ timing rules are in the functional specification, Timing Recovery.
 Case    Test
 ======  ======================================================================================
 S1      tim_half
-S2      tim_step
+S2      tim_step, tim_step_walk
 S4      retrain_10g_5g
 S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
@@ -673,5 +677,7 @@ Plusarg             Meaning
 +TIM_INVERT         TIM_CTRL.INVERT of the timing tests
 +FAR_OFFSET         far-end phase of tim_half at phase count zero, symbols
 +RAMP               codes of each ramp of tim_wrap
++RAMP_FRAMES        frames per step of the tim_step and tim_wrap ramps (0, no pause)
++WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step (0, walk stopped)
 +MEASURE_CYCLES     cycles of the echo-residual measurement of tim_half
 ==================  =================================================================

@@ -2495,10 +2495,87 @@ class apd_test;
   endtask
 
   // ===========================================================================
+  // Master: paced steps and the residual against the channel's echo
+  // ===========================================================================
+  // one step every given number of frames, or back to back with 0
+  task tim_ramp(int count, int direction, int frames);
+    for (int i = 0; i < count; i++) begin
+      longint start;
+      start = env.cycle;
+      tim_step_once(direction);
+      if (env.cycle - start < frames * FRAME_CYCLES) run(frames * FRAME_CYCLES - (env.cycle - start));
+    end
+  endtask
+
+  // Runs the given cycles and prints, per pair, the echo and NEXT residual
+  // of the bit-exact model below the channel's echo and NEXT. The figure
+  // only reports and never fails the test.
+  task tim_residual(string label, int cycles);
+    real    residual_power [NUM_PAIRS];
+    real    echo_power     [NUM_PAIRS];
+    longint count;
+    string  line;
+    foreach (residual_power[p]) begin
+      residual_power[p] = 0.0;
+      echo_power[p]     = 0.0;
+    end
+    count = 0;
+    repeat (cycles) begin
+      tick();
+      if (!env.out_strobe) continue;
+      for (int p = 0; p < NUM_PAIRS; p++)
+        for (int l = 0; l < LANES; l++) begin
+          int  n;
+          real echo;
+          real residual;
+          n        = 2 * (env.sb.model.cycle - 2) + l;
+          echo     = env.channel.echo_part[p][(n + env.time_at_e0) & (apd_channel::HIST - 1)] +
+                     env.afe.offset[p];
+          residual = echo - real'(env.sb.model.adc_hist[p][n & 255]) +
+                     real'(env.sb.model.residual[p][n & 255]) / 64.0;
+          residual_power[p] += residual * residual;
+          echo_power[p]     += echo * echo;
+        end
+      count++;
+    end
+    line = "";
+    for (int p = 0; p < NUM_PAIRS; p++)
+      line = {line, $sformatf(" %0.1f", (residual_power[p] > 0.0) ?
+                                        10.0 * $log10(echo_power[p] / residual_power[p]) : 99.0)};
+    $display("FIGURE tim residual %s over %0d output cycles, dB below the echo per pair:%s",
+             label, count, line);
+  endtask
+
+  // Echo power of the channel ahead of canceller lag 0 at the applied phase,
+  // which no canceller tap reaches while the lag origin is 0
+  task tim_precursor(string label);
+    string line;
+    line = "";
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real ahead;
+      real total;
+      ahead = 0.0;
+      total = 0.0;
+      for (int j = -1; j < env.channel.echo_taps; j++) begin
+        real value;
+        value = env.channel.echo_at(p, env.afe.phase_codes, j);
+        total += value * value;
+        if (j < 0) ahead += value * value;
+      end
+      line = {line, $sformatf(" %0.1f", (ahead > 0.0) ? 10.0 * $log10(total / ahead) : 99.0)};
+    end
+    $display("FIGURE tim echo ahead of lag 0 %s, dB below the echo per pair:%s", label, line);
+  endtask
+
+  // ===========================================================================
   // Master: one-code steps at an ordinary fraction and at the half-UI point
   // ===========================================================================
+  // WALK_TRAIN and WALK_DATA run the walk (0 stops it), RAMP_FRAMES paces
+  // the ramp to phase 63
   task test_tim_step();
-    tim_setup(1'b1, 1'b1, 1'b1, 0, 0);
+    int ramp_frames;
+    ramp_frames = plusarg_int("RAMP_FRAMES", 0);
+    tim_setup(1'b1, 1'b1, 1'b1, plusarg_int("WALK_TRAIN", 0), plusarg_int("WALK_DATA", 0));
     tim_train(plusarg_real("LENGTH", 30.0));
     tim_report("data mode");
 
@@ -2514,17 +2591,19 @@ class apd_test;
 
     // the partner's delay follows the code up to phase 63
     env.afe.hold_far = 1'b1;
-    for (int i = 1; i < 63; i++) tim_step_once(1);
+    tim_ramp(62, 1, ramp_frames);
     env.afe.hold_far = 1'b0;
-    run(TIM_SETTLE_CYCLES);
+    tim_precursor("at phase 63");
+    tim_residual("at phase 63, first 200", 200);
+    tim_residual("at phase 63, rest", TIM_SETTLE_CYCLES - 200);
     tim_report("phase 63");
 
     // 63 to 64 moves the origin, 64 to 65 the fraction, then jitter
     tim_step_once(1);
-    run(TIM_SETTLE_CYCLES);
+    tim_residual("at phase 64", TIM_SETTLE_CYCLES);
     tim_report("phase 64");
     tim_step_once(1);
-    run(TIM_SETTLE_CYCLES);
+    tim_residual("at phase 65", TIM_SETTLE_CYCLES);
     tim_report("phase 65");
     for (int i = 0; i < 16; i++) begin
       tim_step_once(-1);
@@ -2540,24 +2619,27 @@ class apd_test;
   // ===========================================================================
   // Master: phase ramp across PI wraps in both directions
   // ===========================================================================
+  // RAMP_FRAMES paces the ramp, 0 steps back to back
   task test_tim_wrap();
     int ramp;
-    ramp = plusarg_int("RAMP", 160);
+    int ramp_frames;
+    ramp        = plusarg_int("RAMP", 160);
+    ramp_frames = plusarg_int("RAMP_FRAMES", 0);
     tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
     tim_train(plusarg_real("LENGTH", 30.0));
     tim_report("data mode");
 
     // the partner's delay follows, so only the echo path moves
     env.afe.hold_far = 1'b1;
-    for (int i = 0; i < ramp; i++) tim_step_once(1);
+    tim_ramp(ramp, 1, ramp_frames);
     tim_report("ramp up");
-    run(TIM_SETTLE_CYCLES);
-    for (int i = 0; i < 2 * ramp; i++) tim_step_once(-1);
+    tim_residual("after the ramp up", TIM_SETTLE_CYCLES);
+    tim_ramp(2 * ramp, -1, ramp_frames);
     tim_report("ramp down");
-    run(TIM_SETTLE_CYCLES);
-    for (int i = 0; i < ramp; i++) tim_step_once(1);
+    tim_residual("after the ramp down", TIM_SETTLE_CYCLES);
+    tim_ramp(ramp, 1, ramp_frames);
     tim_report("back");
-    run(4 * TIM_SETTLE_CYCLES);
+    tim_residual("at the end", 4 * TIM_SETTLE_CYCLES);
     tim_report("end");
     if (env.afe.elastic_high - env.afe.elastic_low < 2)
       env.sb.fail(env.cycle, "elastic buffer fill range over the ramp", "two wraps", "fewer");

@@ -138,7 +138,7 @@ Failing tests in the list are reported by `make test` without failing it
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
 | The slave timing loop does not lock (tim_slave_fast, tim_slave_slow, tim_slave_5g, tim_slave_2g5) | bit-exact, but with the reset loop shifts the integrator reaches about a sixth of what 100 ppm needs, and at -100 ppm it moves with the wrong sign, so the far end slips by 3 to 4 symbols before data mode. The loop gains and the sign of the detector against the testbench AFE are not tuned, and the FFE adapts against the loop in training |
-| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps, but the reference walk lags the phase count (by up to 140 codes in tim_wrap), so the interpolator works near half a UI, where an 8-tap interpolator leaves the echo only about 13 dB down, and 16 and 340 symbol errors follow. tim_half settles only 4 codes from the training phase, so the half-UI case of the design review is not reached there |
+| Master phase steps leave symbol errors (tim_step, tim_wrap, tim_step_walk) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk makes 2 errors in 4.2 million symbols. tim_half settles only 4 codes from the training phase, so the half-UI case is not reached there |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
 | retrain_10g_5g fails, so the fast-retrain corner case is not shown | bit-exact throughout, but the first symbol error falls during the save at 5G and after the jump through silent the data mode ends with most symbols wrong; the test passed in the save store's own tree before the timing unit, the canceller rounding change and the deskew-change rule were merged, and the cause is not found |
