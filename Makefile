@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths synth mutants clean
+.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth mutants clean
 
 all: lint elab test
 
@@ -97,6 +97,26 @@ widths:
 	  -o Vtb > $(BUILD)/widths/build.log 2>&1 || (tail -40 $(BUILD)/widths/build.log; exit 1)
 	$(BUILD)/widths/Vtb $(RUNFLAGS) | tee $(BUILD)/widths/run.log
 	@grep -q '^PASS' $(BUILD)/widths/run.log
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at small sizes, one line per proof
+# -----------------------------------------------------------------------------
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc
+FORMAL_JOBS  ?= 2
+
+formal:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found"; exit 1; }; done
+	@mkdir -p $(BUILD)/formal
+	@ls dv/formal/*/*.sby | xargs -P $(FORMAL_JOBS) -I {} sh -c ' \
+	  name=$$(basename {} .sby); work=$(abspath $(BUILD))/formal/$$name; start=$$(date +%s); \
+	  rm -rf $$work; (cd $$(dirname {}) && timeout 600 sby -f -d $$work $$name.sby > /dev/null 2>&1); \
+	  printf "%-18s %-6s %-6s %-6s %4d s\n" $$name $$(sed -n "s/^mode *//p" {}) \
+	    $$(sed -n "s/^depth *//p" {} | grep . || echo -) $$(cut -d" " -f1 $$work/status 2>/dev/null || echo ERROR) \
+	    $$(( $$(date +%s) - start ))'
+	@for file in dv/formal/*/*.sby; do \
+	  grep -q '^PASS' $(BUILD)/formal/$$(basename $$file .sby)/status 2>/dev/null || \
+	  { echo "formal: $$file did not pass"; exit 1; }; done
 
 # -----------------------------------------------------------------------------
 # Synthesis on ASAP7 (outside CI)

@@ -640,6 +640,92 @@ Real-valued timing       the real-valued model keeps the timing registers in a b
                          sums real detector terms and takes TIM_STEP requests the same way
 =======================  ==========================================================================
 
+Formal Proofs
+=============
+
+The formal proofs run SymbiYosys on the coefficient access channel, the save
+store and the register file at reduced sizes. Each proof has a harness in
+dv/formal that instantiates the modules, constrains their inputs to what the
+rest of the block can present, and states the properties as immediate
+assertions. The formal flow takes no concurrent assertion, so the modules are
+read with their own assertions ignored. Each property is also written as a
+concurrent assertion at the end of its module, where Verilator checks it in
+the unit and top-level tests.
+
+The harnesses leave the symbol enable free, so every cadence and mode change
+is covered, and they derive the frame phase, the datapath reset and the run
+flag from it as the cadence unit does. Lane coefficients, SRAM read data and
+status inputs are free in every cycle. The SRAM wrapper is replaced by one
+without contents. The register file sees an APB4 master that holds an access
+until PREADY, and its COEF_DATA requests go to the access channel. The save
+store harness writes only STORE_CMD and STORE_STATUS. The assumptions on the
+access request describe the register file, which the two register file
+proofs include, and those on the restore start restate concurrent assertions
+of the save store.
+
+Every proof is unbounded (PDR of ABC), so no depth applies. The proofs, what
+each leaves out, and the times measured by ``make formal`` with two proofs at
+a time are listed below.
+
+=================  ======================  ==================================================  =====  ===================================  ====
+Proof              Modules, size           Property                                            Mode   Left out                             s
+=================  ======================  ==================================================  =====  ===================================  ====
+access_progress    apd_lms_access,         An accepted access is answered exactly once, in     prove  the bound for window taps, whose     8
+                   ECHO_TAPS 32,           the clock after the second enabled cycle after E,          slot follows the window schedule
+                   NEXT_TAPS 16            where E is the first enabled cycle at least two
+                                           clocks after the request in which the tap's lane
+                                           reads it. An address outside the built taps ends
+                                           in the next clock with an error. The answer comes
+                                           at the latest after the eleventh enabled cycle
+                                           that follows the accepting clock.
+access_write       apd_lms_access          A write strobes exactly one lane, the addressed     prove  the lane's own write in E + 2        41
+                                           one, in one enabled cycle (E + 1), with the value
+                                           saturated to the tap's stored width. A read or a
+                                           refused access strobes no lane.
+access_read        apd_lms_access          A read returns the value the addressed lane read    prove  the lanes                            51
+                                           in E, taken in E for window and FEXT lanes and
+                                           from the lane's read register in E + 1 otherwise.
+save_store         apd_save_store,         A save captures its words in group and phase        prove  the header words, the SRAM           4
+                   apd_regs_save,          order, one per enabled cycle. A bank's valid bit           contents, and the sequencer's check
+                   ECHO_TAPS 16,           sets only after all 112 words of a save into that          of an empty bank before a restore
+                   NEXT_TAPS 16            bank were captured with no reset between, and it
+                                           clears in the clock after a save into it starts.
+                                           A reset during a save sets SAVE_ABORT. A save
+                                           starts only at a frame boundary of a running
+                                           block, with no access pending and no transfer
+                                           running or starting. During a reset or the flush
+                                           nothing is captured or restored.
+regfile_response   apd_regfile,            Every access except COEF_DATA completes without     prove  the bound for window taps, and the   9
+                   apd_lms_access,         a wait state. A COEF_DATA access completes at the          read data of the registers
+                   ECHO_TAPS 32,           latest after the twelfth enabled cycle counted
+                   NEXT_TAPS 16            from its first access clock. PSLVERR is set
+                                           exactly for an unmapped or misaligned address, a
+                                           write to a read-only register and the COEF_DATA
+                                           cases of the interface datasheet.
+regfile_no_effect  apd_regfile,            A write that ends with PSLVERR changes no           prove  status bits set by hardware, and     13
+                   apd_lms_access          configuration register and raises no request               PI_CODE, DESKEW and LANE_MAP in a
+                                           (CMD.GO, SCHED_CTRL.ARMED, SAVE_GO, TIM_STEP,              clock in which the monitor or a
+                                           WIN_CMD.GO or a manual placement).                         restore loads them
+=================  ======================  ==================================================  =====  ===================================  ====
+
+The times in the table are from a run of 64 s with FORMAL_JOBS = 2, its
+default, and a later run took 32 s. While other builds loaded the machine,
+the target took up to 3 min 21 s. A proof that fails, is undecided or runs
+past 600 s fails the target, as does a missing tool (sby, yosys,
+yosys-smtbmc or yosys-abc).
+
+The concurrent assertions that restate the proofs are listed below.
+
+==============  ===================================================================
+Module          Assertions
+==============  ===================================================================
+apd_lms_access  a_acc_progress, a_acc_write_once, a_acc_write_made, a_acc_read_data
+apd_save_store  a_save_word_order, a_save_done_full, a_save_start_free,
+                a_ram_idle_stopped
+apd_regs_save   a_valid_set_by_save, a_valid_clear_at_start, a_save_abort_recorded
+apd_regfile     a_no_wait_state, a_error_cases, a_coef_refused, a_error_no_write
+==============  ===================================================================
+
 Running
 =======
 

@@ -476,4 +476,64 @@ module apd_lms_access #(
 
   a_idle_without_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_run |=> state_r == ACC_IDLE);
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Access progress, single write and read data
+  // ---------------------------------------------------------------------------
+  // An access is answered in the clock after the eleventh enabled cycle after
+  // its accepting clock at the latest. Window taps are left out, because their
+  // slot follows the window schedule.
+  localparam int ACC_BOUND = 11;
+
+  logic      [3:0] acc_wait_r;
+  logic            acc_wrote_r;
+  logic            acc_late_read;
+  lms_coef_t       acc_lane_coef;
+  lms_coef_t       acc_read_ref_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || accept) begin
+      acc_wait_r  <= '0;
+      acc_wrote_r <= 1'b0;
+    end else begin
+      if (i_en && acc_wait_r != '1) acc_wait_r <= acc_wait_r + 4'd1;
+      if (i_en && wr_hit) acc_wrote_r <= 1'b1;
+    end
+  end
+
+  // window and FEXT lanes are read in E, the others from their read registers in E + 1
+  assign acc_late_read = !(cls_r inside {3'(CLASS_WINDOW), 3'(CLASS_FEXT)});
+
+  always_comb begin
+    unique case (cls_r)
+      3'(CLASS_ECHO):   acc_lane_coef = i_echo_coef[pair_r][ECHO_BLOCK_W'(block_r)][par_r];
+      3'(CLASS_NEXT):   acc_lane_coef = i_next_coef[next_path][NEXT_BLOCK_W'(block_r)][par_r];
+      3'(CLASS_FFE):    acc_lane_coef = i_ffe_coef[pair_r][block_r[0]][par_r];
+      3'(CLASS_DFE):    acc_lane_coef = i_dfe_coef[pair_r][par_r];
+      3'(CLASS_WINDOW): acc_lane_coef = i_win_coef[pair_r][engine_r][block_r[0]][par_r];
+      default:          acc_lane_coef = i_fext_coef[pair_r][path_r][par_r];
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ACC_SEEK && i_en && slot_hit && !acc_late_read) acc_read_ref_r <= acc_lane_coef;
+    if (state_r == ACC_SLOT1 && i_en && acc_late_read) acc_read_ref_r <= acc_lane_coef;
+  end
+
+  a_acc_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r != ACC_IDLE && cls_r != 3'(CLASS_WINDOW) |-> acc_wait_r < 4'(ACC_BOUND));
+
+  a_acc_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && wr_hit |-> !acc_wrote_r);
+
+  a_acc_write_made :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ACC_SLOT2 && i_en && we_r && i_run |-> acc_wrote_r);
+
+  a_acc_read_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_acc_done && !o_acc_err && !we_r |-> o_acc_rdata == acc_read_ref_r);
+`endif
 endmodule

@@ -903,6 +903,22 @@ module apd_regfile
 
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state <= ST_RETRAIN);
+
+  // response of an access
+  a_no_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && !is_coef_data |-> o_pready);
+
+  a_error_cases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && !is_coef_data |-> o_pslverr == (!mapped || (i_pwrite && read_only)));
+
+  a_coef_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && is_coef_data && coef_reject |=> !o_acc_req);
+
+  a_error_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && o_pready && o_pslverr |-> !write_fire);
 `endif
 
 endmodule

@@ -215,6 +215,21 @@ module apd_regs_save
 
   a_one_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_save_busy && i_restore_busy));
+
+  // a bank turns valid only as its own save completes, and turns invalid as a
+  // save into it starts
+  a_valid_set_by_save :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |(valid_nxt & ~valid_r) |->
+    i_save_done && (valid_nxt & ~valid_r) == STORE_BANKS'(1) << save_bank_r);
+
+  a_valid_clear_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_save_start |=> !valid_r[$past(
+      i_save_bank
+  )]);
+
+  a_save_abort_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_save_abort |=> save_abort_r);
 `endif
 
 endmodule

@@ -368,4 +368,34 @@ module apd_save_store
 
   a_save_bank_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) save_busy_r |-> int'(bank_r) < STORE_BANKS);
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Word order of a save and ownership of the SRAM
+  // ---------------------------------------------------------------------------
+  localparam int SAVE_WORDS = GROUPS * FRAME_CYCLES;
+
+  logic [STORE_GROUP_W+PHASE_W-1:0] save_words_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || save_start) save_words_r <= '0;
+    else if (o_save_capture) save_words_r <= save_words_r + 1'b1;
+  end
+
+  a_save_word_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_save_capture |-> {o_save_group, i_phi} == save_words_r);
+
+  a_save_done_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      save_done |-> int'(save_words_r) == SAVE_WORDS);
+
+  a_save_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      save_start |-> !i_acc_pending && !i_restore_start && !restore_busy_r && !save_busy_r);
+
+  a_ram_idle_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_run |-> !ram_access && !save_start && !o_save_capture);
+`endif
 endmodule
