@@ -136,9 +136,8 @@ The findings of the first review are listed below.
      - access part: window_meet (swap due while a window COEF_DATA access is
        pending) and unit_win; save part: save_window (swap and copy held by
        a save, the copy ending the move of its pair, then a restore by role)
-     - access part built and window_meet passes; save_window is bit-exact on
-       seeds 51 and 1 to 8 and a known failure on MOVE_CANCEL after the copy
-       (README)
+     - built; window_meet, unit_win and save_window pass (save_window also
+       on seeds 1 to 8)
    * - R12
      - moderate
      - A clip burst on one pair corrupts the others' FEXT

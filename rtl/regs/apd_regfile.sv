@@ -400,6 +400,7 @@ module apd_regfile
   // ===========================================================================
   logic                   setup;
   logic                   access;
+  logic                   xfer_busy;
   logic                   coef_reject;
   logic                   acc_abort;
   logic                   write_fire;
@@ -415,11 +416,12 @@ module apd_regfile
   assign setup = i_psel & ~i_penable;
   assign access = i_psel & i_penable;
 
-  // classes 6 and 7 are not defined, so they are refused here without a
-  // request to the engine
-  assign coef_reject = soft_rst_r | ~i_run | i_save_busy | i_restore_busy |
-                       (coef_addr_r.cls > CLASS_FEXT);
-  assign acc_abort = soft_rst_r | ~i_run | i_save_busy | i_restore_busy;
+  // Classes 6 and 7 are not defined, so they are refused here without a
+  // request to the engine. A save or restore is judged in the first cycle of
+  // the access phase, so an access set up as a transfer ends is served.
+  assign xfer_busy = i_save_busy | i_restore_busy;
+  assign coef_reject = soft_rst_r | ~i_run | (coef_addr_r.cls > CLASS_FEXT);
+  assign acc_abort = soft_rst_r | ~i_run | xfer_busy;
 
   // read data and the error response are decoded in the setup phase
   always_comb begin
@@ -447,10 +449,10 @@ module apd_regfile
 
   assign o_pready   = ~acc_req_r | i_acc_done | acc_abort;
   assign o_pslverr  = acc_req_r ? (acc_abort | i_acc_err) : pslverr_r;
-  assign o_prdata   = acc_req_r ? APB_DATA_W'(i_acc_rdata) : prdata_r;
+  assign o_prdata   = o_acc_req ? APB_DATA_W'(i_acc_rdata) : prdata_r;
 
   // the write data is held by the APB protocol for the whole access phase
-  assign o_acc_req  = acc_req_r;
+  assign o_acc_req  = acc_req_r & ~xfer_busy;
   assign o_acc_addr = coef_addr_r;
   assign o_acc_we   = i_pwrite;
 
@@ -883,7 +885,7 @@ module apd_regfile
   // coefficient access channel
   a_acc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_acc_req && !i_acc_done && !acc_abort |=> o_acc_req);
+    o_acc_req && !i_acc_done && !acc_abort |=> o_acc_req || acc_abort);
 
   a_acc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

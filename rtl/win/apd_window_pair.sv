@@ -228,7 +228,8 @@ module apd_window_pair
   assign o_place_taken = take_place;
   assign o_move_taken = take_move;
   assign o_move_done = take_swap;
-  assign o_move_cancelled = cancel;
+  // a copy, clear or placer placement ends a move without the status bit
+  assign o_move_cancelled = busy_r && (i_move_cancel || manual_any);
   assign o_shadow = shadow_r;
   assign o_victim = victim_r;
   assign o_settling = settling;

@@ -429,11 +429,12 @@ module apd_formal_regfile
   assign store_busy = i_save_busy || i_restore_busy;
   assign abort      = soft_rst || !run_r || store_busy;
 
-  // a COEF_DATA access is refused at setup, stopped while it waits, or ends
-  // with the engine's answer to the address
+  // A COEF_DATA access is refused at setup, stopped while it waits, or ends
+  // with the engine's answer to the address. A save or restore refuses it
+  // from the first clock of the access phase on.
   always_ff @(posedge i_clk) begin
     if (setup) begin
-      coef_ok_r  <= !(soft_rst || !run_r || store_busy || acc_addr.cls > CLASS_FEXT);
+      coef_ok_r  <= !(soft_rst || !run_r || acc_addr.cls > CLASS_FEXT);
       en_count_r <= '0;
     end else begin
       if (i_en && en_count_r != '1) en_count_r <= en_count_r + 4'd1;

@@ -474,8 +474,9 @@ module tb;
     if (place_taken !== t_place) fail($sformatf("place taken %b, model %b", place_taken, t_place));
     if (move_taken !== t_move) fail($sformatf("move taken %b, model %b", move_taken, t_move));
     if (move_done !== t_swap) fail($sformatf("move done %b, model %b", move_done, t_swap));
-    if (move_cancelled !== cancel)
-      fail($sformatf("move cancelled %b, model %b", move_cancelled, cancel));
+    // only the enable and a manual placement report the end of a move
+    if (move_cancelled !== (m_busy && (move_cancel || manual_any)))
+      fail($sformatf("move cancelled %b, model %b", move_cancelled, m_busy && (move_cancel || manual_any)));
     if (int'(shadow) != m_shadow || int'(victim) != m_victim || move_busy !== m_busy)
       fail($sformatf(
            "shadow %0d victim %0d busy %b, model %0d %0d %b",

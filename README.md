@@ -143,7 +143,6 @@ Failing tests in the list are reported by `make test` without failing it
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
-| save_window and save_coef fail | save_window is bit-exact through the swap and the WIN_CMD copy held by a save and through the restore, but the block sets MOVE_CANCEL when the copy ends the other pair's shadow move, which the interface datasheet does not list; in save_coef the block refuses a COEF_DATA access set up in the last boundary cycle of a restore, which begins after the restore and is served by the specification, and with that read left out the test shows the same at the completion cycle of a save |
 | The save store's area and timing are not measured | the synthesis script and the area report name only the 64 x 256 macro, so the store's SRAM is not counted, and `make synth` was not run after the store was merged |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
