@@ -163,7 +163,7 @@ Offset  Name            Access  Fields (reset value)
 0x344   MARGINp         RO      11:0 SNR margin of pair p in 1/8 dB, sign-extended,
                                 at 0x344 + 8 p
 0x380   TIM_CTRL        RW      0 ENABLE (0), 1 FREEZE (0), 2 INVERT (0), 7:4 PAIRS (0xF),
-                                12:8 KP (6), 20:16 KI (16)
+                                12:8 KP (2), 20:16 KI (10)
 0x384   TIM_WALK        RW      15:0 TRAIN frames (16), 31:16 DATA frames (256)
 0x388   TIM_STEP        RW      0 UP (0), 1 DOWN (0), reads the pending request, clears
                                 when taken

@@ -1199,6 +1199,21 @@ sum of the 8 terms (19 bits) and the frame sum is
 over the tentative cycles with phi = 0 to 7. Enabled cycles before E = 0
 add nothing.
 
+S_F falls as the code rises. A later sampling instant raises the precursor
+seen by e_q[n - 1] D[n], so with TIM_CTRL.INVERT clear the loop steps the
+code down, towards an earlier sampling instant. With the FFE and DFE held,
+the slope near lock was measured on a 30 m channel as follows.
+
+=========  =====================  ==================
+State      Slope of S_F per code  Linear range
+=========  =====================  ==================
+Training   about -2,600           beyond +-16 codes
+Data       about -3,500           +-5 codes
+=========  =====================  ==================
+
+In data mode the quantized error saturates at 2 units beyond about 5 codes,
+so the slope falls there and turns over near 6 codes.
+
 Loop Filter and Code Update
 ---------------------------
 
@@ -1211,10 +1226,13 @@ DFE-export or data, and the block is not in reset or flush. With
 S' = S_F, or -S_F when TIM_CTRL.INVERT is set, the integrator I (24 bits,
 LSB 2^-16 code per frame) and the proportional term are
 
-   I  <- sat24( I + (S' >>> KI) )     end of 8F + 10, slave only
+   I  <- sat24( I + ((g S') >>> KI) )     end of 8F + 10, slave only
    Pp  = S' >>> KP
 
-The integrator holds on the master and whenever the loop does not run. In
+with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
+data state, taken from the state held in cycle 8F + 10. The product g S' and
+the sum are exact before the saturation. The integrator holds on the master
+and whenever the loop does not run. In
 cycle 8F + 11 the phase accumulator sum
 
    T = A + Pp + I      (I taken as 0 on the master)
@@ -1249,6 +1267,36 @@ the loop disabled and no manual step, o_pi_code therefore equals PI_CODE. A
 PI_CODE write is meant for the start-up phase. On the master in the
 equalizer state and later it moves the ADC phase without moving the replica,
 and the cancellers must relearn the change, so TIM_STEP is used there.
+
+The gear and the reset shifts (KP 2, KI 10) serve the slave, which must pull
+in the partner's frequency offset from cold start. An offset of 100 ppm moves
+the partner's phase by 0.205 codes per frame, which the integrator cancels at
+I = 13,422. In the equalizer state the FFE adapts at its training step and
+takes up any phase drift that the loop leaves. Its taps then walk away from
+the main tap and the detector loses its slope, so the offset must be
+acquired early in the equalizer dwell. The gear multiplies the integral gain
+by 8 for this. Holding the centre of the FFE while the loop acquires would also
+keep the slope, but the gear was chosen because it leaves the equalizer
+training of Section 10 the same on the master and the slave. The data state
+runs the narrower loop, because the data-mode detector is linear over +-5
+codes only. With the slopes of the detector table, the loop has the
+following natural frequency and damping.
+
+=========  ============  =====================  =======
+State      Gear g        Natural frequency      Damping
+=========  ============  =====================  =======
+Training   8             0.0176 rad per frame   0.28
+Data       1             0.0072 rad per frame   0.92
+=========  ============  =====================  =======
+
+The training loop is underdamped so that it settles within about 800 frames
+(4 / (damping x natural frequency)), well inside an equalizer dwell of 2,500
+frames.
+
+The master runs the proportional path alone and is programmed with KP 6.
+At KP 2 a master on a 100 m channel moved its code by 30 codes during
+training (4 codes at KP 6) and then made symbol errors in the data state.
+The cause of that was not analysed.
 
 Phase Count and Reference
 -------------------------

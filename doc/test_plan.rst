@@ -669,7 +669,7 @@ Plusarg             Meaning
 +PROBE_SWAP         window_move reads WIN_CTRL of the pair across the swap
 +FEXT_DWELL         FEXT_CTRL written by window_move before training
 +PPM                partner frequency offset of the slave tests, parts per million
-+TIM_KP, +TIM_KI    loop shifts of the timing tests (6 and 16, the reset values)
++TIM_KP, +TIM_KI    loop shifts of the timing tests (6 and 16 on the master, the reset values on the slave)
 +TIM_INVERT         TIM_CTRL.INVERT of the timing tests
 +FAR_OFFSET         far-end phase of tim_half at phase count zero, symbols
 +RAMP               codes of each ramp of tim_wrap

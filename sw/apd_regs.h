@@ -350,8 +350,9 @@
 /* =============================================================================
  * Timing recovery
  * ============================================================================= */
+/* loop shifts reset to the slave's values, KP 2 and KI 10 */
 #define APD_TIM_CTRL_OFFSET                   0x380u
-#define APD_TIM_CTRL_RESET                    0x001006F0u
+#define APD_TIM_CTRL_RESET                    0x000A02F0u
 #define APD_TIM_CTRL_ENABLE_SHIFT             0u
 #define APD_TIM_CTRL_ENABLE_MASK              0x00000001u
 #define APD_TIM_CTRL_FREEZE_SHIFT             1u

@@ -2422,8 +2422,11 @@ class apd_test;
   // ===========================================================================
   // Timing recovery
   // ===========================================================================
+  // master tests program their own shifts, the slave test the reset ones
   localparam int TIM_KP_DEFAULT     = 6;
   localparam int TIM_KI_DEFAULT     = 16;
+  localparam int TIM_KP_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KP_LSB) & 'h1F;
+  localparam int TIM_KI_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KI_LSB) & 'h1F;
   localparam int TIM_WALK_TRAIN     = 16;
   localparam int TIM_WALK_DATA      = 8;
   localparam int TIM_STEP_LIMIT     = 64;
@@ -2435,16 +2438,18 @@ class apd_test;
     return plusarg_int("MODE", 0);
   endfunction
 
-  function int unsigned tim_ctrl_word(bit enable, bit freeze);
+  function int unsigned tim_ctrl_word(bit enable, bit freeze, int kp = TIM_KP_DEFAULT,
+                                      int ki = TIM_KI_DEFAULT);
     return (enable ? TIM_ENABLE : 0) | (freeze ? TIM_FREEZE : 0) |
            (plusarg_int("TIM_INVERT", 0) ? TIM_INVERT : 0) | TIM_PAIRS_ALL |
-           (plusarg_int("TIM_KP", TIM_KP_DEFAULT) << TIM_KP_LSB) |
-           (plusarg_int("TIM_KI", TIM_KI_DEFAULT) << TIM_KI_LSB);
+           (plusarg_int("TIM_KP", kp) << TIM_KP_LSB) |
+           (plusarg_int("TIM_KI", ki) << TIM_KI_LSB);
   endfunction
 
-  task tim_setup(bit master, bit enable, bit freeze, int walk_train, int walk_data);
+  task tim_setup(bit master, bit enable, bit freeze, int walk_train, int walk_data,
+                 int kp = TIM_KP_DEFAULT, int ki = TIM_KI_DEFAULT);
     write_reg(REG_CTRL, (master ? CTRL_MASTER : 0) | (mode_plusarg() << CTRL_MODE_LSB), 4'hF, 0);
-    write_reg(REG_TIM_CTRL, tim_ctrl_word(enable, freeze), 4'hF, 0);
+    write_reg(REG_TIM_CTRL, tim_ctrl_word(enable, freeze, kp, ki), 4'hF, 0);
     write_reg(REG_TIM_WALK, (walk_data << 16) | walk_train, 4'hF, 0);
   endtask
 
@@ -2625,10 +2630,72 @@ class apd_test;
   // ===========================================================================
   // Slave: partner frequency offset, lock from cold start
   // ===========================================================================
+  // mean frame sum of the model over a number of frames
+  task tim_mean_sum(int frames, output real mean);
+    mean = 0.0;
+    repeat (frames) begin
+      run(FRAME_CYCLES << mode_plusarg());
+      mean += real'(env.sb.model.tim.frame_sum);
+    end
+    mean /= real'(frames);
+  endtask
+
+  // detector slope: frame sum against manual code offsets, equalizer held
+  task tim_gain_sweep(string label, int span, int frames);
+    real mean;
+    real low;
+    real high;
+    real centre_low;
+    real centre_high;
+    for (int i = 0; i < span; i++) tim_step_once(-1);
+    tim_mean_sum(frames, low);
+    $display("GAIN %s offset %0d sum %0.0f", label, -span, low);
+    for (int offset = -span + 1; offset <= span; offset++) begin
+      tim_step_once(1);
+      tim_mean_sum(frames, mean);
+      $display("GAIN %s offset %0d sum %0.0f", label, offset, mean);
+      if (offset == -2) centre_low = mean;
+      if (offset == 2) centre_high = mean;
+      if (offset == span) high = mean;
+    end
+    for (int i = 0; i < span; i++) tim_step_once(-1);
+    $display("FIGURE tim_slave %s detector slope %0.1f per code over +-2 codes, %0.1f over +-%0d codes",
+             label, (centre_high - centre_low) / 4.0, (high - low) / real'(2 * span), span);
+  endtask
+
+  // The DFE-export state freezes the DFE, and a step shift of 31 holds the
+  // FFE, so only the code moves the frame sum.
+  task test_tim_gain();
+    env.afe.partner_ppm = 0.0;
+    tim_setup(1'b0, 1'b0, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    setup_channel(plusarg_real("LENGTH", 30.0));
+    wait_live();
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * (1 << mode_plusarg()));
+    write_reg(REG_STEP + 4 * CLASS_FFE, step_word(31, 31), 4'hF, 0);
+    tim_gain_sweep("training", plusarg_int("GAIN_SPAN", 16), plusarg_int("GAIN_FRAMES", 64));
+    write_reg(REG_STEP + 4 * CLASS_FFE, step_word(MU_FFE_TRAIN, MU_FFE_TRACK), 4'hF, 0);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
+    run(TIM_SETTLE_CYCLES);
+    write_reg(REG_STEP + 4 * CLASS_FFE, step_word(31, 31), 4'hF, 0);
+    tim_gain_sweep("data", plusarg_int("GAIN_SPAN", 16), plusarg_int("GAIN_FRAMES", 64));
+  endtask
+
   task test_tim_slave();
     int unsigned integ;
+    // +TIM_GAIN=1 measures the detector slope instead
+    if (plusarg_int("TIM_GAIN", 0)) begin
+      test_tim_gain();
+      return;
+    end
     env.afe.partner_ppm = plusarg_real("PPM", 100.0);
-    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
+
+    // loop shifts at their reset values unless a plusarg names them
+    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA, TIM_KP_RESET, TIM_KI_RESET);
     tim_train(plusarg_real("LENGTH", 30.0));
     tim_report("data mode");
     run(plusarg_int("DATA_CYCLES", DATA_CYCLES));

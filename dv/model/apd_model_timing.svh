@@ -12,7 +12,7 @@ localparam int unsigned REG_ADDR_TIM_INTEG  = 'h398;
 localparam int unsigned REG_ADDR_TIM_STATUS = 'h39C;
 
 localparam int unsigned TIM_CTRL_MASK       = 32'h001F_1FF7;
-localparam int unsigned TIM_CTRL_RESET      = 32'h0010_06F0;
+localparam int unsigned TIM_CTRL_RESET      = 32'h000A_02F0;
 localparam int unsigned TIM_WALK_RESET      = 32'h0100_0010;
 
 localparam int TIM_CODES       = 128;
@@ -262,7 +262,7 @@ class apd_model_timing;
       signed_sum  = invert_bit() ? -frame_sum : frame_sum;
       proportional = longint'(signed_sum) >>> kp();
       if (run_held && !master_held)
-        integrator = int'(sat_signed(longint'(integrator) + (longint'(signed_sum) >>> ki()),
+        integrator = int'(sat_signed(longint'(integrator) + ((longint'(signed_sum) * ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1)) >>> ki()),
                                      TIM_INTEG_W));
     end else if (phi == 3) begin
       total = longint'(accumulator) + proportional + (master_held ? 0 : longint'(integrator));
@@ -541,7 +541,7 @@ class apd_real_timing;
       master_held  = ctrl.master;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
       proportional = signed_sum / (2.0 ** regs.kp());
-      if (run_held && !master_held) integrator += signed_sum / (2.0 ** regs.ki());
+      if (run_held && !master_held) integrator += signed_sum * ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8.0 : 1.0) / (2.0 ** regs.ki());
     end else if (phi == 3) begin
       total = accumulator + proportional + (master_held ? 0.0 : integrator);
     end else if (phi == 4) begin

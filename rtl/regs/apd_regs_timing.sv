@@ -56,8 +56,8 @@ module apd_regs_timing
   // ===========================================================================
   // verilog_format: off
   localparam logic [NUM_PAIRS-1:0]   PAIRS_RESET      = '1;
-  localparam logic [TIM_SHIFT_W-1:0] KP_RESET         = 5'd6;
-  localparam logic [TIM_SHIFT_W-1:0] KI_RESET         = 5'd16;
+  localparam logic [TIM_SHIFT_W-1:0] KP_RESET         = 5'd2;
+  localparam logic [TIM_SHIFT_W-1:0] KI_RESET         = 5'd10;
   localparam logic [TIM_DWELL_W-1:0] WALK_TRAIN_RESET = 16'd16;
   localparam logic [TIM_DWELL_W-1:0] WALK_DATA_RESET  = 16'd256;
   // verilog_format: on

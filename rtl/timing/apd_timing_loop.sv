@@ -35,11 +35,17 @@ module apd_timing_loop
     output logic signed  [            1:0] o_step
 );
 
+  // The integral path runs 2^TRAIN_GEAR times faster in the equalizer and
+  // DFE-export states, because the FFE adapts at its training step there and
+  // takes up any phase drift that the loop leaves behind.
+  localparam int TRAIN_GEAR = 3;
   localparam int SCALED_W = TIM_FRAME_W + 1;
-  localparam int INTEG_SUM_W = TIM_INTEG_W + 1;
+  localparam int GEARED_W = SCALED_W + TRAIN_GEAR;
+  localparam int INTEG_SUM_W = GEARED_W + 1;
   localparam int TOTAL_W = TIM_INTEG_W + 2;
 
   typedef logic signed [SCALED_W-1:0] scaled_t;
+  typedef logic signed [GEARED_W-1:0] geared_t;
   typedef logic signed [INTEG_SUM_W-1:0] integ_sum_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [TIM_ACC_W-1:0] acc_t;
@@ -64,8 +70,10 @@ module apd_timing_loop
   // Integrator and proportional term
   // ===========================================================================
   logic       training_or_data;
+  logic       training;
   logic       run_nxt;
   scaled_t    scaled;
+  geared_t    geared;
   integ_sum_t integ_sum;
   integ_t     integ_nxt;
   logic       run_r;
@@ -80,11 +88,15 @@ module apd_timing_loop
     endcase
   end
 
-  assign run_nxt = i_run && i_enable && !i_freeze && training_or_data;
-  assign scaled  = i_invert ? i_frame_sum_neg : i_frame_sum;
+  assign training = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT);
+  assign run_nxt  = i_run && i_enable && !i_freeze && training_or_data;
+  assign scaled   = i_invert ? i_frame_sum_neg : i_frame_sum;
+
+  // training gear
+  assign geared   = training ? geared_t'(scaled) <<< TRAIN_GEAR : geared_t'(scaled);
 
   always_comb begin
-    integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(scaled) >>> i_ki);
+    integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(geared) >>> i_ki);
     if (integ_sum > INTEG_HI) integ_nxt = integ_t'(INTEG_HI);
     else if (integ_sum < INTEG_LO) integ_nxt = integ_t'(INTEG_LO);
     else integ_nxt = integ_t'(integ_sum);

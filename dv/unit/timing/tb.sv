@@ -274,6 +274,7 @@ module tb;
   task automatic model_clock();
     longint cycle_sum;
     longint scaled;
+    longint gear;
     longint step;
     longint loop_step;
     longint residue;
@@ -331,7 +332,8 @@ module tb;
       m_run1    = run && enable && !(loop_freeze || freeze) && in_training;
       m_master1 = master;
       m_prop    = scaled >>> kp;
-      if (m_run1 && !master) m_integ = sat(m_integ + (scaled >>> ki), TIM_INTEG_W);
+      gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
+      if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
     // a restore wins over every other change of the timing state

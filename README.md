@@ -57,14 +57,14 @@ Built and tested:
   commands, dwell timers and scheduled transitions, and a C register header
   (`sw/apd_regs.h`).
 - Timing recovery: Mueller-Muller detector on both symbols of every pair,
-  second-order loop with power-of-two gains moving the PI code by at most one
-  code per frame, manual step and freeze, slave (both paths) and master
+  second-order loop with power-of-two gains, an integral gain 8 times higher
+  in training, moving the PI code by at most one code per frame, manual step and freeze, slave (both paths) and master
   (integral held) modes, and on the master the unwrapped phase count with a
   walked reference, the whole-symbol select of the replica sums (origin up
   to 4 symbols either way), an 8-tap polyphase interpolator from a generated
   constant table (`scripts/gen_interp_table.py`) and the matching offset of
-  the canceller LMS schedule. The slave loop does not yet lock in the tests
-  (known issue).
+  the canceller LMS schedule. The slave loop does not yet hold data mode on
+  a 100 m channel (known issue).
 - Save store and fast retrain: one set per mode in a 256 x 256 SRAM behind the
   RAM wrapper (every coefficient, window lags by role, gain, offset, deskew,
   lane map and the timing state), saved as a snapshot in 15 to 32 frames and
@@ -137,7 +137,7 @@ Failing tests in the list are reported by `make test` without failing it
 | window_cold_start fails its error-rate limit at reduced size | data mode ends with 1,228 symbol errors in 106,972 (1.1e-2, limit 1e-3), while the full-size run (window_cold_start_full) now passes with 0 errors. A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell at the reduced dense span is the cause; it is not found further |
 | fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
-| The slave timing loop does not lock (tim_slave_fast, tim_slave_slow, tim_slave_5g, tim_slave_2g5) | bit-exact, but with the reset loop shifts the integrator reaches about a sixth of what 100 ppm needs, and at -100 ppm it moves with the wrong sign, so the far end slips by 3 to 4 symbols before data mode. The loop gains and the sign of the detector against the testbench AFE are not tuned, and the FFE adapts against the loop in training |
+| The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps, but the reference walk lags the phase count (by up to 140 codes in tim_wrap), so the interpolator works near half a UI, where an 8-tap interpolator leaves the echo only about 13 dB down, and 16 and 340 symbol errors follow. tim_half settles only 4 codes from the training phase, so the half-UI case of the design review is not reached there |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
