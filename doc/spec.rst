@@ -620,6 +620,11 @@ FEXT Stages
 Three stages hold the FEXT look-ahead, product and subtraction (Section
 13), so the final slicer takes u' = sat16(u - F).
 
+The slicer hands the bank both its held deskew value and the value that the
+next cycle will hold. The two differ only in reset and in the enabled cycle
+that takes a new value at a frame boundary. The bank uses the second to take
+the product window one cycle early.
+
 Final Slicer, Fold and Soft Output
 ----------------------------------
 
@@ -989,6 +994,15 @@ values held in cycle c + 1. F is registered in cycle c + 2 and subtracted
 there. With equal deskew, tap k multiplies the disturber's decision of the
 victim's symbol index plus 2 - k, and a disturber that arrives d symbols
 early has its window moved d symbols further ahead.
+
+The RTL registers the 17 entries of a path's window one enabled cycle early,
+in cycle c, with the deskew values that cycle c + 1 will hold. The entry of
+age A in cycle c + 1 is then the entry of age A - 2 in cycle c, and only the
+entries of ages 0 and 1, which enter the line in cycle c + 1, are taken
+directly in the product cycle. Each window entry is recoded once into four
+radix-4 Booth digits for both lanes, and the 64 partial products of a lane
+are summed in one carry-save tree with a single carry-propagate adder. The
+sum is exact, so F is the value defined above.
 
 FEXT coefficients are 12 bits because the channel class couples FEXT at
 least 25 dB below the far-end signal, so no tap exceeds about 0.06 unit per

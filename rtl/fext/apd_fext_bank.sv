@@ -13,6 +13,8 @@ module apd_fext_bank
     input  logic      [NUM_PAIRS-1:0]                                              i_pam16,
     input  logic      [NUM_PAIRS-1:0]                                              i_clip_active,
     input  logic      [NUM_PAIRS-1:0][   DESKEW_W-1:0]                             i_deskew,
+    // deskew that the next enabled cycle will hold
+    input  logic      [NUM_PAIRS-1:0][   DESKEW_W-1:0]                             i_deskew_nxt,
     // F of each victim lane, FEXT_COEF_W + FEXT_DEC_W + 2 bits
     output logic      [NUM_PAIRS-1:0][      LANES-1:0][FEXT_COEF_W+FEXT_DEC_W+1:0] o_fext,
     // LMS lanes (victim, j-th disturber, parity)
@@ -79,12 +81,15 @@ module apd_fext_bank
   // Path offsets
   // ===========================================================================
   deskew_t [NUM_PAIRS-1:0][OTHER_PAIRS-1:0] offset;
+  deskew_t [NUM_PAIRS-1:0][OTHER_PAIRS-1:0] offset_nxt;
 
   always_comb begin
     for (int victim = 0; victim < NUM_PAIRS; victim++) begin
       for (int j = 0; j < OTHER_PAIRS; j++) begin
         offset[victim][j] = (i_deskew[victim] < i_deskew[disturber(victim, j)]) ? i_deskew[victim] :
             i_deskew[disturber(victim, j)];
+        offset_nxt[victim][j] = (i_deskew_nxt[victim] < i_deskew_nxt[disturber(victim, j)]) ?
+            i_deskew_nxt[victim] : i_deskew_nxt[disturber(victim, j)];
       end
     end
   end
@@ -104,6 +109,7 @@ module apd_fext_bank
           .i_en          (i_en),
           .i_age         (age[disturber(victim, j)]),
           .i_offset      (offset[victim][j]),
+          .i_offset_nxt  (offset_nxt[victim][j]),
           .o_path_sum    (path_sum_r[victim][j]),
           .i_lms_rd_phase(i_lms_rd_phase),
           .i_lms_wr_phase(i_lms_wr_phase),

@@ -11,8 +11,13 @@ module apd_fext_path
     input  logic                                      i_rst_n,
     input  logic                                      i_en,
     // disturber's decision line, age 0 first
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the two oldest ages are not read
     input  logic      [FEXT_LINE-1:0][FEXT_DEC_W-1:0] i_age,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [ DESKEW_W-1:0]                 i_offset,
+    // offset that the next enabled cycle will hold
+    input  logic      [ DESKEW_W-1:0]                 i_offset_nxt,
     output logic      [    LANES-1:0][    PATH_W-1:0] o_path_sum,
     input  logic      [  PHASE_W-1:0]                 i_lms_rd_phase,
     input  logic      [  PHASE_W-1:0]                 i_lms_wr_phase,
@@ -28,8 +33,12 @@ module apd_fext_path
   localparam int STORED_W = FEXT_COEF_W + COEF_XFRAC;
   localparam int DESKEW_SYMBOLS = LANES * DESKEW_MAX;
   localparam int WINDOW = FEXT_TAPS + 1;
+  localparam int AHEAD = WINDOW + DESKEW_SYMBOLS;
+  localparam int DIGITS = FEXT_DEC_W / 2;
+  localparam int ROW_W = FEXT_COEF_W + 1;
   localparam int REGR_AGE = 7;
   localparam int REGR_SPAN = LANES * FRAME_CYCLES - 1 + DESKEW_SYMBOLS;
+  localparam int REGR_INDEX_W = $clog2(REGR_SPAN);
 
   localparam regq_t REGQ_MAX = 4'sd7;
 
@@ -37,6 +46,14 @@ module apd_fext_path
   typedef logic signed [FEXT_COEF_W-1:0] coef_t;
   typedef logic signed [PATH_W-1:0] path_t;
   typedef logic [DESKEW_W-1:0] deskew_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef dec_t [WINDOW-1:0] window_t;
+
+  typedef struct packed {
+    logic neg;
+    logic one;
+    logic two;
+  } booth_t;
 
   // sgn(L) min((|L| + 1) >> 1, 7)
   function automatic regq_t regr_code(input dec_t level);
@@ -48,6 +65,38 @@ module apd_fext_path
     code = (half > FEXT_DEC_W'(REGQ_MAX)) ? REGQ_MAX : regq_t'(half);
     return level[FEXT_DEC_W-1] ? -code : code;
   endfunction
+
+  // radix-4 digit -2 b[2] + b[1] + b[0]
+  function automatic booth_t booth_digit(input logic [2:0] bits);
+    booth_t digit;
+    digit.neg = bits[2];
+    digit.one = bits[1] ^ bits[0];
+    digit.two = (bits == 3'b100) || (bits == 3'b011);
+    return digit;
+  endfunction
+
+  // digit times g, minus neg, in offset binary (value + 2^(ROW_W-1))
+  function automatic row_t booth_row(input coef_t coef, input booth_t digit);
+    row_t pick;
+    row_t flipped;
+    if (digit.one) pick = {coef[FEXT_COEF_W-1], coef};
+    else if (digit.two) pick = {coef, 1'b0};
+    else pick = '0;
+    flipped = pick ^ {ROW_W{digit.neg}};
+    return {~flipped[ROW_W-1], flipped[ROW_W-2:0]};
+  endfunction
+
+  // removes the offset-binary bias of every row of one lane
+  function automatic path_t row_bias();
+    path_t bias;
+    bias = '0;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      bias -= path_t'(FEXT_TAPS) <<< (ROW_W - 1 + 2 * digit);
+    end
+    return bias;
+  endfunction
+
+  localparam path_t ROW_BIAS = row_bias();
 
   // ===========================================================================
   // Coefficients and lane access
@@ -86,29 +135,91 @@ module apd_fext_path
   end
 
   // ===========================================================================
-  // Window, products and path sums
+  // Look-ahead window
   // ===========================================================================
-  dec_t  [WINDOW-1:0] window;
-  path_t [ LANES-1:0] path_sum;
-  path_t [ LANES-1:0] path_sum_r;
+  // The window of the product cycle is taken one enabled cycle early, where
+  // every entry but the two newest is already in the line two ages younger.
+  // This keeps the offset multiplexer out of the product cycle.
+  dec_t    [AHEAD-1:0] ahead;
+  dec_t    [AHEAD-1:0] shifted;
+  window_t             window_nxt;
+  window_t             window_r;
+  logic                offset_zero_r;
+  logic                offset_one_r;
+
+  assign ahead = {i_age[AHEAD-LANES-1:0], {LANES{dec_t'(0)}}};
+
+  // An offset of DESKEW_SYMBOLS has no other bit set, so the low bits shift
+  // by up to 15 entries and the top bit picks the far window on its own.
+  always_comb begin
+    shifted = ahead;
+    for (int bit_index = DESKEW_W - 2; bit_index >= 0; bit_index--) begin
+      if (i_offset_nxt[bit_index]) begin
+        for (int index = 0; index < AHEAD - (1 << bit_index); index++) begin
+          shifted[index] = shifted[index+(1<<bit_index)];
+        end
+      end
+    end
+    if (i_offset_nxt[DESKEW_W-1]) window_nxt = ahead[DESKEW_SYMBOLS+:WINDOW];
+    else window_nxt = shifted[WINDOW-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) window_r <= window_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_zero_r <= 1'b1;
+      offset_one_r  <= 1'b0;
+    end else if (i_en) begin
+      offset_zero_r <= i_offset_nxt == '0;
+      offset_one_r  <= i_offset_nxt == deskew_t'(1);
+    end
+  end
+
+  // newest entries
+  window_t window;
+
+  always_comb begin
+    window = window_r;
+    if (offset_zero_r) begin
+      window[0] = dec_t'(i_age[0]);
+      window[1] = dec_t'(i_age[1]);
+    end else if (offset_one_r) begin
+      window[0] = dec_t'(i_age[1]);
+    end
+  end
+
+  // ===========================================================================
+  // Products and path sums
+  // ===========================================================================
+  // Every window entry is recoded once for both lanes. The rows of all 16
+  // products of a lane go into one sum, so a single carry-save tree and one
+  // carry-propagate adder are left per lane.
+  booth_t [WINDOW-1:0][DIGITS-1:0] digit;
 
   always_comb begin
     for (int index = 0; index < WINDOW; index++) begin
-      window[index] = '0;
-      for (int shift = 0; shift <= DESKEW_SYMBOLS; shift++) begin
-        if (i_offset == deskew_t'(shift)) begin
-          window[index] = dec_t'(i_age[shift+index]);
-        end
+      digit[index][0] = booth_digit({window[index][1:0], 1'b0});
+      for (int place = 1; place < DIGITS; place++) begin
+        digit[index][place] = booth_digit(window[index][2*place+1-:3]);
       end
     end
   end
 
+  path_t [LANES-1:0] path_sum;
+  path_t [LANES-1:0] path_sum_r;
+
   // tap k of lane l multiplies age 1 - l + k + m
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      path_sum[lane] = '0;
+      path_sum[lane] = ROW_BIAS;
       for (int tap = 0; tap < FEXT_TAPS; tap++) begin
-        path_sum[lane] += path_t'(coef[tap]) * path_t'(window[1-lane+tap]);
+        for (int place = 0; place < DIGITS; place++) begin
+          path_sum[lane] += path_t'(booth_row(coef[tap], digit[1-lane+tap][place])) << (2 * place);
+          path_sum[lane] += path_t'(digit[1-lane+tap][place].neg) << (2 * place);
+        end
       end
     end
   end
@@ -124,25 +235,35 @@ module apd_fext_path
   // ===========================================================================
   // LMS regressor
   // ===========================================================================
-  always_comb begin
-    o_lms_regr = '0;
-    for (int index = 0; index < REGR_SPAN; index++) begin
-      if ({1'b0, i_lms_rd_phase, 1'b0} + 5'(i_offset) == 5'(index)) begin
-        o_lms_regr = regr_code(dec_t'(i_age[REGR_AGE+index]));
-      end
-    end
-  end
+  dec_t [REGR_SPAN-1:0] regr_line;
+  logic [REGR_INDEX_W-1:0] regr_index;
+
+  assign regr_line  = i_age[REGR_AGE+:REGR_SPAN];
+  assign regr_index = {1'b0, i_lms_rd_phase, 1'b0} + REGR_INDEX_W'(i_offset);
+  assign o_lms_regr = regr_code(regr_line[regr_index]);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  if (REGR_AGE + REGR_SPAN > FEXT_LINE || 1 + FEXT_TAPS + DESKEW_SYMBOLS > FEXT_LINE)
-  begin : g_bad_line
+  if (REGR_AGE + REGR_SPAN > FEXT_LINE || AHEAD - LANES > FEXT_LINE) begin : g_bad_line
     $error("apd_fext_path: FEXT_LINE is too short for the deskew range");
+  end
+
+  if (DESKEW_SYMBOLS != 1 << (DESKEW_W - 1)) begin : g_bad_deskew
+    $error("apd_fext_path: the window shifter needs DESKEW_SYMBOLS = 2^(DESKEW_W - 1)");
+  end
+
+  if (FEXT_DEC_W % 2 != 0) begin : g_bad_digits
+    $error("apd_fext_path: the radix-4 recoding needs an even decision width");
   end
 
   a_offset_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en |-> i_offset <= deskew_t'(DESKEW_SYMBOLS));
+      i_en |-> i_offset <= deskew_t'(DESKEW_SYMBOLS) && i_offset_nxt <= deskew_t'(DESKEW_SYMBOLS));
+
+  a_offset_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en ##1 i_en |-> i_offset == $past(
+      i_offset_nxt
+  ));
 
 endmodule

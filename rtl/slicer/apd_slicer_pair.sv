@@ -22,6 +22,7 @@ module apd_slicer_pair (
     output logic [1:0][apd_pkg::FEXT_DEC_W-1:0] o_fext_dec,
     output logic o_fext_pam16,
     output logic [apd_pkg::DESKEW_W-1:0] o_deskew,
+    output logic [apd_pkg::DESKEW_W-1:0] o_deskew_nxt,
     input logic [1:0][apd_pkg::FEXT_COEF_W+apd_pkg::FEXT_DEC_W+1:0] i_fext,
     output apd_pkg::errq_t [1:0] o_fext_err,
     output logic [1:0] o_fext_err_valid,
@@ -213,6 +214,9 @@ module apd_slicer_pair (
   end
 
   assign o_deskew = deskew_r;
+
+  // value of deskew_r in the next cycle, for the FEXT look-ahead window
+  assign o_deskew_nxt = !i_rst_n ? '0 : deskew_load ? deskew_limited : deskew_r;
 
   // ===========================================================================
   // FEXT stages
@@ -413,6 +417,9 @@ module apd_slicer_pair (
 
   a_deskew_frame_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !deskew_load |=> $stable(deskew_r));
+
+  a_deskew_next :
+  assert property (@(posedge i_clk) 1'b1 |=> deskew_r == $past(o_deskew_nxt));
 
   a_tent_lanes_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -731,6 +731,7 @@ module apd_top
   logic      [NUM_PAIRS-1:0] fext_pam16;
   logic      [NUM_PAIRS-1:0] fext_clip_r;
   logic      [NUM_PAIRS-1:0][DESKEW_W-1:0] deskew_held;
+  logic      [NUM_PAIRS-1:0][DESKEW_W-1:0] deskew_next;
   logic      [NUM_PAIRS-1:0][LANES-1:0][FEXT_COEF_W+FEXT_DEC_W+1:0] fext_y;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] fext_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] fext_err_valid;
@@ -771,6 +772,7 @@ module apd_top
       .o_fext_dec       (fext_dec),
       .o_fext_pam16     (fext_pam16),
       .o_deskew         (deskew_held),
+      .o_deskew_nxt     (deskew_next),
       .i_fext           (fext_y),
       .o_fext_err       (fext_err),
       .o_fext_err_valid (fext_err_valid)
@@ -795,6 +797,7 @@ module apd_top
       .i_pam16        (fext_pam16),
       .i_clip_active  (fext_clip_r),
       .i_deskew       (deskew_held),
+      .i_deskew_nxt   (deskew_next),
       .o_fext         (fext_y),
       .i_lms_rd_phase (canc_rd_phase),
       .i_lms_wr_phase (canc_wr_phase),

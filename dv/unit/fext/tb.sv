@@ -36,6 +36,7 @@ module tb;
   logic         [            3:0][         1:0][FEXT_DEC_W-1:0]      dec;
   logic         [            3:0]                                    pam16;
   logic         [            3:0][DESKEW_W-1:0]                      deskew;
+  logic         [            3:0][DESKEW_W-1:0]                      deskew_next;
   logic         [            3:0][         1:0][     OUT_W-1:0]      fext;
   logic         [    PHASE_W-1:0]                                    canc_rd_phase;
   logic         [    PHASE_W-1:0]                                    canc_wr_phase;
@@ -81,6 +82,7 @@ module tb;
       .i_pam16       (pam16),
       .i_clip_active (clip),
       .i_deskew      (deskew),
+      .i_deskew_nxt  (deskew_next),
       .o_fext        (fext),
       .i_lms_rd_phase(canc_rd_phase),
       .i_lms_wr_phase(canc_wr_phase),
@@ -223,6 +225,7 @@ module tb;
   // coverage
   int         cov_fext_nonzero;
   int         cov_unequal;
+  int         cov_deskew_step;
   int         cov_clip_zero;
   int         cov_train;
   int         cov_track;
@@ -600,10 +603,17 @@ module tb;
       end else if ($urandom_range(0, 1) == 0) begin
         state = ST_DATA;
       end
-      if ($urandom_range(0, 2) == 0)
-        deskew[$urandom_range(0, 3)] = DESKEW_W'($urandom_range(0, 16));
       if ($urandom_range(0, 49) == 0) randomize_steps();
       if ($urandom_range(0, 79) == 0) dwell = 16'($urandom_range(0, 6));
+    end
+
+    // A new deskew is chosen in the enabled cycle before the frame boundary and
+    // held from the boundary on, as the slicer announces it one cycle ahead.
+    if (enabled) begin
+      deskew = deskew_next;
+      if (run && phi == PHASE_W'(FRAME_CYCLES - 1) && $urandom_range(0, 2) == 0)
+        deskew_next[$urandom_range(0, 3)] = DESKEW_W'($urandom_range(0, 16));
+      if (deskew_next != deskew) cov_deskew_step++;
     end
 
     // the tentative flag follows the state, with a pair sometimes out of step
@@ -676,6 +686,7 @@ module tb;
     q           = 0;
     clocks      = 0;
     deskew      = '0;
+    deskew_next = '0;
     dec         = '0;
     pam16       = '0;
     clip        = '0;
@@ -713,8 +724,8 @@ module tb;
     run_segment(2, SEGMENT_CYCLES / 2);
     run_segment(1, SEGMENT_CYCLES / 4);
 
-    $display("coverage: F nonzero %0d, unequal deskew %0d, clip zeros %0d", cov_fext_nonzero,
-             cov_unequal, cov_clip_zero);
+    $display("coverage: F nonzero %0d, unequal deskew %0d, deskew steps %0d, clip zeros %0d",
+             cov_fext_nonzero, cov_unequal, cov_deskew_step, cov_clip_zero);
     $display("coverage: updates train %0d track %0d, zero writes %0d, saturations %0d", cov_train,
              cov_track, cov_zero_write, cov_sat);
     $display("coverage: accesses read %0d write %0d refused %0d, cleared frames %0d, frozen %0d",
@@ -725,7 +736,8 @@ module tb;
         $display("FAIL coverage: regressor code %0d never seen", c - 7);
       end
     end
-    if (cov_fext_nonzero == 0 || cov_unequal == 0 || cov_clip_zero == 0 || cov_train == 0 ||
+    if (cov_fext_nonzero == 0 || cov_unequal == 0 || cov_deskew_step == 0 || cov_clip_zero == 0 ||
+        cov_train == 0 ||
         cov_track == 0 || cov_zero_write == 0 || cov_sat == 0 || cov_acc_read == 0 ||
         cov_acc_write == 0 || cov_acc_refused == 0 || cov_left_data == 0 || cov_frozen_skip == 0 ||
         cov_entry == 0)
