@@ -66,6 +66,11 @@ from the cycle a DAC word is presented to the first ADC word that can carry
 its echo (Section 5.5). The symbol strobe is a registered output; the AFE
 presents its words in the strobed cycle.
 
+On the master the loop latency should exceed L_AFE by at least 2 symbols.
+A sampling phase that moves later by up to half a UI brings the front of the
+echo pulse ahead of canceller lag 0, where no tap reaches it, and the margin
+keeps it inside the dense echo span.
+
 Registers
 =========
 

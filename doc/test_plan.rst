@@ -391,6 +391,9 @@ tim_step_walk        tim_step with the reference walked at the reset dwells (16 
                      frames) and the steps to phase 63 paced one per 1,024 frames, so the
                      reference stays on the phase count through 63 to 64 and 64 to 65,
                      zero symbol errors
+tim_step_margin      tim_step_walk with the echo placed 2 symbols behind L_AFE
+                     (+AFE_EXTRA=2), as the interface datasheet asks of a master
+                     integration, zero symbol errors
 tim_half             master at 100 m with the loop running from the equalizer state and the
                      reference walked (16 and 8 frames), the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
@@ -566,7 +569,7 @@ timing rules are in the functional specification, Timing Recovery.
 Case    Test
 ======  ======================================================================================
 S1      tim_half_ui, and tim_half near the training phase
-S2      tim_step, tim_step_walk
+S2      tim_step, tim_step_walk, tim_step_margin
 S4      retrain_10g_5g
 S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
@@ -787,4 +790,5 @@ Plusarg             Meaning
 +RAMP_FRAMES        frames per step of the tim_step and tim_wrap ramps (0, no pause)
 +WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step (0, walk stopped)
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
++AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
 ==================  =================================================================

@@ -55,7 +55,8 @@ class apd_afe;
   function new(longint seed);
     srandom(apd_rng::seed_of(seed, 2));
     draw_rng = new(seed, 6);
-    extra_latency = 0;
+    // symbols by which the integration places the echo behind L_AFE
+    if (!$value$plusargs("AFE_EXTRA=%d", extra_latency)) extra_latency = 0;
     slave         = 1'b0;
     partner_ppm   = 0.0;
     far_offset    = 0.0;
