@@ -81,9 +81,11 @@ The findings of the first review are listed below.
      - Fast retrain restores a set with the wrong phase reference and deskew
      - the saved set holds phase count, lag origin, deskew and lane map
      - retrain_10g_5g (10G to 5G on the master with pair skew, DESKEW and
-       LANE_MAP restored)
-     - built, passes; the timing loop is off in retrain_10g_5g, so the
-       phase count, reference and origin are saved and restored as zero
+       LANE_MAP restored), retrain_loop (the same with the timing unit
+       enabled and frozen, phase count 112 to 119 and origin 1 at the save)
+     - built, both pass; retrain_10g_5g saves the timing state as zero, and
+       retrain_loop restores TIM_CODE, TIM_PHASE and TIM_SPLIT as read
+       before the save, at hybrid 30 dB and NEXT 40 dB as tim_step
    * - R6
      - serious
      - The latency table left out the FFE precursor wait
@@ -223,8 +225,10 @@ for the plan and is listed below.
      - the saved set holds the PI code and its wrap count, and the AFE is
        returned to it before adaptation
      - retrain_10g_5g (PI code moved by half a UI and wrapped between save
-       and restore; the testbench AFE samples at the code)
-     - built, passes with zero symbol errors after the restore
+       and restore; the testbench AFE samples at the code), retrain_loop
+       (saved phase count 112 to 119, code 49 to 63 codes below the saved
+       one at the restore)
+     - built, both pass with zero symbol errors after the restore
    * - S5
      - moderate
      - One training PRBS on all lanes with a short lane delay makes echo and

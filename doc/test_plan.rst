@@ -422,6 +422,18 @@ retrain_10g_5g       20 m on the master with channel skews of 0 to 6 symbols and
                      after the entry, PI_CODE, o_pi_code, DESKEW and LANE_MAP back at the
                      saved values, RETRAIN_COUNT, RESTORE_CYCLES and zero symbol errors from
                      the data-mode entry over 12,000 cycles of data
+retrain_loop         retrain_10g_5g at hybrid 30 dB and NEXT 40 dB with the timing unit
+                     enabled and frozen and the reference walk stopped: at 5G, 112 to 119
+                     TIM_STEP ups in data mode with the partner's delay held (origin 1,
+                     fraction -16 to -9), zero symbol errors over 6,000 cycles from 2,000
+                     cycles after the last step, TIM_CODE, TIM_PHASE and TIM_SPLIT read
+                     and a save into bank 1; the 10G link with the code back at the
+                     training phase and zero symbol errors; under FREEZE the code 49 to 63
+                     codes below the saved one, DESKEW 0 and LANE_MAP 0x1B, state 6 for 5G
+                     with a dwell of 48 frames: data exactly T + 48 frames after the entry,
+                     TIM_CODE, TIM_PHASE, TIM_SPLIT and PI_CODE at the values read before
+                     the save, DESKEW and LANE_MAP restored and zero symbol errors from the
+                     data-mode entry over 12,000 cycles of data
 save_window          fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
                      swap falls due and a copy command on another pair: the swap and the copy
                      wait until the save completes, are then taken, and a restore of the 10G
@@ -551,7 +563,7 @@ Case    Test
 ======  ======================================================================================
 S1      tim_half
 S2      tim_step
-S4      retrain_10g_5g
+S4      retrain_10g_5g, retrain_loop
 S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
         echo and NEXT taps of a pair converge to their sum only; the normal training pattern
         of Section 2.3 already keeps every lane 2,048 symbols apart

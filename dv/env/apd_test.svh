@@ -75,6 +75,7 @@ class apd_test;
       "save_empty":        test_save_empty();
       "save_reset_access": test_save_reset_access();
       "save_coef":         test_save_coef();
+      "retrain_loop":      test_retrain_loop();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();

@@ -545,3 +545,141 @@
     read_reg(REG_STORE_STATUS, data, 0);
     run(200);
   endtask
+
+  // ===========================================================================
+  // Fast retrain from 10G to 5G with a phase count and lag origin in the set
+  // ===========================================================================
+  task test_retrain_loop();
+    int          skew [NUM_PAIRS];
+    int          start_pi;
+    int          steps;
+    int          moved_pi;
+    int          frames;
+    int unsigned saved_code;
+    int unsigned saved_phase;
+    int unsigned saved_split;
+    int unsigned saved_deskew;
+    int unsigned data;
+    longint      entry_cycle;
+    longint      entry_enabled;
+    longint      boundary;
+    longint      retrain_cycles;
+    longint      checked_cycles;
+    longint      data_end;
+    longint      target_cycles;
+    foreach (skew[p]) skew[p] = env.rng_test.range(0, 6);
+    foreach (skew[p]) env.channel.skew[p] = skew[p];
+    setup_channel(20.0);
+    env.follow_lanes = 1'b1;
+    env.check_pi_on  = 1'b1;
+    frames = transfer_frames();
+
+    // 5G link with skew, timing unit enabled and frozen, walk stopped
+    write_reg(REG_CTRL, CTRL_MASTER | (MODE_5G << CTRL_MODE_LSB), 4'hF, 0);
+    write_reg(REG_TIM_CTRL, tim_ctrl_word(1'b1, 1'b1), 4'hF, 0);
+    write_reg(REG_TIM_WALK, 0, 4'hF, 0);
+    wait_live();
+    program_skew(skew);
+    read_reg(REG_DESKEW, saved_deskew, 0);
+    start_pi = plusarg_int("PI_CODE", env.rng_test.range(-24, 24) & 127);
+    write_reg(REG_PI_CODE, start_pi, 4'hF, 0);
+    $display("PI code %0d from the silent state", start_pi);
+    cold_start_to_data(SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+
+    // phase count close to one UI, so the origin is 1 and the fraction small
+    // The partner's delay follows every code change from here on, so only
+    // the echo and NEXT paths move with the code.
+    steps = plusarg_int("STEPS", env.rng_test.range(112, 120));
+    env.afe.hold_far = 1'b1;
+    env.meter.clear();
+    for (int i = 0; i < steps; i++) tim_step_once(1);
+    run(TIM_SETTLE_CYCLES);
+    tim_report("after the steps");
+    report_symbols(1'b0);
+    env.meter.clear();
+    run(SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+
+    // timing registers as the save takes them
+    read_reg(REG_TIM_CODE, saved_code, 0);
+    read_reg(REG_TIM_PHASE, saved_phase, 0);
+    read_reg(REG_TIM_SPLIT, saved_split, 0);
+    expect_field("TIM_PHASE.P before the save", field(saved_phase, 0, 16), steps);
+    if (field(saved_split, 0, 4) == 0)
+      env.sb.fail(env.cycle, "TIM_SPLIT.ORIGIN before the save", "non-zero", "0");
+    save_bank(MODE_5G);
+
+    // 10G on the same coefficients, the code back at the training phase
+    // Every PI_CODE move stays below half a UI, because the testbench AFE
+    // takes a larger move the short way round the code circle.
+    env.partner_data_time = -1;
+    write_reg(REG_CMD, CMD_GO | ST_SILENT, 4'hF, 0);
+    wait_state(ST_SILENT, 64);
+    write_reg(REG_PI_CODE, (start_pi + steps / 2) & 127, 4'hF, 0);
+    run(16);
+    write_reg(REG_PI_CODE, start_pi, 4'hF, 0);
+    write_reg(REG_CTRL, CTRL_MASTER | (MODE_10G << CTRL_MODE_LSB), 4'hF, 0);
+    run(4 * FRAME_CYCLES);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE.MODE_ACTIVE in silent", (data >> 4) & 3, MODE_10G);
+    write_reg(REG_CMD, CMD_GO | ST_DFE_EXPORT, 4'hF, 0);
+    wait_state(ST_DFE_EXPORT, 64);
+    run(EXPORT_CYCLES);
+    go_data();
+    env.meter.clear();
+    run(SAVE_DATA_CYCLES);
+    tim_report("10G data mode");
+    report_symbols(1'b1);
+
+    // code almost half a UI below the saved one, DESKEW and LANE_MAP wrong, frozen
+    moved_pi = (saved_code - 64 + env.rng_test.range(1, 127 - steps)) & 127;
+    $display("PI code %0d before the retrain", moved_pi);
+    write_reg(REG_CTRL, CTRL_MASTER | CTRL_FREEZE, 4'hF, 0);
+    write_reg(REG_PI_CODE, moved_pi, 4'hF, 0);
+    write_reg(REG_DESKEW, 0, 4'hF, 0);
+    write_reg(REG_LANE_MAP, 32'h1B, 4'hF, 0);
+
+    // state 6, restore and refinement
+    env.check_cadence_on = 1'b1;
+    command_retrain(MODE_5G, RETRAIN_DWELL);
+    wait_state(ST_RETRAIN, 64);
+    entry_cycle   = env.cycle;
+    entry_enabled = env.enabled - 1;
+    write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    data_after_restore(RETRAIN_DWELL, boundary);
+    env.meter.clear();
+    retrain_cycles = env.cycle - entry_cycle;
+    target_cycles  = longint'(8 * (frames + RETRAIN_DWELL) * mode_period(MODE_5G));
+    $display("FIGURE retrain_loop %0d clock cycles target %0d (restore %0d frames, dwell %0d frames)",
+             retrain_cycles, target_cycles, frames, RETRAIN_DWELL);
+    if (boundary - entry_enabled != 8 * (frames + RETRAIN_DWELL))
+      env.sb.fail(env.cycle, "enabled cycles from state 6 to data", $sformatf("%0d", 8 * (frames + RETRAIN_DWELL)),
+                  $sformatf("%0d", boundary - entry_enabled));
+
+    // saved timing state, deskew and lane map back
+    tim_report("after the restore");
+    read_reg(REG_TIM_CODE, data, 0);
+    expect_field("TIM_CODE after the restore", data, saved_code);
+    read_reg(REG_TIM_PHASE, data, 0);
+    expect_field("TIM_PHASE after the restore", data, saved_phase);
+    read_reg(REG_TIM_SPLIT, data, 0);
+    expect_field("TIM_SPLIT after the restore", data, saved_split);
+    read_reg(REG_PI_CODE, data, 0);
+    expect_field("PI_CODE after the restore", data, saved_code & 'h7F);
+    read_reg(REG_DESKEW, data, 0);
+    expect_field("DESKEW after the restore", data, saved_deskew);
+    read_reg(REG_LANE_MAP, data, 0);
+    expect_field("LANE_MAP after the restore", data, 32'hE4);
+    read_reg(REG_STATE, data, 0);
+    expect_field("STATE.MODE_ACTIVE after the retrain", (data >> 4) & 3, MODE_5G);
+
+    // zero symbol errors once data mode resumes
+    data_end = env.cycle + 2 * SAVE_DATA_CYCLES;
+    while (env.meter.total_symbols() == 0 && env.cycle < data_end) tick();
+    checked_cycles = env.cycle - entry_cycle;
+    $display("FIGURE retrain_loop first checked data symbol %0d clock cycles after the entry", checked_cycles);
+    while (env.cycle < data_end) tick();
+    tim_report("end");
+    report_symbols(1'b1);
+  endtask
