@@ -57,14 +57,16 @@ Built and tested:
   commands, dwell timers and scheduled transitions, and a C register header
   (`sw/apd_regs.h`).
 - Timing recovery: Mueller-Muller detector on both symbols of every pair,
-  second-order loop with power-of-two gains, an integral gain 8 times higher
-  in training, moving the PI code by at most one code per frame, manual step and freeze, slave (both paths) and master
-  (integral held) modes, and on the master the unwrapped phase count with a
-  walked reference, the whole-symbol select of the replica sums (origin up
-  to 4 symbols either way), an 8-tap polyphase interpolator from a generated
+  second-order loop with power-of-two gains and an integral gain 8 times
+  higher in training, moving the PI code by at most one code per frame,
+  manual step and freeze, slave (both paths) and master (integral held)
+  modes, and on the master the unwrapped phase count with a walked
+  reference, the whole-symbol select of the replica sums (origin up to 4
+  symbols either way), an 8-tap polyphase interpolator from a generated
   constant table (`scripts/gen_interp_table.py`) and the matching offset of
-  the canceller LMS schedule. The slave loop does not yet hold data mode on
-  a 100 m channel (known issue).
+  the canceller LMS schedule. The slave locks at +-100 ppm at 10G, 5G and
+  2.5G on 30 m in the tests but does not hold data mode at 100 m, and master
+  phase moves against a strong echo still cost symbols (known issues).
 - Save store and fast retrain: one set per mode in a 256 x 256 SRAM behind the
   RAM wrapper (every coefficient, window lags by role, gain, offset, deskew,
   lane map and the timing state), saved as a snapshot in 15 to 32 frames and
@@ -115,16 +117,28 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.92 to 38.50 dB, real-valued model 37.43 to 38.94 dB, loss 0.20, 0.51, 0.93 and 0.43 dB on pairs 0 to 3, missed on pairs 0 and 2 (known issue) | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap | under 1,800 NAND2-eq | 1,967.8 NAND2-eq per tap over 2,496 taps before the canceller rounding change, the timing unit and the save store were merged, missed (known issue); worst setup slack at 2.5 ns before placement is 237 ps in the window pair and 309 ps in the LMS engine, and the FEXT path misses by 503 ps (known issue) | `make synth` |
+| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps, missed (known issue) | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the window pair (266.4 ps), the replica with the interpolators (233.7 ps) and the LMS engine (329.0 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
+| Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
-| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, 1 waived (M52, equivalent by construction, `dv/mutants/waivers.txt`); 10 new rows for the timing unit, the save store and the FEXT path; rows M02, M35, M36 and M37 left the table because their lines are gone | `make mutants` |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 46 rows: M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M51 left the table because the FEXT path was rewritten and its line is gone, and M53 and M54 were drawn for the new path and are killed by unit_fext; the full run is the CI run below | `make mutants` |
+| Formal proofs at small sizes | every proof passes | 6 of 6 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error) in 37 s with 3 jobs | `make formal` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,397 s (23.3 min), with the LMS unit test stopping at its 20th mismatch, the window and placer unit tests built at -O0, and lint and elaboration run beside the builds | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
 at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
 FEXT bank is mapped as 12 instances of its path module. The window replica
 sum, which crosses the window pair and the replica, is timed as one path on
-the linked unit netlists.
+the linked unit netlists. A full run takes about 25 minutes on this machine,
+most of it in the LMS engine (810 s) and the dense echo filter (409 s).
+
+The area per tap breaks down as follows, in NAND2-eq per counted tap from
+the same run: dense echo filters 516, NEXT filters 726, window engines 355,
+window pairs and placers 79, history stores 92, FEXT bank 142, the LMS
+engine's share 211 and the save store's share 58. The filters alone come to
+between 1,572 (NEXT) and 1,844 (window) per tap of their own, against the
+1,200 that the architecture's estimate allows for multiply-accumulate,
+coefficient, H0+H1 and multiplexer together.
 
 ## Known Issues
 
@@ -135,23 +149,22 @@ Failing tests in the list are reported by `make test` without failing it
 | Item | Reason |
 |---|---|
 | Accuracy target missed on two pairs, loss 0.20 to 0.93 dB at 100 m | each canceller row is now rounded to even at column 8, the fast-FIR outputs are exact at 2^-8 ADC code and the replica sum is rounded once, and the real-valued model runs the windows and FEXT lanes as the block does. This took the loss from 2.81 to 3.34 dB down to 0.20 to 0.93 dB, with pairs 0 (0.51 dB) and 2 (0.93 dB) above the target. The rest is not attributed; the dithered LMS rounding walk and the 8-bit error and 4-bit regressor codes are named as candidates but not measured |
-| window_cold_start fails its error-rate limit at reduced size | data mode ends with 1,228 symbol errors in 106,972 (1.1e-2, limit 1e-3), while the full-size run (window_cold_start_full) now passes with 0 errors. A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell at the reduced dense span is the cause; it is not found further |
-| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 4.9 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.08 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
+| window_cold_start fails its error-rate limit at reduced size | data mode ends with 921 symbol errors in 106,972 (8.6e-3, limit 1e-3), while the full-size run (window_cold_start_full) now passes with 0 errors. A plain cold start with a 6,000-frame echo-only dwell, windows left at their reset step and no reflection, ends with 179 errors in 61,908 symbols (cold_start, seed 2), so the long echo-only dwell at the reduced dense span is the cause; it is not found further |
+| fext_entry, fext_skew and fext_deskew miss their figures | the worst FEXT path of fext_entry stays 5.7 dB below its FEXT (aim 10 dB). The test channel couples FEXT evenly along the cable, so a skewed path spreads between the victim's and the disturber's timing, and in fext_skew the paths carry too little power for a 1 dB gain (measured -0.10 dB) while the pairs 16 symbols apart leave 3.0 dB outside the 16-tap window. In fext_deskew a far-end skew of 2 symbols on pair 1, 2 or 3 changes that pair's DFE in training and costs it 4 to 7 dB before any FEXT correction, with FEXT at 40 or 60 dB and with echo and NEXT tracking stopped, while the same skew on pair 0 costs nothing (cause not found) |
 | fext_clip fails its zero-error check | pair 3 runs at 31.3 dB SNR at reduced size, so one symbol error in the interval counted around the clip of pair 0 is a matter of chance; after the canceller arithmetic change its first error fell inside that interval |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
-| Master phase steps leave symbol errors (tim_step, tim_wrap, tim_step_walk) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk makes 2 errors in 4.2 million symbols. tim_half settles only 4 codes from the training phase, so the half-UI case is not reached there |
+| A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
+| Master phase steps leave symbol errors (tim_step, tim_wrap, tim_step_walk) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk makes 2 errors in 4.2 million symbols. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
+| Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
-| The interpolator's last stage adds eight products and saturates in one cycle | not timed by `make synth` yet; the timing unit and the save store were merged after the last synthesis run |
-| The save store's area and timing are not measured | the synthesis script and the area report name only the 64 x 256 macro, so the store's SRAM is not counted, and `make synth` was not run after the store was merged |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
-| Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 187 ps of slack before placement (`make synth`, win_sum), so it is not pipelined |
+| Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 99.0 ps of slack before placement (`make synth`, win_sum), so it is not pipelined; placement may take that margin |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
-| Coverage, formal and the cover points are not in CI yet | they join once every unit runs at the top level |
-| Canceller area per tap is 1,967.8 NAND2-eq, above the 1,800 target | measured before the canceller rounding change (two more columns per row and partial sum) and without the save store. The 12 FEXT paths add 521,280 NAND2-eq. Their 32 plain products stalled the SAT sweeps of the default abc script for over an hour, so the path is mapped with a lighter script (`syn/abc_light.script`), which gives a larger area than the full script would. The units without the FEXT paths came to 1,759 NAND2-eq per tap |
-| FEXT path misses 2.5 ns by 503 ps before placement | the deskew offset selects the window, which feeds 16 products and their sum in one cycle (39 failing endpoints, ports at 20 percent of the period, register to register 610 ps of slack). Pipelining the products needs a change to the FEXT stage timing, which is not made |
+| Formal proofs cover three units | `make formal` proves the coefficient access channel, the save store with its register block and the register file at small sizes. The sequencer's empty-bank check before a restore, the exclusion of window swaps, copies and clears during a transfer, the timing unit, the save header words and the SRAM contents are not proved, and the harnesses model the cadence and reset timing rather than prove it |
+| Canceller area per tap is 2,178.9 NAND2-eq, above the 1,800 target | measured at full size with the save store and the rewritten FEXT path (`make synth`). The rounding of every canceller row at column 8, which took the accuracy loss from about 3 dB to under 1 dB, widened each row and partial sum, and the three fast-FIR filters now cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,200 of the architecture's estimate. Yosys and abc map no adder cells (the ASAP7 full adder is unused), so every carry-save stage is built from XOR and majority gates. No further area attempt was made on the filters |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
