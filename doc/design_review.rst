@@ -65,8 +65,10 @@ The findings of the first review are listed below.
      - unwrapped phase count split into whole symbols and a fraction
      - tim_wrap (phase ramp of 160 codes across the code wrap both ways,
        origins 1 to -2), tim_step (one-code steps at fraction 1 and across
-       the half-UI point)
-     - built; both tests are bit-exact across the wraps and steps and are
+       the half-UI point), tim_step_walk and tim_step_margin (paced steps
+       with the reference walked)
+     - built; every run is bit-exact across the wraps and steps.
+       tim_step_margin passes; tim_wrap, tim_step and tim_step_walk are
        known failures on symbol errors (README)
    * - R4
      - serious
@@ -214,9 +216,11 @@ for the plan and is listed below.
      - the whole-symbol select sits at the replica-sum output, filter inputs
        stay at fixed lags
      - tim_step (phase count 63 to 64 to 65 and jitter across them in data
-       mode, reference walk stopped)
-     - built; bit-exact through the 63 to 65 steps and the jitter, tim_step
-       a known failure on symbol errors (README)
+       mode, reference walk stopped), tim_step_margin (the same steps with
+       the reference walked and the echo 2 symbols behind L_AFE)
+     - built; bit-exact through the 63 to 65 steps and the jitter.
+       tim_step_margin passes with zero symbol errors; tim_step is a known
+       failure on symbol errors at half a UI (README)
    * - S3
      - serious
      - Rounding every update to the coefficient LSB adds a random walk that
@@ -258,6 +262,6 @@ for the plan and is listed below.
      - tim_slave_fast and tim_slave_slow (slave at +100 and -100 ppm with
        the elastic buffer of the AFE model checked), tim_slave_5g and
        tim_slave_2g5 (the same at 5G and 2.5G)
-     - built; the AFE model keeps the slave's buffer at 4 words by
-       construction, so the runs show the rule as the testbench models it.
-       The slave loop does not lock, known failures (README)
+     - built; the four tests pass with zero symbol errors. The AFE model
+       keeps the slave's buffer at 4 words by construction, so the runs show
+       the rule as the testbench models it
