@@ -246,9 +246,14 @@ for the plan and is listed below.
      - the testbench transmitters follow the rule (partner lanes 4,096
        apart, local lanes 2,048 further on); the monitor tests its lane
        hypotheses with the same step (unit_model, mon_errors,
-       mon_skew_swap); test plan case with the old 64-symbol delay
+       mon_skew_swap); s5_lane_delay (local lanes 16 symbols apart at the
+       reduced size, echo tap 16 + k and NEXT tap k of pair 1 against the
+       channel, then the same channel with the lanes 4,096 apart)
      - rule and testbench; lane detection passes in mon_errors and in
-       mon_skew_swap
+       mon_skew_swap. s5_lane_delay passes (``make test_top``): at the
+       short delay the taps miss the channel by 2.9 dB more than the power
+       of the NEXT path while their sums fit 32.9 dB below it, and with
+       the lanes 4,096 apart the taps fit 24.3 dB below it
    * - S6
      - serious
      - A slave with a frequency offset overflows an AFE elastic buffer built

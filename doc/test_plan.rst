@@ -474,6 +474,17 @@ save_coef            COEF_DATA reads of every class and FFE writes while a save 
                      while the restore runs, its last boundary cycle included, and served
                      after it; a read set up in the last boundary cycle of a second restore
                      and one set up in the completion cycle of a second save, both served
+s5_lane_delay        30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY=16), so the
+                     NEXT from pair 0 into pair 1 at lag k and the echo of pair 1 at lag
+                     16 + k share one regressor: echo-only training and 600 frames of
+                     crosstalk training, then FREEZE and the 16 coupled tap pairs read
+                     through COEF_DATA against the channel responses; the same channel after
+                     a soft reset with the lanes 4,096 apart. At the short delay the taps
+                     must miss the channel by more than the power of the NEXT path (less
+                     than 0 dB below it) while their sums fit at least 10 dB below it, and
+                     at the normal delay the taps and their sums must fit at least 10 dB
+                     below it (squared tap errors summed over the 16 pairs against the
+                     summed squared NEXT response)
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from
@@ -583,9 +594,10 @@ Case    Test
 S1      tim_half_ui, and tim_half near the training phase
 S2      tim_step, tim_step_walk, tim_step_margin
 S4      retrain_10g_5g, retrain_loop
-S5      planned: training with the old 64-symbol lane delay on the near-end transmitter, showing the
-        echo and NEXT taps of a pair converge to their sum only; the normal training pattern
-        of Section 2.3 already keeps every lane 2,048 symbols apart
+S5      s5_lane_delay, with a lane delay of 16 symbols at the reduced size in place of the old
+        64, because the reduced echo span of 32 taps then holds every echo tap 16 + k that
+        meets NEXT tap k; the normal training pattern of Section 2.3 keeps every lane 2,048
+        symbols apart
 S6      tim_slave_fast, tim_slave_slow (the AFE checks its elastic buffer on the slave as
         well)
 ======  ======================================================================================
@@ -803,4 +815,5 @@ Plusarg             Meaning
 +WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step (0, walk stopped)
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
++LANE_DELAY         lane step of the local training pattern, symbols (4,096)
 ==================  =================================================================

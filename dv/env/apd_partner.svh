@@ -97,11 +97,15 @@ class apd_near_tx;
   apd_rng   rng;
   apd_prbs  prbs;
   tx_mode_e mode;
+  int       lane_step;
 
+  // +LANE_DELAY gives the lanes a shorter step than the rule allows, so that
+  // a test can show the echo and NEXT regressors it makes identical
   function new(apd_rng rng, apd_prbs prbs);
     this.rng  = rng;
     this.prbs = prbs;
     mode = TX_OFF;
+    if (!$value$plusargs("LANE_DELAY=%d", lane_step)) lane_step = PRBS_LANE_STEP;
   endfunction
 
   function void next(longint time_now, output int dac [NUM_PAIRS][LANES]);
@@ -109,7 +113,7 @@ class apd_near_tx;
       for (int p = 0; p < NUM_PAIRS; p++)
         case (mode)
           TX_PAM2: dac[p][l] = PAM2_UNITS * DAC_CODES_PER_UNIT
-                               * prbs.level(time_now + l + PRBS_NEAR_OFFSET + PRBS_LANE_STEP * p);
+                               * prbs.level(time_now + l + PRBS_NEAR_OFFSET + lane_step * p);
           TX_DATA: dac[p][l] = rng.range(-DAC_DATA_PEAK, DAC_DATA_PEAK - 1);
           default: dac[p][l] = 0;
         endcase

@@ -78,6 +78,7 @@ class apd_test;
       "save_reset_access": test_save_reset_access();
       "save_coef":         test_save_coef();
       "retrain_loop":      test_retrain_loop();
+      "s5_lane_delay":     test_s5_lane_delay();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -2975,5 +2976,99 @@ class apd_test;
   endtask
 
   `include "apd_test_save.svh"
+
+  // ===========================================================================
+  // Training pattern with a short lane delay on the local transmitter
+  // ===========================================================================
+  // Pair 0 trails pair 1 by the lane delay, so NEXT path 0 of pair 1 (from
+  // pair 0) at lag k shares its regressor with the echo of pair 1 at lag
+  // delay + k.
+  localparam int  S5_PAIR         = 1;
+  localparam int  S5_PATH         = 0;
+  localparam int  S5_XTALK_FRAMES = 600;
+  localparam real S5_FIT_DB       = 10.0;
+  localparam real S5_COUPLED_DB   = 0.0;
+
+  // coupled echo and NEXT taps against the channel, dB below the NEXT path
+  task s5_fit(string label, int delay, output real split_db, output real sum_db);
+    real path_power;
+    real split_power;
+    real sum_power;
+    int  source;
+    source      = disturber(S5_PAIR, S5_PATH);
+    path_power  = 0.0;
+    split_power = 0.0;
+    sum_power   = 0.0;
+    for (int k = 0; k < next_taps; k++) begin
+      int  echo_value;
+      int  next_value;
+      real echo_tap;
+      real next_tap;
+      real echo_expected;
+      real next_expected;
+      read_coef(CLASS_ECHO, S5_PAIR, 0, delay + k, echo_value, 0);
+      read_coef(CLASS_NEXT, S5_PAIR, S5_PATH, k, next_value, 0);
+      echo_tap      = real'(echo_value) / real'(1 << COEF_XFRAC);
+      next_tap      = real'(next_value) / real'(1 << COEF_XFRAC);
+      echo_expected = env.channel.echo_response[S5_PAIR][delay + k] * real'(1 << CANC_COEF_FRAC);
+      next_expected = env.channel.next_response[source][S5_PAIR][k] * real'(1 << CANC_COEF_FRAC);
+      path_power  += next_expected ** 2;
+      split_power += (echo_tap - echo_expected) ** 2 + (next_tap - next_expected) ** 2;
+      sum_power   += (echo_tap + next_tap - echo_expected - next_expected) ** 2;
+      $display("S5 %s k %2d  echo tap %3d %8.1f channel %8.1f  NEXT tap %2d %8.1f channel %8.1f",
+               label, k, delay + k, echo_tap, echo_expected, k, next_tap, next_expected);
+    end
+    split_db = (split_power > 0.0) ? 10.0 * $log10(path_power / split_power) : 99.0;
+    sum_db   = (sum_power > 0.0) ? 10.0 * $log10(path_power / sum_power) : 99.0;
+    $display("S5 %s lane delay %0d: taps %0.2f dB, sums %0.2f dB below the NEXT path from pair %0d",
+             label, env.near_tx.lane_step, split_db, sum_db, source);
+  endtask
+
+  // cold start to the crosstalk state, which is held for a fixed time
+  task s5_train();
+    wait_live();
+    program_training();
+    write_reg(REG_DWELL + 4 * ST_XTALK, 0, 4'hF, 0);
+    wait_state(ST_XTALK, STATE_LIMIT);
+    run(FRAME_CYCLES * S5_XTALK_FRAMES);
+    write_reg(REG_CTRL, CTRL_FREEZE, 4'hF, 0);
+  endtask
+
+  task test_s5_lane_delay();
+    int  delay;
+    real short_split_db;
+    real short_sum_db;
+    real normal_split_db;
+    real normal_sum_db;
+    setup_channel(30.0);
+    delay = env.near_tx.lane_step;
+    if (delay <= 0 || delay + next_taps > echo_taps)
+      env.sb.fail(env.cycle, "+LANE_DELAY", $sformatf("1 to %0d", echo_taps - next_taps),
+                  $sformatf("%0d", delay));
+
+    // short lane delay from the plusarg
+    s5_train();
+    s5_fit("short", delay, short_split_db, short_sum_db);
+
+    // same channel, soft reset, the lane step of the training pattern rule
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    env.near_tx.lane_step = PRBS_LANE_STEP;
+    write_reg(REG_CTRL, 0, 4'hF, 0);
+    s5_train();
+    s5_fit("normal", delay, normal_split_db, normal_sum_db);
+
+    if (!(short_split_db < S5_COUPLED_DB))
+      env.sb.fail(env.cycle, "coupled taps at the short lane delay, dB below the NEXT path",
+                  $sformatf("< %0.1f", S5_COUPLED_DB), $sformatf("%0.2f", short_split_db));
+    if (!(short_sum_db >= S5_FIT_DB))
+      env.sb.fail(env.cycle, "tap sums at the short lane delay, dB below the NEXT path",
+                  $sformatf(">= %0.1f", S5_FIT_DB), $sformatf("%0.2f", short_sum_db));
+    if (!(normal_split_db >= S5_FIT_DB))
+      env.sb.fail(env.cycle, "taps at the normal lane delay, dB below the NEXT path",
+                  $sformatf(">= %0.1f", S5_FIT_DB), $sformatf("%0.2f", normal_split_db));
+    if (!(normal_sum_db >= S5_FIT_DB))
+      env.sb.fail(env.cycle, "tap sums at the normal lane delay, dB below the NEXT path",
+                  $sformatf(">= %0.1f", S5_FIT_DB), $sformatf("%0.2f", normal_sum_db));
+  endtask
 
 endclass
