@@ -418,6 +418,24 @@ tim_reset            slave at 100 ppm (KP 2, KI 10) in the equalizer state: soft
                      is the first cycle after the release; hard reset with a TIM_CTRL read in
                      the first cycle after it, every timing register at its reset value, and
                      a new lock to data mode with zero symbol errors
+tim_half_5g          tim_half at 5G. Its data and measurement intervals are counted in clock
+                     cycles, so they hold half the symbols of the 10G run
+tim_half_2g5         tim_half at 2.5G, with a quarter of the symbols of the 10G run
+tim_step_5g          tim_step_margin at 5G with the walk in the data state at 128 frames and
+                     the steps to phase 63 paced one per 4,096 clock cycles (256 frames at
+                     5G), so the ramp stays slower than the walk, zero symbol errors
+tim_reset_master     master at hybrid 30 dB and NEXT 40 dB, loop enabled and frozen, walk at
+                     16 and 8 frames, the partner's delay following every code step: in
+                     data mode 80 to 96 TIM_STEP downs across the code wrap (P the steps
+                     taken, P_ref between 0 and P, split non-zero), then a soft reset while
+                     the model's walk counter is 1 to 6. In the reset TIM_CODE (code and wrap
+                     count), TIM_CTRL, TIM_WALK, CTRL and a step request made in it are kept
+                     and TIM_PHASE, TIM_SPLIT and TIM_INTEG read 0; a TIM_CODE read whose
+                     setup phase is the first cycle after the release; the step taken after
+                     the flush and a new training to data mode with zero symbol errors. Then
+                     80 to 96 ups, a hard reset with a TIM_CTRL read in the first cycle after
+                     it, every timing register and CTRL at its reset value, and a new
+                     training from code 0 to data mode with zero symbol errors
 mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 and 65,536
                      by hand) at MSE_W 4, 2, 9 and 6 with MON_REF 11,115, 1, 2^20 - 1 and 0,
                      then the partner's PAM2 through the training equalizer at MSE_W 5, 11,

@@ -71,6 +71,7 @@ class apd_test;
       "tim_half_ui":       test_tim_half_ui();
       "tim_slave":         test_tim_slave();
       "tim_reset":         test_tim_reset();
+      "tim_reset_master":  test_tim_reset_master();
       "retrain":           test_retrain();
       "save_window":       test_save_window();
       "save_soft_reset":   test_save_soft_reset();
@@ -2969,6 +2970,153 @@ class apd_test;
     // the loop locks again from the reset state
     tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
     tim_train(plusarg_real("LENGTH", 30.0));
+    run(DATA_CYCLES);
+    tim_report("end");
+    report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Master: soft and hard reset with the phase count and reference moved
+  // ===========================================================================
+  localparam int TIM_RESET_STEPS_MIN = 80;
+  localparam int TIM_RESET_STEPS_MAX = 96;
+
+  // TIM_CODE word after one step in the given direction
+  static function int unsigned tim_code_stepped(int unsigned word, int direction);
+    int code;
+    int wrap;
+    code = int'(word & 'h7F) + direction;
+    wrap = field(word, 8, 8);
+    if (code > 127) wrap++;
+    if (code < 0) wrap--;
+    return ((wrap & 'hFF) << 8) | (code & 'h7F);
+  endfunction
+
+  task tim_master_data();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * (1 << mode_plusarg()));
+    run(EXPORT_CYCLES);
+    export_dfe();
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
+  endtask
+
+  // P stepped with the walk running must equal the steps taken, with the
+  // reference behind it
+  task tim_master_move(string label, int steps, int direction);
+    int unsigned phase;
+    int unsigned split;
+    int          count;
+    int          reference;
+    tim_ramp(steps, direction, 0);
+    run(env.rng_test.range(0, 4) * (FRAME_CYCLES << mode_plusarg()));
+    tim_report(label);
+    read_reg(REG_TIM_PHASE, phase, 0);
+    read_reg(REG_TIM_SPLIT, split, 0);
+    count     = field(phase, 0, 16);
+    reference = field(phase, 16, 16);
+    if (count != direction * steps)
+      env.sb.fail(env.cycle, {"TIM_PHASE.P ", label}, $sformatf("%0d", direction * steps), $sformatf("%0d", count));
+    if (reference == 0 || reference == count || (reference > 0) != (count > 0))
+      env.sb.fail(env.cycle, {"TIM_PHASE.P_REF ", label}, $sformatf("between 0 and %0d", count),
+                  $sformatf("%0d", reference));
+    if (split == 0) env.sb.fail(env.cycle, {"TIM_SPLIT ", label}, "non-zero", "0");
+  endtask
+
+  // Waits for a walk counter that the next walk cycle leaves above zero, so
+  // the counter is not zero when a reset begins in the frame that follows.
+  task tim_wait_walk();
+    while (env.sb.model.tim.walk_count == 0 || env.sb.model.tim.walk_count + 2 > TIM_WALK_DATA) tick();
+    $display("TIM walk counter of the model %0d at cycle %0d", env.sb.model.tim.walk_count, env.cycle);
+  endtask
+
+  task test_tim_reset_master();
+    int unsigned ctrl;
+    int unsigned code_word;
+    apd_apb_txn  first;
+    apd_apb_txn  release_txn;
+
+    // master in data mode, loop enabled and frozen, walk at 16 and 8 frames
+    ctrl = CTRL_MASTER | (mode_plusarg() << CTRL_MODE_LSB);
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    env.afe.hold_far = 1'b1;
+    tim_train(plusarg_real("LENGTH", 30.0));
+    tim_report("data mode");
+
+    // P down across the code wrap, origin -1
+    tim_master_move("before soft reset", env.rng_test.range(TIM_RESET_STEPS_MIN, TIM_RESET_STEPS_MAX), -1);
+    read_reg(REG_TIM_CODE, code_word, 0);
+    tim_wait_walk();
+
+    // The partner returns to training with the near end, so its scheduled
+    // data start is withdrawn.
+    write_reg(REG_CTRL, ctrl | CTRL_SOFT_RST, 4'hF, 0);
+    env.partner_data_time = -1;
+    run(env.rng_test.range(0, 20));
+    write_reg(REG_TIM_STEP, TIM_STEP_DOWN, 4'hF, 0);
+    check_tim_reg("TIM_CODE in soft reset", REG_TIM_CODE, code_word);
+    check_tim_reg("TIM_PHASE in soft reset", REG_TIM_PHASE, 0);
+    check_tim_reg("TIM_SPLIT in soft reset", REG_TIM_SPLIT, 0);
+    check_tim_reg("TIM_INTEG in soft reset", REG_TIM_INTEG, 0);
+    check_tim_reg("TIM_CTRL in soft reset", REG_TIM_CTRL, tim_ctrl_word(1'b1, 1'b1));
+    check_tim_reg("TIM_WALK in soft reset", REG_TIM_WALK, (TIM_WALK_DATA << 16) | TIM_WALK_TRAIN);
+    check_tim_reg("TIM_STEP in soft reset", REG_TIM_STEP, TIM_STEP_DOWN);
+    check_tim_reg("CTRL in soft reset", REG_CTRL, ctrl | CTRL_SOFT_RST);
+
+    // release with a read of the code queued right behind it
+    first = new(1'b0, REG_TIM_CODE, 0, 4'h0, 3'b000, 0);
+    release_txn = new(1'b1, REG_CTRL, ctrl, 4'hF, 3'b000, 0);
+    env.apb.push(release_txn);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != release_txn.end_cycle + 2)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after soft reset",
+                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+    if (first.rdata != code_word)
+      env.sb.fail(first.end_cycle, "TIM_CODE in the first access after soft reset",
+                  $sformatf("0x%08h", code_word), $sformatf("0x%08h", first.rdata));
+    wait_live();
+    run(FRAME_CYCLES * 2 << mode_plusarg());
+    check_tim_reg("TIM_STEP after the flush", REG_TIM_STEP, 0);
+    check_tim_reg("TIM_CODE after the flush", REG_TIM_CODE, tim_code_stepped(code_word, -1));
+    check_tim_reg("TIM_PHASE after the flush", REG_TIM_PHASE, 0);
+
+    // the retained dwells retrain the link at the kept code
+    tim_master_data();
+    run(DATA_CYCLES);
+    tim_report("after soft reset");
+    report_symbols(1'b1);
+
+    // P up past half a UI, origin 1, then a hard reset with a read queued
+    tim_master_move("before hard reset", env.rng_test.range(TIM_RESET_STEPS_MIN, TIM_RESET_STEPS_MAX), 1);
+    tim_wait_walk();
+    env.hard_reset(env.rng_test.range(1, 6));
+    first = new(1'b0, REG_TIM_CTRL, 0, 4'h0, 3'b000, 0);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != env.reset_release_cycle + 1)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after hard reset",
+                  $sformatf("cycle %0d", env.reset_release_cycle), $sformatf("cycle %0d", first.access_cycle - 1));
+    if (first.rdata != TIM_CTRL_RESET_VALUE)
+      env.sb.fail(first.end_cycle, "TIM_CTRL in the first access after hard reset",
+                  $sformatf("0x%08h", TIM_CTRL_RESET_VALUE), $sformatf("0x%08h", first.rdata));
+    check_tim_reg("TIM_CODE after hard reset", REG_TIM_CODE, 0);
+    check_tim_reg("TIM_PHASE after hard reset", REG_TIM_PHASE, 0);
+    check_tim_reg("TIM_SPLIT after hard reset", REG_TIM_SPLIT, 0);
+    check_tim_reg("TIM_INTEG after hard reset", REG_TIM_INTEG, 0);
+    check_tim_reg("TIM_STEP after hard reset", REG_TIM_STEP, 0);
+    check_tim_reg("TIM_WALK after hard reset", REG_TIM_WALK, TIM_WALK_RESET_VALUE);
+    check_tim_reg("TIM_STATUS after hard reset", REG_TIM_STATUS, 0);
+    check_tim_reg("CTRL after hard reset", REG_CTRL, 0);
+
+    // The AFE returns to code 0, and the partner's delay, which followed
+    // every step, returns with it.
+    env.partner_data_time = -1;
+    env.afe.far_offset    = 0.0;
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    wait_live();
+    program_training();
+    tim_master_data();
     run(DATA_CYCLES);
     tim_report("end");
     report_symbols(1'b1);
