@@ -157,6 +157,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Master phase steps leave symbol errors (tim_step, tim_wrap, tim_step_walk) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk makes 2 errors in 4.2 million symbols. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking |
+| A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half with +FAR_OFFSET=0.1 stays bit-exact but ends with 68 errors in 78,124 symbols at 10G and 55 to 97 in 38,020 at 5G (seeds 70 and 80), while the loop moves the phase count only 6 or 7 codes and the echo residual stays 29.5 to 32 dB below the echo. Found by a probe run outside the test list; the cause is not analysed |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
