@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths synth mutants clean
+.PHONY: all lint elab test units tb tb_full test_top targets widths synth mutants clean coverage
 
 all: lint elab test
 
@@ -87,6 +87,23 @@ targets: $(BUILD)/tb_full/Vtb
 	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full $(TEST_JOBS)
 
 test: units test_top targets
+
+# -----------------------------------------------------------------------------
+# Coverage: line and branch coverage of rtl/ and the cover points, reduced size
+# -----------------------------------------------------------------------------
+# The cover files are added here only, so the ordinary builds are unchanged.
+# The SRAM models of rtl/mem are removed from the figures by coverage.py,
+# because they stand in for the macros and are not taped out.
+COVER_FILES  := dv/tb/apd_cover_lane.sv dv/tb/apd_cover.sv
+
+$(BUILD)/tb_cov/Vtb: $(shell cat rtl/apd.f 2>/dev/null) $(wildcard dv/tb/* dv/env/* dv/model/*)
+	@mkdir -p $(BUILD)/tb_cov
+	$(VERILATOR) $(VFLAGS) --coverage-line --coverage-user --top-module tb -Mdir $(BUILD)/tb_cov \
+	  -f dv/tb/tb.f $(COVER_FILES) $(SMALL_TAPS) \
+	  -o Vtb > $(BUILD)/tb_cov/build.log 2>&1 || (tail -40 $(BUILD)/tb_cov/build.log; exit 1)
+
+coverage: $(BUILD)/tb_cov/Vtb
+	scripts/coverage.py $(BUILD)/tb_cov/Vtb dv/tb/tests.txt $(BUILD)/coverage $(TEST_JOBS)
 
 # -----------------------------------------------------------------------------
 # Graded widths: largest coefficient per block over the channel class

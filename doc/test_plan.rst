@@ -509,35 +509,107 @@ Monitor model cases  the log2 table against its formula, LG and MARGIN by      `
                      restart, abandon)
 ===================  =======================================================  ============
 
+Coverage
+========
+
+The coverage build is the reduced-size testbench of Section 5 built again
+with Verilator line and user coverage, with the cover points of Section 8
+bound into it. Every test of dv/tb/tests.txt writes its own coverage data,
+the data of rtl/ is merged into one lcov file, and lines and branches are
+counted by lcov with branch coverage on. The target is 90% of the lines and
+90% of the branches, and every bin of every cover point. ``make coverage``
+fails when a figure or a cover point is missed, unless dv/tb/known_failures.txt
+holds a line for it (``coverage_lines``, ``coverage_branches`` or
+``cover_C<n>``).
+
+Note that a test that ends with ``$fatal`` writes no coverage data, because
+the simulator exits before the data is written. The known failures therefore
+add nothing to the figures, and the run lists them as tests without data. A
+test that passes and leaves no data fails the target.
+
+Figures
+-------
+
+The figures are measured by ``make BUILD=build_cov JOBS=2 TEST_JOBS=2
+coverage``. No complete run has been made yet, so none is given below.
+
+=====================  ==============  ===========  ================
+Measure                Value           Target       Make target
+=====================  ==============  ===========  ================
+Lines of rtl/          not measured    90%          ``coverage``
+Branches of rtl/       not measured    90%          ``coverage``
+Cover points reached   not measured    18 of 18     ``coverage``
+=====================  ==============  ===========  ================
+
+Exclusions
+----------
+
+Code is excluded only where the reduced-size build cannot reach it. The
+exclusions are listed below.
+
+=============================  ============================================================
+Code                           Reason
+=============================  ============================================================
+rtl/mem/fakeram7_64x256.sv     behavioural model of the SRAM macro, replaced by the macro in
+                               synthesis, removed from the lcov file
+rtl/mem/fakeram7_256x256.sv    as above
+=============================  ============================================================
+
+No code inside the RTL carries a coverage pragma.
+
 Cover Points
 ============
 
-The cover points below are what later coverage will check, and each names
-the test that reaches it now.
+Each cover point is one covergroup of the coverage build, and a point is
+reached when every one of its bins is hit in at least one test. The bins are
+listed below. Until the run of Section 7.1 is complete, the last column
+keeps the tests expected to reach each point, and "planned" marks a point
+that no test aims at.
 
-======  ===============================================================  =====================
-Point   Event                                                            Reached by
-======  ===============================================================  =====================
-C1      each training state entered by dwell expiry, CMD and schedule    cold_start, latency
-C2      command, schedule and dwell expiry due at one frame boundary     planned
-C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR   apb_regs, save_empty
-C4      hard reset in each training state                                reset_hard (crosstalk)
-C5      soft reset in each training state                                reset_soft (equalizer)
-C6      APB access in the first cycle after each reset                   reset_hard, reset_soft
-C7      COEF_DATA refused in reset, flush, soft reset and out of range   reset_soft, coef_access
-C8      COEF_DATA read and write of every class 0 to 3                   coef_access, coef_sat
-C9      coefficient at the upper and lower limit, by write and by LMS    coef_sat
-C10     STATUS.SAT set for each class                                    coef_sat (echo only)
-C11     clip on each pair, window expiry, counter saturation             clip_burst (one pair)
-C12     STATUS W1C in the cycle hardware sets the bit                    planned
-C13     schedule taken at the boundary after SYMBOL_COUNT reaches it,    cold_start (first);
-        and SCHED_CTRL written in the cycle it is taken                  second planned
-C14     each MODE value, mode change outside the silent state            cadence
-C15     each DESKEW value 0 to 16 and above 16                           latency (0 and 16)
-C16     each LANE_MAP permutation                                        planned
-C17     PSTRB of every byte pattern on read-write registers              apb_regs
-C18     data-mode fold of symbols beyond +-16 units                      cold_start_long
-======  ===============================================================  =====================
+======  ===============================================================  ==========================================  ==============
+Point   Event                                                            Bins                                        Reached by
+======  ===============================================================  ==========================================  ==============
+C1      each training state entered by dwell expiry, CMD and schedule    entry by CMD and by schedule into states    cold_start, latency
+                                                                         0 to 6, by dwell expiry into states 1 to 5
+                                                                         (19)
+C2      command, schedule and dwell expiry due at one frame boundary     one boundary with CMD.GO, a due schedule    planned
+                                                                         and an expired dwell (1)
+C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR   CMD_ERR, EMPTY_ERR (2)                      apb_regs, save_empty
+C4      hard reset in each training state                                state 0 to 6 in the first cycle of a hard   reset_hard (crosstalk)
+                                                                         reset (7)
+C5      soft reset in each training state                                state 0 to 6 in the first cycle with        reset_soft (equalizer)
+                                                                         SOFT_RST set (7)
+C6      APB access in the first cycle after each reset                   setup phase in the first cycle after a      reset_hard, reset_soft
+                                                                         hard and after a soft reset (2)
+C7      COEF_DATA refused in reset, flush, soft reset and out of range   PSLVERR with the datapath in reset, in the  reset_soft, coef_access
+                                                                         flush, with SOFT_RST set, and running (4),
+                                                                         taken in the setup cycle
+C8      COEF_DATA read and write of every class 0 to 3                   served read and write of classes 0 to 3     coef_access, coef_sat
+                                                                         (8)
+C9      coefficient at the upper and lower limit, by write and by LMS    write saturated to the upper and lower      coef_sat
+                                                                         limit of the tap, LMS update clamped up
+                                                                         and down in any lane (4)
+C10     STATUS.SAT set for each class                                    a cycle in which only class 0, 1, 2, 3, 4   coef_sat (echo only)
+                                                                         or 5 saturates (6)
+C11     clip on each pair, window expiry, counter saturation             clip on pairs 0 to 3, a clip window         clip_burst (one pair)
+                                                                         closing, a clip with a counter at 65,535
+                                                                         (6)
+C12     STATUS W1C in the cycle hardware sets the bit                    a STATUS clear of a bit set in the same     planned
+                                                                         cycle (1)
+C13     schedule taken at the boundary after SYMBOL_COUNT reaches it,    schedule taken, SCHED_CTRL write in that    cold_start (first); second planned
+        and SCHED_CTRL written in the cycle it is taken                  cycle (2)
+C14     each MODE value, mode change outside the silent state            10G, 5G and 2.5G active, CTRL.MODE          cadence
+                                                                         written with a new value outside the
+                                                                         silent state (4)
+C15     each DESKEW value 0 to 16 and above 16                           value 0 to 16 and above 16 on any pair at   latency (0 and 16)
+                                                                         a frame boundary (18)
+C16     each LANE_MAP permutation                                        every permutation held at a frame           planned
+                                                                         boundary (24)
+C17     PSTRB of every byte pattern on read-write registers              PSTRB 0 to 15 on a completed write of a     apb_regs
+                                                                         read-write register (16)
+C18     data-mode fold of symbols beyond +-16 units                      fold from above +16 and from below -16      cold_start_long
+                                                                         units (2)
+======  ===============================================================  ==========================================  ==============
 
 Second Review Cases
 ===================

@@ -6,7 +6,8 @@
 # Each LIST line is "name plusargs...", the plusargs selecting the test. Up to
 # JOBS tests run at once. A test named in dv/tb/known_failures.txt is reported
 # but does not fail the run; every other test must exit cleanly and print a
-# line starting with PASS.
+# line starting with PASS. With COVERAGE_DIR set, each test writes its coverage
+# data to COVERAGE_DIR/<name>.dat.
 set -u
 binary=$1
 list=$2
@@ -19,8 +20,13 @@ run_one() {
   local name=$1
   shift
   local start status
+  local extra=()
+  if [[ -n "${COVERAGE_DIR:-}" ]]; then
+    rm -f "$COVERAGE_DIR/$name.dat"
+    extra=("+verilator+coverage+file+$COVERAGE_DIR/$name.dat")
+  fi
   start=$(date +%s)
-  "$binary" "$@" +verilator+rand+reset+2 > "$logdir/$name.log" 2>&1
+  "$binary" "$@" "${extra[@]}" +verilator+rand+reset+2 > "$logdir/$name.log" 2>&1
   status=$?
   echo "$status $(( $(date +%s) - start ))" > "$logdir/$name.status"
 }
