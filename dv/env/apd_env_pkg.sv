@@ -3,6 +3,8 @@
 // =============================================================================
 
 package apd_env_pkg;
+  // testbench code stays out of the coverage figures
+  // verilator coverage_off
   import apd_pkg::*;
 
   `include "apd_env_defs.svh"
