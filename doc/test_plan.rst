@@ -635,7 +635,7 @@ C1      each training state entered by dwell expiry, CMD and schedule    entry b
                                                                          (19)
 C2      command, schedule and dwell expiry due at one frame boundary     one boundary with CMD.GO, a due schedule    planned
                                                                          and an expired dwell (1)
-C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR   CMD_ERR, EMPTY_ERR (2)                      apb_regs, save_empty
+C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR    CMD_ERR, EMPTY_ERR (2)                      apb_regs, save_empty
 C4      hard reset in each training state                                state 0 to 6 in the first cycle of a hard   reset_hard (crosstalk)
                                                                          reset (7)
 C5      soft reset in each training state                                state 0 to 6 in the first cycle with        reset_soft (equalizer)
