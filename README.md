@@ -97,12 +97,15 @@ synthesis, the OpenROAD flow with ASAP7.
 | `make test` | unit tests, top-level tests at reduced size and the target measurements at full size |
 | `make synth` | synthesis on ASAP7, area per canceller tap and timing in `build/synth/area.txt` (outside CI) |
 | `make mutants` | runs the mutant table `dv/mutants/mutants.tsv` against the unit tests |
+| `make formal` | SymbiYosys proofs at small sizes in `dv/formal/`, each also a concurrent assertion in its module |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points over the reduced-size tests (outside CI) |
 | `make widths` | largest canceller coefficient per 16-tap block over the channel class against the graded widths (outside CI) |
 
 CI runs `.ci/run`, which installs ccache if it is missing and calls
-`make lint`, `make elab`, and `make test` together with `make mutants`. The
-mutant builds share a compiler cache under `build/ccache`, because each
-differs from the baseline in one module.
+`make lint`, `make elab`, `make formal`, and `make test` together with
+`make mutants`. The mutant builds share a compiler cache under
+`build/ccache`, because each differs from the baseline in one module.
+`make coverage` needs lcov (Debian package `lcov`).
 
 ## Measured Results
 
