@@ -591,15 +591,17 @@ test that passes and leaves no data fails the target.
 Figures
 -------
 
-The figures are measured by ``make BUILD=build_cov JOBS=2 TEST_JOBS=2
-coverage``. No complete run has been made yet, so none is given below.
+The figures below were measured by ``make TEST_JOBS=4 coverage``
+over the 25 tests of the list that pass. They were taken on the RTL as it
+stood before the slave loop's training gear, the rewritten FEXT path and the
+COEF_DATA and MOVE_CANCEL fixes, with the test list of that tree.
 
 =====================  ==============  ===========  ================
 Measure                Value           Target       Make target
 =====================  ==============  ===========  ================
-Lines of rtl/          not measured    90%          ``coverage``
-Branches of rtl/       not measured    90%          ``coverage``
-Cover points reached   not measured    18 of 18     ``coverage``
+Lines of rtl/          92.8%           90%          ``coverage``
+Branches of rtl/       92.6%           90%          ``coverage``
+Cover points reached   6 of 18         18 of 18     ``coverage``
 =====================  ==============  ===========  ================
 
 Exclusions
