@@ -123,7 +123,8 @@ Offset  Name            Access  Fields (reset value)
 0x018   SYMBOL_COUNT    RO      31:0 symbols since the flush ended
 0x020   DWELL0..5       RW      15:0 frames (0), one register per state at 0x020 + 4 s
 0x040   STEP0..5        RW      4:0 MU_TRAIN (8), 12:8 MU_TRACK (12), 20:16 LEAK (0),
-                                one register per class at 0x040 + 4 c
+                                one register per class at 0x040 + 4 c; LEAK 0 is off,
+                                L leaks 2^-max(L, 12) of a tap per update on average
 0x060   GAIN_INIT       RW      13:0 (0x0800)
 0x064   AGC_CTRL        RW      4:0 AGC_SHIFT (8), 31:16 AGC_DWELL frames (256)
 0x068   OFFSET_CTRL     RW      3:0 SHIFT (10)

@@ -169,40 +169,33 @@ hs_i = c(2i) + c(2i+1) of the two filter coefficients.
 Tap Product
 -----------
 
-Every tap product is formed from the radix-4 Booth digits of the coefficient.
-For a coefficient c of width W (sign-extended to an even width), digit
-t_j = -2 c[2j+1] + c[2j] + c[2j-1] with c[-1] = 0, so that c = sum t_j 4^j.
-The broadcast input multiples 0, +-x, +-2x are formed once per sub-filter.
-Row j is R_j = t_j x 4^j, in units of the coefficient LSB times one DAC code
-(2^-16 ADC code). Each row is rounded to the nearest multiple of 2^8, with
-ties to even, at column CANC_TRUNC = 8, so the product of one tap in units of
-2^-8 ADC code is
+Every tap product is the exact product of the filter coefficient c and the
+broadcast input x of its sub-filter (X0, X1 or X0 + X1), rounded once to a
+multiple of 2^8 with ties to even, at column CANC_TRUNC = 8. In units of
+2^-8 ADC code the product of one tap is
 
-   P(c, x) = sum_j rne8(R_j)
+   P(c, x) = rne8(c x)
    rne8(R) = (R + 2^7 - 1 + ((R >>> 8) AND 1)) >>> 8
 
-Rows with 2j >= 8 are exact, and a zero digit gives an exact zero. In
-hardware the kept part of row j is bits 8 - 2j and up of t_j x, and the
-increment into column 8 is
+In hardware the coefficient is recoded in radix 8. For a coefficient of
+width W, sign-extended to a multiple of three bits, digit
+t_j = -4 c[3j+2] + 2 c[3j+1] + c[3j] + c[3j-1] with c[-1] = 0 lies in -4 to
+4, and c = sum t_j 8^j. The multiples x, 2x, 3x and 4x of the broadcast
+input are formed once per sub-filter and registered, so a tap only selects
+and negates them. A 12-bit coefficient makes 4 rows and a 16-bit one 6. The
+rows are kept exact, and only their sum is rounded. Rounding half up would
+bias every product by half an LSB whenever the low 8 bits of c x are a tie,
+and the tie rate depends on the input statistics (the PAM2 training levels
+differ from data), while the offset loop is held in data mode. Ties to even
+keep every sub-filter free of bias. A constant per product would not
+survive the fast-FIR combination, because Y1 = C - A - B subtracts the
+constants of A and B.
 
-   g_j = b[7-2j] AND ( b[8-2j] OR (b[6-2j] OR ... OR b[0]) )
-
-where b is t_j x in two's complement. Ties are common because the low 2j bits
-of a row are zero, so rounding half up would add a bias that depends on the
-input statistics. A bias of that kind changes the replica DC between the PAM2
-training signal and data, while the offset loop is held in data mode.
-Rounding each row to even keeps every sub-filter free of bias. A constant per
-product would not survive the fast-FIR combination, because Y1 = C - A - B
-subtracts the constants of A and B.
-
-The sum of a sub-filter is the exact integer sum of its tap products, and
-every partial-sum register is wide enough that it never overflows (package
-function canc_psum_w). Y0 and Y1 are exact sums of 24 bits (FFIR_OUT_W) at
-2^-8 ADC code, and they are rounded only once, in the replica sum.
-
-Rounding at column 8 rather than 10 adds two columns to every rounded row,
-every partial-sum register and the post-add. At 192 echo taps with rail
-inputs, the head partial sums of A, B and C are 21, 21 and 23 bits.
+The sum of a sub-filter is the exact integer sum of its rounded tap
+products, and every partial-sum register is wide enough that it never
+overflows (package function canc_psum_w). Y0 and Y1 are exact sums of 24
+bits (FFIR_OUT_W) at 2^-8 ADC code, and they are rounded only once more, in
+the replica sum.
 
 Timing and Coefficient Lag
 --------------------------
@@ -402,21 +395,38 @@ Update
 ------
 
 A lane reads the stored coefficient C in cycle E and writes its new value at
-the end of cycle E + 2, so the filters use it from cycle E + 3. With the
-quantized error e_q, the regressor code x_q, the step shift m, the leakage
-shift lambda and the dither d (8 bits) of cycle E,
+the end of cycle E + 2, so the filters use it from cycle E + 3. The step
+size is applied to the error before it reaches the lanes, once per pair,
+class and lane parity, so a lane holds no variable shifter. With the
+quantized error e_q, the regressor code x_q, the step shift m of the class,
+the dither d (8 bits) and the leak flag v of cycle E,
 
-   g  = sigma * e_q * x_q
-   t  = (g * 2^8) >>> m
-   k  = (C * 2^8) >>> lambda      (k = 0 when lambda = 0)
-   C' = sat_Ws( C + ((t - k + d) >>> 8) )
+   e_m = (e_q * 2^12) >>> m
+   t   = sigma * x_q * e_m
+   k   = v ? C : 0
+   C'  = sat_Ws( C + ((t - k + 16 d + 8) >>> 12) )
 
 where sigma = -1 for the FFE and +1 for every other class, and Ws is the
-stored width of the tap. Adding d before truncation makes the rounding
-unbiased and spreads its error as noise, following *Multichannel coherent
-arbitrary waveform generator* (thesis), Sections 2.4.4 and 3.2.2. Leakage is
-dithered with the update. When the sum leaves the range, C' is clamped and
-the class's saturation status bit is set. A coefficient never wraps.
+stored width of the tap. The update is computed at LMS_FRAC = 12 bits below
+the stored LSB, so e_m is exact for every step shift up to 12. The dither
+fills bits 4 to 11 of that fraction and the constant 8 rounds the bits
+below it. Adding d before truncation makes the rounding unbiased and spreads
+its error as noise, following *Multichannel coherent arbitrary waveform
+generator* (thesis), Sections 2.4.4 and 3.2.2. When the sum leaves the
+range, C' is clamped and the class's saturation status bit is set. A
+coefficient never wraps.
+
+Leakage subtracts the coefficient at the fixed shift of 12 bits on one visit
+in every 2^n of a tap. With the LEAK field L of the class's step register,
+L = 0 disables leakage, and otherwise n = max(L - 12, 0) and
+
+   v = ( (E >> 3) mod 2^n == 0 )
+
+where E is the enabled cycle of the read, counted from 0 at the end of the
+flush (Section 2.3). Every tap is read once in every 8 enabled cycles, so
+exactly one of every 2^n consecutive visits of a tap leaks, and the mean
+leakage per visit is C 2^-max(L, 12). The leak is dithered with the update.
+The flag is formed once per engine from a shared count of enabled cycles.
 
 Errors and Regressor Codes
 --------------------------
@@ -505,7 +515,7 @@ The NEXT disturbers of pair p are the other pairs in ascending order.
 Step Sizes and Enables
 ----------------------
 
-Each class has a training shift, a tracking shift and a leakage shift in the
+Each class has a training shift, a tracking shift and a leakage field in the
 step register of its class. The sequencer table of Section 10 chooses which
 step applies and which classes adapt. No lane updates while the global
 FREEZE bit is set, during a reset or flush, or when its error is not valid.
