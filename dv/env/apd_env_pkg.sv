@@ -19,4 +19,5 @@ package apd_env_pkg;
   `include "apd_measure.svh"
   `include "apd_env.svh"
   `include "apd_test.svh"
+  `include "apd_test_random.svh"
 endpackage

@@ -45,14 +45,14 @@ module tb #(
   // Test selection
   // ===========================================================================
   initial begin
-    apd_test test;
+    apd_test_random test;
     string   test_name;
     longint  seed;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "cold_start";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("TEST %s seed %0d ECHO_TAPS %0d NEXT_TAPS %0d", test_name, seed, ECHO_TAPS, NEXT_TAPS);
     test = new(pins, test_name, seed, ECHO_TAPS, NEXT_TAPS);
-    test.run_test();
+    test.run_selected();
     $display("PASS %s", test_name);
     $finish;
   end
