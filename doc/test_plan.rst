@@ -503,6 +503,29 @@ s5_lane_delay        30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY
                      at the normal delay the taps and their sums must fit at least 10 dB
                      below it (squared tap errors summed over the 16 pairs against the
                      summed squared NEXT response)
+random_101 to 104    constrained-random batches on a random cable of 5 to 100 m, one
+                     randomize() per batch: commands and schedules for states 0 to 7,
+                     hard and soft resets each followed by an access whose setup phase is
+                     the first cycle after the reset, reads and strobed writes of every
+                     register, COEF_DATA accesses of every class in and out of range with
+                     limit values, saves, state 6 by command and schedule, mode and FREEZE
+                     changes, DESKEW, LANE_MAP, dwell and W1C writes and clip bursts, and
+                     every register read back at the end
+cover_seq            dwell expiry into states 1 to 5, a save and state 6 back to data by its
+                     dwell, a command into every state followed by a soft reset, a schedule
+                     into every state followed by a hard reset, each with an access in the
+                     first cycle after it; a command, a due schedule and an expired dwell
+                     at one boundary and SCHED_CTRL writes meeting a taken schedule, each
+                     tried at every frame phase; CTRL.MODE written in the echo-only state;
+                     DESKEW 0 to 31 and the 24 lane permutations, each over two frames
+cover_sat            taps of one class at a time written to alternate limits with MU_TRAIN
+                     and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
+                     crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
+                     class's STATUS.SAT bit after 600 cycles, then the taps cleared
+cover_clip           a short burst on every pair in the echo-only state, a single rail
+                     conversion met by a STATUS clear ending 0 to 11 cycles later, and a
+                     burst of 66,000 conversions on one pair with STATUS clears on the way,
+                     CLIP_COUNT at 65,535 at its end
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from

@@ -10,7 +10,8 @@ target and the count of every cover point, and fails when a figure is below
 its target or a cover point has a bin not reached, unless the miss has a line
 in dv/tb/known_failures.txt (coverage_lines, coverage_branches, cover_C<n>).
 With --merge-only the tests are not run and the data already in OUTDIR is
-checked again.
+checked again. The tests of LIST named in the known failures are not run,
+because a test that fails writes no coverage data.
 """
 
 import os
@@ -31,6 +32,13 @@ REMOVED_FILES = OrderedDict(
         ("rtl/mem/fakeram7_256x256.sv", "behavioural model of the SRAM macro, not taped out"),
     ]
 )
+
+# Code left out of the figures inside a kept file, each span with its reason.
+# A span runs from the first line matching its start pattern to the first
+# line at or after it matching its end pattern. A file name of "*" applies
+# the span to every file.
+EXCLUDED_CODE = [
+]
 
 
 def known_failures():
@@ -54,9 +62,84 @@ def test_names(list_file):
     return names
 
 
+def runnable_list(list_file, known, out):
+    """Writes the lines of LIST_FILE whose test is not a known failure."""
+    with open(list_file) as handle, open(out, "w") as kept:
+        for line in handle:
+            fields = line.split()
+            if fields and not fields[0].startswith("#") and fields[0] in known:
+                print("skipped  %s (known failure, it would write no coverage data)" % fields[0])
+                continue
+            kept.write(line)
+    return out
+
+
 def run(command, **kwargs):
     print("+ " + " ".join(command), flush=True)
     return subprocess.run(command, **kwargs)
+
+
+def excluded_lines(name):
+    """Line numbers of NAME inside the spans of EXCLUDED_CODE, with a report."""
+    lines = set()
+    spans = []
+    try:
+        with open(name) as handle:
+            source = handle.read().split("\n")
+    except OSError:
+        return lines, spans
+    for file_name, start, end, reason in EXCLUDED_CODE:
+        if file_name not in ("*", name):
+            continue
+        number = 0
+        while number < len(source):
+            if re.search(start, source[number]):
+                last = number
+                while last < len(source) and not re.search(end, source[last]):
+                    last += 1
+                lines.update(range(number + 1, last + 2))
+                spans.append((number + 1, last + 1, reason))
+                number = last
+            number += 1
+    return lines, spans
+
+
+def exclude_code(info, out):
+    """Writes INFO without the DA and BRDA records of the excluded spans."""
+    result = []
+    name = None
+    skip = set()
+    counts = [0, 0, 0, 0]
+    report = []
+    with open(info) as handle:
+        for line in handle:
+            text = line.rstrip("\n")
+            if text.startswith("SF:"):
+                name = text[3:]
+                skip, spans = excluded_lines(name)
+                report += ["%s %d-%d: %s" % (name, first, last, reason) for first, last, reason in spans]
+                counts = [0, 0, 0, 0]
+            elif text.startswith("DA:"):
+                number, count = text[3:].split(",")[:2]
+                if int(number) in skip:
+                    continue
+                counts[0] += 1
+                counts[1] += int(count) > 0
+            elif text.startswith("BRDA:"):
+                fields = text[5:].split(",")
+                if int(fields[0]) in skip:
+                    continue
+                counts[2] += 1
+                counts[3] += fields[3] not in ("-", "0")
+            elif text.startswith(("LF:", "LH:", "BRF:", "BRH:")):
+                continue
+            elif text == "end_of_record":
+                result += ["LF:%d" % counts[0], "LH:%d" % counts[1], "BRF:%d" % counts[2],
+                           "BRH:%d" % counts[3]]
+            result.append(text)
+    with open(out, "w") as handle:
+        handle.write("\n".join(result) + "\n")
+    return report
 
 
 def lcov_summary(info):
@@ -144,7 +227,8 @@ def main():
         print("merge only: the tests are not run")
     else:
         env = dict(os.environ, COVERAGE_DIR=data_dir)
-        tests = run(["scripts/run_tests.sh", binary, list_file, log_dir, jobs], env=env)
+        runnable = runnable_list(list_file, known, os.path.join(outdir, "tests.txt"))
+        tests = run(["scripts/run_tests.sh", binary, runnable, log_dir, jobs], env=env)
         if tests.returncode != 0:
             failures.append("the test run failed")
     run_secs = int(time.time() - start)
@@ -156,7 +240,7 @@ def main():
         if os.path.isfile(data) and os.path.getsize(data) > 0:
             data_files.append(data)
         elif name in known:
-            print("no data  %s (known failure, the test ends before the data is written)" % name)
+            print("no data  %s (known failure, not run)" % name)
         else:
             print("MISSING  %s: no coverage data in %s" % (name, data))
             failures.append("coverage data of %s missing" % name)
@@ -183,6 +267,10 @@ def main():
             return 1
     for name, reason in REMOVED_FILES.items():
         print("removed  %s: %s" % (name, reason))
+    final_info = os.path.join(outdir, "rtl_final.info")
+    for span in exclude_code(kept_info, final_info):
+        print("excluded " + span)
+    kept_info = final_info
 
     # figures
     figures = lcov_summary(kept_info)

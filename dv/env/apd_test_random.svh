@@ -86,6 +86,7 @@ class apd_test_random extends apd_test;
   };
 
   apd_random_batch batch;
+  bit              trace;
   int              hard_resets [8];
   int              soft_resets [8];
   int              entries     [8];
@@ -93,6 +94,7 @@ class apd_test_random extends apd_test;
   function new(virtual apd_if vif, string test_name, longint seed, int echo_taps, int next_taps);
     super.new(vif, test_name, seed, echo_taps, next_taps);
     batch = new(seed);
+    trace = $test$plusargs("TRACE");
     foreach (hard_resets[s]) hard_resets[s] = 0;
     foreach (soft_resets[s]) soft_resets[s] = 0;
     foreach (entries[s]) entries[s] = 0;
@@ -104,12 +106,29 @@ class apd_test_random extends apd_test;
       "cover_seq":  test_cover_seq();
       "cover_sat":  test_cover_sat();
       "cover_clip": test_cover_clip();
+      "cover_tim":  test_cover_tim();
       default: begin
         run_test();
         return;
       end
     endcase
     env.sb.summary();
+  endtask
+
+  // ===========================================================================
+  // Traced accesses of the random test
+  // ===========================================================================
+  task trace_write(int unsigned addr, int unsigned data, bit [3:0] strb = 4'hF, int expect_err = -1);
+    write_reg(addr, data, strb, expect_err);
+    if (trace)
+      $display("APB cycle %0d state %0d write 0x%03h 0x%08h strobe %b", env.cycle, env.model_state,
+               addr, data, strb);
+  endtask
+
+  task trace_read(int unsigned addr, output int unsigned data, input int expect_err = -1);
+    read_reg(addr, data, expect_err);
+    if (trace)
+      $display("APB cycle %0d state %0d read 0x%03h 0x%08h", env.cycle, env.model_state, addr, data);
   endtask
 
   // ===========================================================================
@@ -225,18 +244,18 @@ class apd_test_random extends apd_test;
     int unsigned wdata;
     desc = env.regmap.regs[env.rng_test.range(0, env.regmap.regs.size() - 1)];
     if (desc.access == ACC_COEF || desc.addr == REG_CTRL) begin
-      read_reg(REG_STATE, data);
+      trace_read(REG_STATE, data);
       return;
     end
     if (desc.access == ACC_RW && env.rng_test.coin()) begin
       wdata = writable_data(desc.addr, 32'(env.rng_test.next()));
       if (desc.addr >= REG_DWELL && desc.addr < REG_DWELL + 24) wdata &= 32'h3F;
-      write_reg(desc.addr, wdata, 4'(env.rng_test.range(0, 15)));
+      trace_write(desc.addr, wdata, 4'(env.rng_test.range(0, 15)));
     end else if (desc.access == ACC_RO && env.rng_test.range(0, 7) == 0) begin
-      write_reg(desc.addr, 32'(env.rng_test.next()), 4'hF, 1);
+      trace_write(desc.addr, 32'(env.rng_test.next()), 4'hF, 1);
     end
-    read_reg(desc.addr, data);
-    if (env.rng_test.range(0, 15) == 0) read_reg(12'h400 + 4 * env.rng_test.range(0, 255), data, 1);
+    trace_read(desc.addr, data);
+    if (env.rng_test.range(0, 15) == 0) trace_read(12'h400 + 4 * env.rng_test.range(0, 255), data, 1);
   endtask
 
   function void random_tap(output int cls, output int pair, output int path, output int tap);
@@ -262,30 +281,30 @@ class apd_test_random extends apd_test;
       int tap;
       int value;
       random_tap(cls, pair, path, tap);
-      write_reg(REG_COEF_ADDR, coef_address(cls, pair, path, tap));
+      trace_write(REG_COEF_ADDR, coef_address(cls, pair, path, tap));
       if (env.rng_test.coin()) begin
         case (env.rng_test.range(0, 3))
           0:       value = 32'h7FFF_FFFF;
           1:       value = 32'h8000_0000;
           default: value = env.rng_test.range(-(1 << 14), (1 << 14) - 1);
         endcase
-        write_reg(REG_COEF_DATA, value);
+        trace_write(REG_COEF_DATA, value);
       end
-      read_reg(REG_COEF_DATA, value);
+      trace_read(REG_COEF_DATA, value);
     end
   endtask
 
   task random_dwells(int frames);
     for (int s = ST_SILENT; s <= ST_DATA; s++)
-      write_reg(REG_DWELL + 4 * s, (s == ST_DATA) ? 0 : env.rng_test.range(1, frames));
+      trace_write(REG_DWELL + 4 * s, (s == ST_DATA) ? 0 : env.rng_test.range(1, frames));
   endtask
 
   task random_status();
     case (env.rng_test.range(0, 3))
-      0: write_reg(REG_STATUS, 32'(env.rng_test.next()), 4'(env.rng_test.range(0, 15)));
-      1: write_reg(REG_STORE_STATUS, 32'(env.rng_test.next()), 4'(env.rng_test.range(0, 15)));
-      2: write_reg(win_status_reg(env.rng_test.range(0, NUM_PAIRS - 1)), 32'(env.rng_test.next()));
-      default: write_reg(REG_TIM_STATUS, 32'(env.rng_test.next()));
+      0: trace_write(REG_STATUS, 32'(env.rng_test.next()), 4'(env.rng_test.range(0, 15)));
+      1: trace_write(REG_STORE_STATUS, 32'(env.rng_test.next()), 4'(env.rng_test.range(0, 15)));
+      2: trace_write(win_status_reg(env.rng_test.range(0, NUM_PAIRS - 1)), 32'(env.rng_test.next()));
+      default: trace_write(REG_TIM_STATUS, 32'(env.rng_test.next()));
     endcase
   endtask
 
@@ -295,47 +314,47 @@ class apd_test_random extends apd_test;
   task run_batch();
     int unsigned data;
     case (batch.kind)
-      BATCH_COMMAND: write_reg(REG_CMD, CMD_GO | batch.target);
+      BATCH_COMMAND: trace_write(REG_CMD, CMD_GO | batch.target);
       BATCH_SCHEDULE: begin
-        write_reg(REG_SCHED_SYMBOL, env.sb.model.symbol_count + 2 * batch.gap);
-        write_reg(REG_SCHED_CTRL, SCHED_ARMED | batch.target);
+        trace_write(REG_SCHED_SYMBOL, env.sb.model.symbol_count + 2 * batch.gap);
+        trace_write(REG_SCHED_CTRL, SCHED_ARMED | batch.target);
       end
       BATCH_HARD_RESET: begin
         hard_reset_access(batch.reset_cycles);
         if (batch.dwell > 4) begin
           random_dwells(batch.dwell);
-          if (batch.by_schedule) write_reg(REG_STEP + 4 * CLASS_ECHO, step_word(2, 6));
+          if (batch.by_schedule) trace_write(REG_STEP + 4 * CLASS_ECHO, step_word(2, 6));
         end
       end
       BATCH_SOFT_RESET: soft_reset_access(batch.reset_cycles * 4);
       BATCH_REGISTER: for (int i = 0; i < batch.accesses; i++) random_register();
       BATCH_COEF: random_coef(batch.accesses);
       BATCH_SAVE: begin
-        write_reg(REG_STORE_CMD, SAVE_GO, 4'h8);
+        trace_write(REG_STORE_CMD, SAVE_GO, 4'h8);
         // a save withdrawn before its boundary now and then
-        if (batch.accesses == 1) write_reg(REG_STORE_CMD, 0, 4'h8);
+        if (batch.accesses == 1) trace_write(REG_STORE_CMD, 0, 4'h8);
       end
       BATCH_RETRAIN: begin
         // the bank of the active mode is the one a save has filled
-        data = (batch.mode == 3) ? env.sb.model.mode_active : batch.mode;
-        write_reg(REG_RETRAIN_CTRL, ((batch.dwell - 1) << RETRAIN_DWELL_LSB) | data);
+        data = (batch.mode == 3 && batch.freeze) ? env.sb.model.mode_active : batch.mode;
+        trace_write(REG_RETRAIN_CTRL, ((batch.dwell - 1) << RETRAIN_DWELL_LSB) | data);
         if (batch.by_schedule) begin
-          write_reg(REG_SCHED_SYMBOL, env.sb.model.symbol_count + 2 * batch.gap);
-          write_reg(REG_SCHED_CTRL, SCHED_ARMED | ST_RETRAIN);
+          trace_write(REG_SCHED_SYMBOL, env.sb.model.symbol_count + 2 * batch.gap);
+          trace_write(REG_SCHED_CTRL, SCHED_ARMED | ST_RETRAIN);
         end else begin
-          write_reg(REG_CMD, CMD_GO | ST_RETRAIN);
+          trace_write(REG_CMD, CMD_GO | ST_RETRAIN);
         end
       end
       BATCH_MODE: begin
         // 10G most of the time, so the slow cadences do not take the run
-        data = (batch.mode == 3 || batch.mode == 0 || env.sb.model.mode_select != 0) ? 0 : batch.mode;
-        write_reg(REG_CTRL, (batch.freeze ? CTRL_FREEZE : 0) | (data << CTRL_MODE_LSB), 4'h1);
+        data = (batch.mode == 0 || env.sb.model.mode_select != 0) ? 0 : batch.mode;
+        trace_write(REG_CTRL, (batch.freeze ? CTRL_FREEZE : 0) | (data << CTRL_MODE_LSB), 4'h1);
       end
-      BATCH_DESKEW: write_reg(REG_DESKEW, 32'(env.rng_test.next()) & 32'h1F1F_1F1F,
+      BATCH_DESKEW: trace_write(REG_DESKEW, 32'(env.rng_test.next()) & 32'h1F1F_1F1F,
                               4'(env.rng_test.range(1, 15)));
       BATCH_LANE_MAP:
-        if (batch.by_schedule) write_reg(REG_LANE_MAP, 32'(env.rng_test.range(0, 255)));
-        else write_reg(REG_LANE_MAP, PERMUTATIONS[env.rng_test.range(0, 23)]);
+        if (batch.by_schedule) trace_write(REG_LANE_MAP, 32'(env.rng_test.range(0, 255)));
+        else trace_write(REG_LANE_MAP, PERMUTATIONS[env.rng_test.range(0, 23)]);
       BATCH_DWELL: random_dwells(batch.dwell);
       BATCH_STATUS: random_status();
       BATCH_CLIP: env.afe.clip_burst(env.rng_test.range(0, NUM_PAIRS - 1), env.rng_test.range(1, 40),
@@ -360,6 +379,7 @@ class apd_test_random extends apd_test;
       int state_before;
       if (!batch.randomize()) env.sb.fail(env.cycle, "batch randomize()", "success", "refused");
       state_before = env.model_state;
+      if (trace) $display("BATCH %0d cycle %0d state %0d kind %s", i, env.cycle, env.model_state, batch.kind.name());
       run_batch();
       entries[env.model_state] += (env.model_state != state_before);
     end
@@ -550,14 +570,35 @@ class apd_test_random extends apd_test;
     run(4 * FRAME_CYCLES);
   endtask
 
+  // DAC words at the rails for a number of cycles. The words go to the pins
+  // and to the model alike, and the channel keeps its own, since only the
+  // regressor quantizer is of interest.
+  task run_dac_rails(int cycles);
+    repeat (cycles) begin
+      tick();
+      for (int p = 0; p < NUM_PAIRS; p++)
+        for (int l = 0; l < LANES; l++) begin
+          env.dac[p][l] = env.rng_test.coin() ? DAC_MAX : DAC_MIN;
+          vif.dac[p][l] <= DAC_W'(env.dac[p][l]);
+        end
+    end
+  endtask
+
   task test_cover_sat();
     setup_channel(30.0);
     wait_live();
-    write_reg(REG_OFFSET_CTRL, 15);
+
+    // offset loop at shift 0 and the regressor quantizer at both rails
+    write_reg(REG_OFFSET_CTRL, 0);
     saturate_class(CLASS_ECHO, ST_ECHO);
+    run_dac_rails(400);
+    write_reg(REG_OFFSET_CTRL, 15);
     saturate_class(CLASS_WINDOW, ST_ECHO);
     saturate_class(CLASS_NEXT, ST_XTALK);
+    // the gain loop at shift 0 while the FFE saturates
+    write_reg(REG_AGC_CTRL, (AGC_DWELL << 16) | 0);
     saturate_class(CLASS_FFE, ST_EQUALIZER);
+    write_reg(REG_AGC_CTRL, (AGC_DWELL << 16) | AGC_SHIFT);
     saturate_class(CLASS_DFE, ST_EQUALIZER);
     saturate_class(CLASS_FEXT, ST_DATA);
   endtask
@@ -611,5 +652,25 @@ class apd_test_random extends apd_test;
                   "65535", $sformatf("%0d", data));
     read_reg(REG_STATUS, data, 0);
     run(2000);
+  endtask
+
+  // ===========================================================================
+  // Timing cover test: the master's phase count through every fraction
+  // ===========================================================================
+  // With the walk stopped the reference stays at zero, so the split of the
+  // phase count takes every fraction and the origins -2 to 1 on the way.
+  task test_cover_tim();
+    localparam int SPAN = 140;
+    setup_channel(30.0);
+    tim_setup(1'b1, 1'b1, 1'b1, 0, 0, 6, 16);
+    wait_live();
+    command_state(ST_ECHO);
+    tim_ramp(SPAN, 1, 0);
+    tim_report("up");
+    tim_ramp(2 * SPAN, -1, 0);
+    tim_report("down");
+    tim_ramp(SPAN, 1, 0);
+    tim_report("back");
+    run(200);
   endtask
 endclass

@@ -39,6 +39,10 @@ class apd_model_ctrl;
   bit [NUM_CLASSES-1:0] sat_sticky;
   bit                   cmd_err;
   int                   clip_count [NUM_PAIRS];
+  // A W1C write leaves a bit set that hardware sets in the same clock.
+  bit [NUM_PAIRS-1:0]   clip_set_now;
+  bit [NUM_CLASSES-1:0] sat_set_now;
+  bit                   cmd_err_set_now;
 
   // ===========================================================================
   // Sequencer and cycle state
@@ -99,6 +103,7 @@ class apd_model_ctrl;
     clip_sticky     = '0;
     sat_sticky      = '0;
     cmd_err         = 0;
+    clear_status_set_now();
     cycle           = 0;
     symbol_count    = 0;
     train_state     = SILENT_STATE;
@@ -278,9 +283,9 @@ class apd_model_ctrl;
           lane_map_word = merge(lane_map_word, data, strb, 'hFF);
       REG_ADDR_STATUS: begin
         value       = merge(0, data, strb, 'h0001_3F0F);
-        clip_sticky &= ~value[3:0];
-        sat_sticky  &= ~value[13:8];
-        if (value[16]) cmd_err = 0;
+        clip_sticky &= ~(value[3:0] & ~clip_set_now);
+        sat_sticky  &= ~(value[13:8] & ~sat_set_now);
+        if (value[16] && !cmd_err_set_now) cmd_err = 0;
       end
       REG_ADDR_COEF_ADDR:    coef_addr = merge(coef_addr, data, strb, 'h0007_3FFF);
       REG_ADDR_COEF_DATA:    ;
@@ -384,6 +389,7 @@ class apd_model_ctrl;
     if (rail) begin
       if (clip_count[pair] < CLIP_COUNT_MAX) clip_count[pair]++;
       clip_sticky[pair] = 1;
+      clip_set_now[pair] = 1;
       clip_timer[pair]  = clip_window;
     end else if (clip_timer[pair] != 0) begin
       clip_timer[pair]--;
@@ -519,7 +525,8 @@ class apd_model_ctrl;
 
       if (taken) begin
         if (target > RETRAIN_STATE) begin
-          cmd_err = 1;
+          cmd_err         = 1;
+          cmd_err_set_now = 1;
         end else if (target == RETRAIN_STATE) begin
           bank            = retrain_bank();
           frames_in_state = 0;
@@ -544,6 +551,13 @@ class apd_model_ctrl;
 
     cycle++;
     symbol_count += LANES;
+  endfunction
+
+  // end of every clock, after the writes of that clock
+  function void clear_status_set_now();
+    clip_set_now    = '0;
+    sat_set_now     = '0;
+    cmd_err_set_now = 0;
   endfunction
 
   function bit dwell_expired(input bit count_held);

@@ -674,7 +674,10 @@ class apd_model extends apd_model_ctrl;
     updated = lms_step(stored, err_code, regr_code, (cls == FFE_CLASS) ? -1 : 1, mu_shift(cls),
                        leak_shift[cls], lane_dither(lfsr[pair], lane), stored_width(cls, tap),
                        saturated);
-    if (saturated) sat_sticky[cls] = 1;
+    if (saturated) begin
+      sat_sticky[cls]  = 1;
+      sat_set_now[cls] = 1;
+    end
     push_write(cls, pair, path, tap, updated);
   endfunction
 
@@ -901,6 +904,7 @@ class apd_model extends apd_model_ctrl;
 
   // end of every clock cycle, enabled or not, after the writes of that clock
   function void end_of_clock();
+    clear_status_set_now();
     mon.end_of_clock();
     tim.end_of_clock();
     store.end_of_clock();

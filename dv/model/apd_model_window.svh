@@ -376,7 +376,10 @@ class apd_model_window;
                              regressor(p, (lag[p][w] + k) / BLOCK_TAPS), 1, shift,
                              model.leak_shift[WINDOW_CLASS],
                              lane_dither(model.lfsr[p], lane), WIN_STORED_W, saturated);
-            if (saturated) model.sat_sticky[WINDOW_CLASS] = 1;
+            if (saturated) begin
+              model.sat_sticky[WINDOW_CLASS]  = 1;
+              model.sat_set_now[WINDOW_CLASS] = 1;
+            end
             model.push_write(WINDOW_CLASS, p, 0, tap, value);
           end
       end

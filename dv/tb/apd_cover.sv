@@ -181,6 +181,29 @@ module apd_cover
   end
 
   // ===========================================================================
+  // LMS clamps of any lane
+  // ===========================================================================
+  // The lanes count in the same edge, so a change of a count is seen in that
+  // edge or the next.
+  int unsigned lms_upper_seen;
+  int unsigned lms_lower_seen;
+  logic        lms_upper;
+  logic        lms_lower;
+
+  initial begin
+    lms_upper_seen = 0;
+    lms_lower_seen = 0;
+  end
+
+  always @(posedge i_clk) begin
+    lms_upper_seen <= apd_cover_pkg::lms_upper_count;
+    lms_lower_seen <= apd_cover_pkg::lms_lower_count;
+  end
+
+  assign lms_upper = apd_cover_pkg::lms_upper_count != lms_upper_seen;
+  assign lms_lower = apd_cover_pkg::lms_lower_count != lms_lower_seen;
+
+  // ===========================================================================
   // Sequencer events
   // ===========================================================================
   logic live;
@@ -301,6 +324,8 @@ module apd_cover
                              access_wdata == access_limit_min) iff (live) {
       bins hit = {1'b1};
     }
+    lms_upper: coverpoint lms_upper iff (live) {bins hit = {1'b1};}
+    lms_lower: coverpoint lms_lower iff (live) {bins hit = {1'b1};}
   endgroup
 
   covergroup cg_c10 @(posedge i_clk);

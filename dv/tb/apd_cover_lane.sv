@@ -1,6 +1,14 @@
 // =============================================================================
-// apd_cover_lane.sv : LMS saturation cover point of one lane
+// apd_cover_lane.sv : LMS saturation events of every lane
 // =============================================================================
+
+// Each lane adds its clamps to one pair of counters, which apd_cover samples.
+// A covergroup in the bound module counted in one lane only, because every
+// instance registers its bins under the same name.
+package apd_cover_pkg;
+  int unsigned lms_upper_count = 0;
+  int unsigned lms_lower_count = 0;
+endpackage
 
 module apd_cover_lane (
     input logic i_clk,
@@ -9,11 +17,10 @@ module apd_cover_lane (
     input logic i_low
 );
 
-  // counts from every lane are summed under one name in the coverage data
-  covergroup cg_c9_lms @(posedge i_clk);
-    lms_upper: coverpoint (i_sat && !i_low) iff (i_rst_n) {bins hit = {1'b1};}
-    lms_lower: coverpoint (i_sat && i_low) iff (i_rst_n) {bins hit = {1'b1};}
-  endgroup
-
-  cg_c9_lms u_c9_lms = new;
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_sat) begin
+      if (i_low) apd_cover_pkg::lms_lower_count++;
+      else apd_cover_pkg::lms_upper_count++;
+    end
+  end
 endmodule
