@@ -608,8 +608,13 @@ holds a line for it (``coverage_lines``, ``coverage_branches`` or
 
 Note that a test that ends with ``$fatal`` writes no coverage data, because
 the simulator exits before the data is written. The known failures therefore
-add nothing to the figures, and the run lists them as tests without data. A
-test that passes and leaves no data fails the target.
+add nothing to the figures, so the coverage run skips them and lists them as
+tests without data. A test that passes and leaves no data fails the target.
+
+The LMS clamp bins of C9 are counted by a small module bound into every
+LMS lane, which adds each clamp to one of two counters that the cover module
+samples. A covergroup inside the bound module counted in one lane only,
+because every instance registers its bins under the same name.
 
 Figures
 -------

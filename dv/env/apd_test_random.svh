@@ -87,6 +87,8 @@ class apd_test_random extends apd_test;
 
   apd_random_batch batch;
   bit              trace;
+  int              skip_kinds;
+  int              deskew_max;
   int              hard_resets [8];
   int              soft_resets [8];
   int              entries     [8];
@@ -95,6 +97,9 @@ class apd_test_random extends apd_test;
     super.new(vif, test_name, seed, echo_taps, next_taps);
     batch = new(seed);
     trace = $test$plusargs("TRACE");
+    // kinds left out and the largest DESKEW field, to narrow down a failure
+    skip_kinds = plusarg_int("SKIP_KINDS", 0);
+    deskew_max = plusarg_int("DESKEW_MAX", 31);
     foreach (hard_resets[s]) hard_resets[s] = 0;
     foreach (soft_resets[s]) soft_resets[s] = 0;
     foreach (entries[s]) entries[s] = 0;
@@ -350,8 +355,11 @@ class apd_test_random extends apd_test;
         data = (batch.mode == 0 || env.sb.model.mode_select != 0) ? 0 : batch.mode;
         trace_write(REG_CTRL, (batch.freeze ? CTRL_FREEZE : 0) | (data << CTRL_MODE_LSB), 4'h1);
       end
-      BATCH_DESKEW: trace_write(REG_DESKEW, 32'(env.rng_test.next()) & 32'h1F1F_1F1F,
-                              4'(env.rng_test.range(1, 15)));
+      BATCH_DESKEW: begin
+        data = 0;
+        for (int p = 0; p < NUM_PAIRS; p++) data |= env.rng_test.range(0, deskew_max) << (8 * p);
+        trace_write(REG_DESKEW, data, 4'(env.rng_test.range(1, 15)));
+      end
       BATCH_LANE_MAP:
         if (batch.by_schedule) trace_write(REG_LANE_MAP, 32'(env.rng_test.range(0, 255)));
         else trace_write(REG_LANE_MAP, PERMUTATIONS[env.rng_test.range(0, 23)]);
@@ -378,6 +386,7 @@ class apd_test_random extends apd_test;
     for (int i = 0; i < batches; i++) begin
       int state_before;
       if (!batch.randomize()) env.sb.fail(env.cycle, "batch randomize()", "success", "refused");
+      if (skip_kinds[batch.kind]) batch.kind = BATCH_IDLE;
       state_before = env.model_state;
       if (trace) $display("BATCH %0d cycle %0d state %0d kind %s", i, env.cycle, env.model_state, batch.kind.name());
       run_batch();

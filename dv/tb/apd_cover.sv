@@ -280,10 +280,10 @@ module apd_cover
     empty_err: coverpoint empty_err iff (live) {bins hit = {1'b1};}
   endgroup
 
-  covergroup cg_c4 @(posedge i_clk);
-    hard_reset: coverpoint state iff (armed && rst_n_prev && !rst_n) {
-      bins state[] = {[ST_SILENT : ST_RETRAIN]};
-    }
+  // Sampled at the falling edge before the first rising edge of the reset,
+  // because the rising edge resets the state register that it would sample.
+  covergroup cg_c4 with function sample (train_state_e reset_state);
+    hard_reset: coverpoint reset_state {bins state[] = {[ST_SILENT : ST_RETRAIN]};}
   endgroup
 
   covergroup cg_c5 @(posedge i_clk);
@@ -415,6 +415,15 @@ module apd_cover
   cg_c16 u_c16 = new;
   cg_c17 u_c17 = new;
   cg_c18 u_c18 = new;
+
+  bit rst_n_fall_prev;
+
+  initial rst_n_fall_prev = 1'b0;
+
+  always @(negedge i_clk) begin
+    if (armed && rst_n_fall_prev && !rst_n) u_c4.sample(state);
+    rst_n_fall_prev = rst_n;
+  end
 
   always @(posedge i_clk) begin
     if (live && frame_sample) begin
