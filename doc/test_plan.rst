@@ -635,16 +635,29 @@ Cover points reached   6 of 18         18 of 18     ``coverage``
 Exclusions
 ----------
 
-Code is excluded only where the reduced-size build cannot reach it. The
-exclusions are listed below.
+Code is excluded only where no build can reach it at run time. Whole files
+are removed from the lcov file, and spans inside a file are removed by
+scripts/coverage.py, which finds each span by its first line and prints it
+with its reason. The exclusions are listed below.
 
-=============================  ============================================================
-Code                           Reason
-=============================  ============================================================
-rtl/mem/fakeram7_64x256.sv     behavioural model of the SRAM macro, replaced by the macro in
-                               synthesis, removed from the lcov file
-rtl/mem/fakeram7_256x256.sv    as above
-=============================  ============================================================
+=================================  ==========================================================
+Code                               Reason
+=================================  ==========================================================
+rtl/mem/fakeram7_64x256.sv         behavioural model of the SRAM macro, replaced by the macro
+                                   in synthesis, removed from the lcov file
+rtl/mem/fakeram7_256x256.sv        as above
+sign_bias in apd_ffir              constant function, evaluated at elaboration only
+row_bias in apd_fext_path          as above
+poly_mulmod, poly_power and        as above
+ref_mask in apd_mon_detect
+store_lanes, store_groups,         as above
+echo_coef_w, next_coef_w,
+canc_coef_w and canc_psum_w in
+apd_pkg
+sum_w in apd_ffe                   as above
+property declarations              concurrent assertions, which check the design and hold no
+                                   logic of it
+=================================  ==========================================================
 
 No code inside the RTL carries a coverage pragma.
 
@@ -653,22 +666,20 @@ Cover Points
 
 Each cover point is one covergroup of the coverage build, and a point is
 reached when every one of its bins is hit in at least one test. The bins are
-listed below. Until the run of Section 7.1 is complete, the last column
-keeps the tests expected to reach each point, and "planned" marks a point
-that no test aims at.
+listed below with the tests that reach them.
 
-======  ===============================================================  ==========================================  ==============
+======  ===============================================================  ==========================================  =======================
 Point   Event                                                            Bins                                        Reached by
-======  ===============================================================  ==========================================  ==============
-C1      each training state entered by dwell expiry, CMD and schedule    entry by CMD and by schedule into states    cold_start, latency
+======  ===============================================================  ==========================================  =======================
+C1      each training state entered by dwell expiry, CMD and schedule    entry by CMD and by schedule into states    cover_seq
                                                                          0 to 6, by dwell expiry into states 1 to 5
                                                                          (19)
-C2      command, schedule and dwell expiry due at one frame boundary     one boundary with CMD.GO, a due schedule    planned
+C2      command, schedule and dwell expiry due at one frame boundary     one boundary with CMD.GO, a due schedule    cover_seq
                                                                          and an expired dwell (1)
 C3      state 7 sets CMD_ERR, state 6 on an empty bank sets EMPTY_ERR    CMD_ERR, EMPTY_ERR (2)                      apb_regs, save_empty
-C4      hard reset in each training state                                state 0 to 6 in the first cycle of a hard   reset_hard (crosstalk)
+C4      hard reset in each training state                                state 0 to 6 in the first cycle of a hard   cover_seq
                                                                          reset (7)
-C5      soft reset in each training state                                state 0 to 6 in the first cycle with        reset_soft (equalizer)
+C5      soft reset in each training state                                state 0 to 6 in the first cycle with        cover_seq
                                                                          SOFT_RST set (7)
 C6      APB access in the first cycle after each reset                   setup phase in the first cycle after a      reset_hard, reset_soft
                                                                          hard and after a soft reset (2)
@@ -677,30 +688,30 @@ C7      COEF_DATA refused in reset, flush, soft reset and out of range   PSLVERR
                                                                          taken in the setup cycle
 C8      COEF_DATA read and write of every class 0 to 3                   served read and write of classes 0 to 3     coef_access, coef_sat
                                                                          (8)
-C9      coefficient at the upper and lower limit, by write and by LMS    write saturated to the upper and lower      coef_sat
+C9      coefficient at the upper and lower limit, by write and by LMS    write saturated to the upper and lower      coef_sat, cover_sat
                                                                          limit of the tap, LMS update clamped up
                                                                          and down in any lane (4)
-C10     STATUS.SAT set for each class                                    a cycle in which only class 0, 1, 2, 3, 4   coef_sat (echo only)
+C10     STATUS.SAT set for each class                                    a cycle in which only class 0, 1, 2, 3, 4   cover_sat
                                                                          or 5 saturates (6)
-C11     clip on each pair, window expiry, counter saturation             clip on pairs 0 to 3, a clip window         clip_burst (one pair)
+C11     clip on each pair, window expiry, counter saturation             clip on pairs 0 to 3, a clip window         cover_clip
                                                                          closing, a clip with a counter at 65,535
                                                                          (6)
-C12     STATUS W1C in the cycle hardware sets the bit                    a STATUS clear of a bit set in the same     planned
+C12     STATUS W1C in the cycle hardware sets the bit                    a STATUS clear of a bit set in the same     cover_clip
                                                                          cycle (1)
-C13     schedule taken at the boundary after SYMBOL_COUNT reaches it,    schedule taken, SCHED_CTRL write in that    cold_start (first); second planned
+C13     schedule taken at the boundary after SYMBOL_COUNT reaches it,    schedule taken, SCHED_CTRL write in that    cover_seq
         and SCHED_CTRL written in the cycle it is taken                  cycle (2)
-C14     each MODE value, mode change outside the silent state            10G, 5G and 2.5G active, CTRL.MODE          cadence
+C14     each MODE value, mode change outside the silent state            10G, 5G and 2.5G active, CTRL.MODE          cadence, cover_seq
                                                                          written with a new value outside the
                                                                          silent state (4)
-C15     each DESKEW value 0 to 16 and above 16                           value 0 to 16 and above 16 on any pair at   latency (0 and 16)
+C15     each DESKEW value 0 to 16 and above 16                           value 0 to 16 and above 16 on any pair at   cover_seq
                                                                          a frame boundary (18)
-C16     each LANE_MAP permutation                                        every permutation held at a frame           planned
+C16     each LANE_MAP permutation                                        every permutation held at a frame           cover_seq
                                                                          boundary (24)
 C17     PSTRB of every byte pattern on read-write registers              PSTRB 0 to 15 on a completed write of a     apb_regs
                                                                          read-write register (16)
 C18     data-mode fold of symbols beyond +-16 units                      fold from above +16 and from below -16      cold_start_long
                                                                          units (2)
-======  ===============================================================  ==========================================  ==============
+======  ===============================================================  ==========================================  =======================
 
 Second Review Cases
 ===================

@@ -37,7 +37,17 @@ REMOVED_FILES = OrderedDict(
 # A span runs from the first line matching its start pattern to the first
 # line at or after it matching its end pattern. A file name of "*" applies
 # the span to every file.
+CONSTANT = "constant function, evaluated at elaboration only"
 EXCLUDED_CODE = [
+    ("rtl/canc/apd_ffir.sv", r"function automatic longint sign_bias\(", r"endfunction", CONSTANT),
+    ("rtl/fext/apd_fext_path.sv", r"function automatic path_t row_bias\(", r"endfunction", CONSTANT),
+    ("rtl/mon/apd_mon_detect.sv", r"function automatic poly_t (poly_mulmod|poly_power|ref_mask)\(",
+     r"endfunction", CONSTANT),
+    ("rtl/pkg/apd_pkg.sv",
+     r"function automatic int (store_lanes|store_groups|echo_coef_w|next_coef_w|canc_coef_w|canc_psum_w)\(",
+     r"endfunction", CONSTANT),
+    ("rtl/rx/apd_ffe.sv", r"function automatic int sum_w\(", r"endfunction", CONSTANT),
+    ("*", r"^\s*property\s", r"endproperty", "concurrent assertion declaration, a check and not logic"),
 ]
 
 
