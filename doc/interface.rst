@@ -187,6 +187,12 @@ Offset  Name            Access  Fields (reset value)
                                 completed transfer, in clock cycles
 ======  ==============  ======  ===========================================================
 
+CTRL.MASTER selects the master role. It also selects the training
+polynomial that the link monitor detects, which is the partner's: PRBS_S
+when MASTER is 1 and PRBS_M when it is 0 (specification, Training Pattern).
+The local transmitter, outside the block, must send the polynomial of its
+own role.
+
 WIN_CMD.OP is 1 for a copy from engine SRC to engine DST of pair PAIR and 2 for
 a clear of engine DST. The register file presents the command to pair PAIR as
 written. OP 0 and 3 and an engine index above 4 set WIN_STATUS.CMD_ERR of that

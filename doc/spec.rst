@@ -1088,9 +1088,11 @@ a PAM16 slicer at 27 dB SNR.
 Skew and Lane Detection
 -----------------------
 
-In the equalizer state the partner's lane i sends the training PRBS
-(x^15 + x^14 + 1, period 32,767) advanced by 4,096 i symbols, so lanes differ
-by at least 4,096 symbols modulo the period. A physical pair p that carries
+In the equalizer state the partner's lane i sends the partner's training
+PRBS (Section 17, period 32,767) advanced by 4,096 i symbols, so lanes differ
+by at least 4,096 symbols modulo the period. The detector correlates against
+the polynomial of the partner's role: PRBS_M when CTRL.MASTER is 0 and the
+block is the slave, PRBS_S when CTRL.MASTER is 1. A physical pair p that carries
 lane s_p with an arrival skew of t_p symbols therefore decides b_p[n] =
 b_0[n - (t_p - t_0) + 4,096 (s_p - s_0)], where b is 1 for a decision of +1.
 
@@ -1103,7 +1105,8 @@ is
    ref[n] = b_0[n + 4,096 r],
 
 formed from the last 15 decisions of pair 0 by a constant XOR mask, because
-every shift of the sequence is a sum of 15 consecutive bits. For pairs 1 to
+every shift of the sequence is a sum of 15 consecutive bits. Each polynomial
+has its own set of masks, and CTRL.MASTER selects the set. For pairs 1 to
 3 and j = 0 to 32, with Delta = j - 16,
 
    c[p][j] += (b_p[n - 16] == ref[n - 16 - Delta]) ? +1 : -1
@@ -1677,10 +1680,32 @@ while either reset is asserted or the flush runs.
 Training Pattern
 ================
 
-The link partner's four lanes carry one PRBS with lane delays that differ,
-modulo the PRBS period, by more than 1,120 symbols (the full canceller reach
-plus L_AFE). The local transmitter is required to do the same, so that no
-echo tap and NEXT tap of a pair see identical regressors. The testbench
-sends lane i of the partner advanced by 4,096 i symbols (Section 14.2) and
-lane i of the local transmitter by 2,048 + 4,096 i, so any two lanes of
-either end differ by at least 2,048 symbols.
+The two ends of a link send training sequences of different primitive
+polynomials of degree 15, chosen by role. The master's lanes carry PRBS_M
+and the slave's lanes PRBS_S:
+
+==========  ====================================  ====================================
+Sequence    Polynomial                            Recurrence
+==========  ====================================  ====================================
+PRBS_M      x^15 + x^14 + 1                       b[n] = b[n-14] XOR b[n-15]
+PRBS_S      x^15 + x^14 + x^10 + x^5 + 1          b[n] = b[n-5] XOR b[n-10] XOR b[n-14]
+                                                  XOR b[n-15]
+==========  ====================================  ====================================
+
+PRBS_S is PRBS_M decimated by 3, so the two form a preferred pair. Their
+periodic cross-correlation over the period of 32,767 symbols, in +-1 levels,
+takes only the values -257, -1 and 255, which is at most 42.1 dB below the
+autocorrelation peak at every relative shift. The two ends start at an
+arbitrary relative time, so a far-end lane can fall at any lag of a local
+lane. With one polynomial at both ends a far-end lane inside the dense echo,
+window or NEXT span of a local lane would look like echo to the cancellers
+and the placer. With the two polynomials the far-end training signal is
+uncorrelated with every local regressor whatever the relative start.
+
+Within one end the lane delays differ, modulo the period, by more than 1,120
+symbols (the full canceller reach plus L_AFE), so that no echo tap and NEXT
+tap of a pair see identical regressors. The testbench sends lane i of the
+partner advanced by 4,096 i symbols (Section 14.2) and lane i of the local
+transmitter by 2,048 + 4,096 i, each end with its own role's polynomial, and
+draws the relative start of the two ends over the whole period on every
+seed.

@@ -32,6 +32,10 @@
 #define APD_CTRL_MASTER_SHIFT          4u
 #define APD_CTRL_MASTER_MASK           0x00000010u
 
+/* training polynomial of each role; the monitor detects the partner's */
+#define APD_PRBS_MASTER_POLY           0x0000C001u  /* x^15 + x^14 + 1 */
+#define APD_PRBS_SLAVE_POLY            0x0000C421u  /* x^15 + x^14 + x^10 + x^5 + 1 */
+
 #define APD_MODE_10G                   0u
 #define APD_MODE_5G                    1u
 #define APD_MODE_2G5                   2u
