@@ -522,6 +522,10 @@ cover_sat            taps of one class at a time written to alternate limits wit
                      and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
                      crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
                      class's STATUS.SAT bit after 600 cycles, then the taps cleared
+cover_tim            master with the loop enabled and frozen and the walk stopped, in the
+                     echo-only state: 140 TIM_STEP ups, 280 downs and 140 ups, each taken
+                     before the next; the phase count stays at 0 there (its log), so
+                     the interpolator fractions are not traversed
 cover_clip           a short burst on every pair in the echo-only state, a single rail
                      conversion met by a STATUS clear ending 0 to 11 cycles later, and a
                      burst of 66,000 conversions on one pair with STATUS clears on the way,
@@ -619,18 +623,28 @@ because every instance registers its bins under the same name.
 Figures
 -------
 
-The figures below were measured by ``make TEST_JOBS=4 coverage``
-over the 25 tests of the list that pass. They were taken on the RTL as it
-stood before the slave loop's training gear, the rewritten FEXT path and the
-COEF_DATA and MOVE_CANCEL fixes, with the test list of that tree.
+The figures below were taken by scripts/coverage.py, the script of ``make
+coverage``, with ``--merge-only`` over the data of two instrumented builds of
+the same RTL. The tests of the list before the random and cover tests ran on
+a build without apd_test_random.svh, and cover_seq, cover_tim and the random
+seeds on a build with it (cover_sat on both). The machine was shared and
+heavily loaded, so only 22 of the 48 tests that are not known failures wrote
+data in the time available: apb_regs, cadence_5g, cadence_2g5, clip_burst,
+coef_access, coef_sat, cold_start_short, cold_start_long, fext_access,
+mon_errors, mon_errors_5g, mon_mse, mon_mse_2g5, mon_skew_swap, reset_hard,
+reset_soft, window_manual, window_meet, window_reset, cover_seq, cover_sat and
+cover_tim. The timing, save and retrain tests, window_move, s5_lane_delay,
+cover_clip and the random seeds wrote none, so C3 (EMPTY_ERR, reached by
+save_empty before), C11 and C12 stay open in this run and the figures are
+lower bounds for the whole list.
 
-=====================  ==============  ===========  ================
-Measure                Value           Target       Make target
-=====================  ==============  ===========  ================
-Lines of rtl/          92.8%           90%          ``coverage``
-Branches of rtl/       92.6%           90%          ``coverage``
-Cover points reached   6 of 18         18 of 18     ``coverage``
-=====================  ==============  ===========  ================
+=====================  =========================  ===========  ================
+Measure                Value                      Target       Make target
+=====================  =========================  ===========  ================
+Lines of rtl/          94.9% (2,859 of 3,014)     90%          ``coverage``
+Branches of rtl/       95.9% (1,775 of 1,851)     90%          ``coverage``
+Cover points reached   15 of 18                   18 of 18     ``coverage``
+=====================  =========================  ===========  ================
 
 Exclusions
 ----------

@@ -126,7 +126,7 @@ that produced it.
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M51 left the table because the FEXT path was rewritten and its line is gone, and M53 and M54 were drawn for the new path | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 6 of 6 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error) in 37 s with 3 jobs | `make formal` |
-| Coverage of `rtl/`, reduced size, 25 passing tests | 90% of lines and branches, every cover point | lines 92.8% (2816 of 3035), branches 92.6% (1753 of 1894); cover points reached in full: 6 of 18 (C3, C6, C7, C8, C17, C18), the rest are known issues; measured on the RTL before the slave loop's training gear, the rewritten FEXT path and the COEF_DATA and MOVE_CANCEL fixes were merged, with the test list of that tree; run time 1,278 s of tests with 4 at a time after an 8 to 10 minute build | `make coverage` |
+| Coverage of `rtl/`, reduced size, 22 of the tests that are not known failures | 90% of lines and branches, every cover point | lines 94.9% (2,859 of 3,014), branches 95.9% (1,775 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of two instrumented builds of the same RTL merged with `--merge-only`, and the timing, save and retrain tests, window_move, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,570 s (26.2 min) with the proofs added, 39 top-level tests passing and 9 known failures, 6 target runs passing and accuracy a known failure | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
@@ -170,7 +170,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
-| Coverage is outside CI and the cover points are only partly reached | the instrumented testbench builds at -O0 in about 8 to 10 minutes and its tests run for over 20 minutes, which the CI time cannot take. A test that stops on a failure writes no coverage data, so the known failures add nothing. Cover points C1, C2, C4, C5, C9, C10, C11, C12, C13, C14, C15, C16 miss bins that no test of the list aims at (`dv/tb/known_failures.txt` lists each). No code is excluded |
+| Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs cover three units | `make formal` proves the coefficient access channel, the save store with its register block and the register file at small sizes. The sequencer's empty-bank check before a restore, the exclusion of window swaps, copies and clears during a transfer, the timing unit, the save header words and the SRAM contents are not proved, and the harnesses model the cadence and reset timing rather than prove it |
 | Canceller area per tap is 2,178.9 NAND2-eq, above the 1,800 target | measured at full size with the save store and the rewritten FEXT path (`make synth`). The rounding of every canceller row at column 8, which took the accuracy loss from about 3 dB to under 1 dB, widened each row and partial sum, and the three fast-FIR filters now cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,200 of the architecture's estimate. Yosys and abc map no adder cells (the ASAP7 full adder is unused), so every carry-save stage is built from XOR and majority gates. No further area attempt was made on the filters |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
