@@ -961,4 +961,9 @@ Plusarg             Meaning
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
++BATCHES            batches of the random test (240)
++TRACE              the random test prints every batch and register access
++SKIP_KINDS         mask of batch kinds that the random test turns into idle batches, bit
+                    k for kind k in the order of batch_kind_e (0)
++DESKEW_MAX         largest DESKEW field that the random test writes (31)
 ==================  =================================================================
