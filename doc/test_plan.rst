@@ -628,7 +628,7 @@ coverage``, with ``--merge-only`` over the data of two instrumented builds of
 the same RTL. The tests of the list before the random and cover tests ran on
 a build without apd_test_random.svh, and cover_seq, cover_tim and the random
 seeds on a build with it (cover_sat on both). The machine was shared and
-heavily loaded, so only 22 of the 48 tests that are not known failures wrote
+heavily loaded, so only 22 of the 43 tests that are not known failures wrote
 data in the time available: apb_regs, cadence_5g, cadence_2g5, clip_burst,
 coef_access, coef_sat, cold_start_short, cold_start_long, fext_access,
 mon_errors, mon_errors_5g, mon_mse, mon_mse_2g5, mon_skew_swap, reset_hard,
