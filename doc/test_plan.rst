@@ -624,10 +624,11 @@ Figures
 -------
 
 The figures below were taken by scripts/coverage.py, the script of ``make
-coverage``, with ``--merge-only`` over the data of two instrumented builds of
-the same RTL. The tests of the list before the random and cover tests ran on
-a build without apd_test_random.svh, and cover_seq, cover_tim and the random
-seeds on a build with it (cover_sat on both). The machine was shared and
+coverage``, with ``--merge-only`` over the data of three instrumented builds
+of the same RTL, which differ only in the testbench (the random and cover
+tests, the C4 sampling and the C9 lane counters). Each test's data comes from
+the build that was current when it started, and C4 from cover_seq on the
+last build. The machine was shared and
 heavily loaded, so only 22 of the 43 tests that are not known failures wrote
 data in the time available: apb_regs, cadence_5g, cadence_2g5, clip_burst,
 coef_access, coef_sat, cold_start_short, cold_start_long, fext_access,
