@@ -30,7 +30,7 @@ apd_env_pkg are listed below.
 Class            Role
 ===============  ===============================================================
 apd_rng          pool of words from randomize() on a seeded object
-apd_prbs         PRBS15 table of the training pattern
+apd_prbs         PRBS15 table of one role's training pattern
 apd_channel      cable, hybrid echo, NEXT, FEXT, reflections, skew, noise
 apd_afe          ADC quantizer, ADC offset, clip bursts, loop latency
 apd_partner      far-end transmitter: PAM2 training, THP-precoded PAM16
@@ -140,10 +140,16 @@ the phase of the data-mode entry.
 Transmitters
 ------------
 
-The training pattern is PRBS15 (x^15 + x^14 + 1, period 32,767). The far-end
-lanes start 4,096 symbols apart and the local lanes 2,048 symbols further
-on, so every two lanes differ by at least 2,048 symbols modulo the period,
-which exceeds the 1,120 symbols the specification asks for. Pair p of the
+Each end sends the training pattern of its role, PRBS_M (x^15 + x^14 + 1)
+on the master and PRBS_S (x^15 + x^14 + x^10 + x^5 + 1) on the slave, both
+of period 32,767. The local transmitter follows CTRL.MASTER of the model and
+the partner takes the other role. The far-end lanes start 4,096 symbols
+apart and the local lanes 2,048 symbols further on, so every two lanes of
+one end differ by at least 2,048 symbols modulo the period, which exceeds
+the 1,120 symbols the specification asks for. The partner's sequence starts
+prbs_start symbols ahead of the local one, drawn by the channel over the
+whole period on every seed from a stream of its own, so the other channel
+fields keep their values. Pair p of the
 channel carries partner lane pair_source[p] with a delay of skew[p]
 symbols, and invert[p] reverses the polarity of everything the pair
 receives from the far end.
@@ -503,6 +509,14 @@ s5_lane_delay        30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY
                      at the normal delay the taps and their sums must fit at least 10 dB
                      below it (squared tap errors summed over the 16 pairs against the
                      summed squared NEXT response)
+t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2, 1, 3, and
+                     the partner's start chosen so that, were both ends on one polynomial,
+                     the far-end cursor of pairs 0 and 3 would equal the echo regressor of
+                     lag 8 and that of pairs 1 and 2 the NEXT regressor of lag 8 from pairs
+                     2 and 1 (start FAR_PRE - L_AFE - 8 + 2,048 modulo the period). The
+                     monitor must find the lanes and apply them, the four aliased taps must
+                     stay at least 20 dB below the far cursor away from the channel after
+                     the DFE-export state, and data mode must run with zero symbol errors
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from
@@ -563,11 +577,12 @@ FEXT model cases     hand-computed FEXT terms with deskew and the clip         `
                      state, class-5 access slots and FEXT_CTRL
 Monitor model cases  the log2 table against its formula, LG and MARGIN by      ``unit_model``
                      hand, MSEp and MARGINp load clocks and the MON_REF they
-                     take, the shift masks of r = -3 to 3 against the PRBS,
-                     and detection on synthetic PAM2 lanes (skew and swap
-                     applied over a DESKEW write, spread of 24, inverted
-                     pair, lane step 5,000, two pairs on one lane, no AUTO,
-                     restart, abandon)
+                     take, the shift masks of r = -3 to 3 against both
+                     polynomials, and detection on synthetic PAM2 lanes
+                     (skew and swap applied over a DESKEW write, spread of
+                     24, inverted pair, lane step 5,000, two pairs on one
+                     lane, no AUTO, PRBS_S found and PRBS_M not found as
+                     master, PRBS_S not found as slave, restart, abandon)
 ===================  =======================================================  ============
 
 Coverage
@@ -908,4 +923,6 @@ Plusarg             Meaning
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
++PRBS_START         partner's sequence index ahead of the local one, symbols (drawn)
++PRBS_SHARED        1 puts both ends on PRBS_M, which shows the hazard of one polynomial (0)
 ==================  =================================================================

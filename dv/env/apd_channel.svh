@@ -180,6 +180,7 @@ class apd_channel;
   apd_rng draw_rng;
   apd_rng shape_rng;
   apd_rng noise_rng;
+  apd_rng start_rng;
   int     echo_taps;
   int     next_taps;
   real    length_m;
@@ -193,6 +194,7 @@ class apd_channel;
   int     pair_source         [NUM_PAIRS];
   bit     invert              [NUM_PAIRS];     // polarity swap inside the pair
   int     loop_latency;         // symbols from DAC word to the echo at canceller lag 0
+  int     prbs_start;           // partner's sequence index minus the local one
   bit     randomized;
   bit     built;
 
@@ -272,6 +274,14 @@ class apd_channel;
     shape_rng = new(seed, 11);
     noise_rng = new(seed, 12);
     srandom(apd_rng::seed_of(seed, 13));
+
+    // The two ends start at an arbitrary relative time. The draw has its own
+    // stream, so the other channel fields keep their values on every seed.
+    start_rng = new(seed, 14);
+    if (!$value$plusargs("PRBS_START=%d", prbs_start)) prbs_start = start_rng.range(0, PRBS_PERIOD - 1);
+    prbs_start = prbs_start % PRBS_PERIOD;
+    if (prbs_start < 0) prbs_start += PRBS_PERIOD;
+
     return_loss_level = 0.012;
     reflection_count  = -1;
     loop_latency      = L_AFE_SYMBOLS;

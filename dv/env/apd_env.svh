@@ -13,7 +13,9 @@ class apd_env;
 
   apd_rng         rng_near;
   apd_rng         rng_test;
-  apd_prbs        prbs;
+  apd_prbs        prbs_master;
+  apd_prbs        prbs_slave;
+  bit             prbs_shared;      // both ends on PRBS_M, the hazard of one polynomial
   apd_channel     channel;
   apd_afe         afe;
   apd_partner     partner;
@@ -86,13 +88,16 @@ class apd_env;
     this.next_taps = next_taps;
     rng_near    = new(seed, 4);
     rng_test    = new(seed, 5);
-    prbs        = new();
+    prbs_master = new(1'b0);
+    prbs_slave  = new(1'b1);
+    prbs_shared = 1'b0;
+    void'($value$plusargs("PRBS_SHARED=%d", prbs_shared));
     channel     = new(seed, echo_taps, next_taps);
     afe         = new(seed);
     if (!channel.randomize()) $fatal(1, "FAIL %s seed %0d: no channel within its constraints", test_name, seed);
     if (!afe.randomize()) $fatal(1, "FAIL %s seed %0d: no AFE offsets within their constraints", test_name, seed);
-    partner     = new(seed, prbs);
-    near_tx     = new(rng_near, prbs);
+    partner     = new(seed, prbs_master);
+    near_tx     = new(rng_near, prbs_slave);
     apb         = new();
     sb          = new(test_name, seed, echo_taps, next_taps, use_real);
     regmap      = new();
@@ -187,6 +192,7 @@ class apd_env;
 
     // PI code against the model, sampling phase from it
     afe.slave = !sb.model.master;
+    follow_role();
     if (!rst_n) begin
       afe.restart_clock();
     end else begin
@@ -350,6 +356,15 @@ class apd_env;
         meter.arm_probe(cycle + 1);
       end
     end
+  endfunction
+
+  // every end sends the polynomial of its own role, the partner from its start
+  function void follow_role();
+    bit local_master;
+    local_master       = sb.model.master;
+    near_tx.prbs       = (local_master || prbs_shared) ? prbs_master : prbs_slave;
+    partner.prbs       = (local_master && !prbs_shared) ? prbs_slave : prbs_master;
+    partner.prbs_start = channel.prbs_start;
   endfunction
 
   // decisions follow the largest far-end tap at the present phase

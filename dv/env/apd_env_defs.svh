@@ -96,11 +96,13 @@ localparam int    FAR_LEN            = 32;
 // =============================================================================
 // PRBS of the training pattern
 // =============================================================================
-// PRBS15, x^15 + x^14 + 1. The four far-end lanes start 4096 symbols apart
-// (six steps stay below the period, so the seven relative lane offsets that
-// the link monitor tests are all distinct), the local lanes 2048 symbols
-// further on, so every pair of lanes differs by at least 2048 symbols modulo
-// the period.
+// The master sends PRBS_M (x^15 + x^14 + 1) and the slave PRBS_S
+// (x^15 + x^14 + x^10 + x^5 + 1). The four far-end lanes start 4096 symbols
+// apart (six steps stay below the period, so the seven relative lane offsets
+// that the link monitor tests are all distinct), the local lanes 2048 symbols
+// further on, so every pair of lanes of one end differs by at least 2048
+// symbols modulo the period. The two ends start at a relative time drawn by
+// the channel.
 localparam int    PRBS_ORDER         = 15;
 localparam int    PRBS_PERIOD        = 32767;
 localparam int    PRBS_LANE_STEP     = 4096;

@@ -16,7 +16,8 @@ class apd_partner;
   rand bit [3:0] symbol_index [BATCH][NUM_PAIRS];
   protected int  batch_taken;
 
-  apd_prbs  prbs;
+  apd_prbs  prbs;                          // the partner's role, set by the environment
+  int       prbs_start;                    // sequence index at partner time 0
   tx_mode_e mode;
   int       thp_taps   [NUM_PAIRS][DFE_TAPS];
   longint   data_start;                     // first THP symbol time
@@ -26,6 +27,7 @@ class apd_partner;
 
   function new(longint seed, apd_prbs prbs);
     this.prbs = prbs;
+    prbs_start = 0;
     srandom(apd_rng::seed_of(seed, 3));
     batch_taken = BATCH;
     mode       = TX_OFF;
@@ -62,7 +64,7 @@ class apd_partner;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       real value;
       case (mode)
-        TX_PAM2: value = PAM2_UNITS * prbs.level(t + PRBS_LANE_STEP * p);
+        TX_PAM2: value = PAM2_UNITS * prbs.level(t + prbs_start + PRBS_LANE_STEP * p);
         TX_DATA: begin
           int  symbol;
           real feedback;
@@ -95,7 +97,7 @@ endclass
 // =============================================================================
 class apd_near_tx;
   apd_rng   rng;
-  apd_prbs  prbs;
+  apd_prbs  prbs;                          // the local role, set by the environment
   tx_mode_e mode;
   int       lane_step;
 

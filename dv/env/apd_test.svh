@@ -12,6 +12,7 @@ class apd_test;
   longint        seed;
   int            echo_taps;
   int            next_taps;
+  int            walk_frames;      // frames between coefficient walk reports, 0 off
 
   function new(virtual apd_if vif, string test_name, longint seed, int echo_taps, int next_taps);
     this.vif       = vif;
@@ -20,7 +21,9 @@ class apd_test;
     this.echo_taps = echo_taps;
     this.next_taps = next_taps;
     env = new(test_name, seed, echo_taps, next_taps, test_name == "accuracy" || test_name == "tim_half" ||
-              test_name == "tim_half_ui");
+              test_name == "tim_half_ui" || $test$plusargs("REAL_MODEL"));
+    walk_frames = plusarg_int("PROBE_WALK", 0);
+    walk_clear();
     env.hard_reset(RESET_CYCLES);
   endfunction
 
@@ -80,6 +83,7 @@ class apd_test;
       "save_coef":         test_save_coef();
       "retrain_loop":      test_retrain_loop();
       "s5_lane_delay":     test_s5_lane_delay();
+      "t5_far_in_span":    test_t5_far_in_span();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -124,8 +128,103 @@ class apd_test;
     env.clock();
     env.sb.model.end_of_clock();
     drive_pins();
+    if (walk_frames > 0 && env.sb.use_real) walk_probe();
     if (env.cycle > CYCLE_LIMIT) env.sb.fail(env.cycle, "cycle budget", "test end", "still running");
   endtask
+
+  // ===========================================================================
+  // Probe: coefficient walk of the bit-exact model against the real-valued one
+  // ===========================================================================
+  // Both models see the same words, so their coefficient difference is what
+  // the fixed-point arithmetic adds. Each report gives, per pair and canceller
+  // path, the rms of that difference and of each model against the channel in
+  // filter LSBs, the rms of the difference per tap over the taps that the
+  // channel leaves below 2 LSBs, and the residual of both models over the
+  // interval, as tim_echo_residual measures it.
+  real    walk_fixed  [NUM_PAIRS];
+  real    walk_real   [NUM_PAIRS];
+  real    walk_echo   [NUM_PAIRS];
+
+  function void walk_clear();
+    foreach (walk_echo[p]) begin
+      walk_fixed[p] = 0.0;
+      walk_real[p]  = 0.0;
+      walk_echo[p]  = 0.0;
+    end
+  endfunction
+
+  function real channel_tap(int p, int path, int k);
+    int q;
+    if (path == 0) return (k < echo_taps) ? env.channel.echo_response[p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+    q = disturber(p, path - 1);
+    return (k < next_taps) ? env.channel.next_response[q][p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+  endfunction
+
+  function void walk_probe();
+    if (env.out_strobe && env.enabled > 2)
+      for (int p = 0; p < NUM_PAIRS; p++)
+        for (int l = 0; l < LANES; l++) begin
+          int  n;
+          real echo;
+          real fixed_res;
+          real real_res;
+          n         = 2 * (env.sb.model.cycle - 2) + l;
+          echo      = env.channel.echo_part[p][(n + env.time_at_e0) & (apd_channel::HIST - 1)] +
+                      env.afe.offset[p];
+          fixed_res = echo - real'(env.sb.model.adc_hist[p][n & 255]) +
+                      real'(env.sb.model.residual[p][n & 255]) / 64.0;
+          real_res  = echo - env.sb.real_model.adc_hist[p][n & 255] +
+                      env.sb.real_model.residual[p][n & 255] / 64.0;
+          walk_fixed[p] += fixed_res * fixed_res;
+          walk_real[p]  += real_res * real_res;
+          walk_echo[p]  += echo * echo;
+        end
+    if (env.cycle % (walk_frames * FRAME_CYCLES) != 0) return;
+
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      string line;
+      line = $sformatf("WALK cycle %0d state %0d pair %0d: residual %0.2f / %0.2f dB below the echo,",
+                       env.cycle, env.model_state, p,
+                       10.0 * $log10(walk_echo[p] / (walk_fixed[p] + 1.0e-30)),
+                       10.0 * $log10(walk_echo[p] / (walk_real[p] + 1.0e-30)));
+      line = {line, $sformatf(" offset %0d / %0.1f, gain %0d / %0.1f", env.sb.model.offset[p],
+                              env.sb.real_model.offset[p], env.sb.model.gain[p], env.sb.real_model.gain[p])};
+      for (int path = 0; path < 4; path++) begin
+        int  taps;
+        real diff;
+        real fixed_err;
+        real real_err;
+        real quiet;
+        int  quiet_taps;
+        taps       = (path == 0) ? echo_taps : next_taps;
+        diff       = 0.0;
+        fixed_err  = 0.0;
+        real_err   = 0.0;
+        quiet      = 0.0;
+        quiet_taps = 0;
+        for (int k = 0; k < taps; k++) begin
+          real fixed_tap;
+          real real_tap;
+          real truth;
+          fixed_tap  = real'(env.sb.model.canc_coef[p][path][k]) / real'(1 << COEF_XFRAC);
+          real_tap   = env.sb.real_model.canc_coef[p][path][k] / real'(1 << COEF_XFRAC);
+          truth      = channel_tap(p, path, k);
+          diff      += (fixed_tap - real_tap) ** 2;
+          fixed_err += (fixed_tap - truth) ** 2;
+          real_err  += (real_tap - truth) ** 2;
+          if (truth < 2.0 && truth > -2.0) begin
+            quiet += (fixed_tap - real_tap) ** 2;
+            quiet_taps++;
+          end
+        end
+        line = {line, $sformatf(" | path %0d: walk %0.2f, bit-exact %0.2f, real %0.2f, quiet walk %0.2f (%0d taps)",
+                                path, $sqrt(diff / taps), $sqrt(fixed_err / taps), $sqrt(real_err / taps),
+                                (quiet_taps > 0) ? $sqrt(quiet / quiet_taps) : 0.0, quiet_taps)};
+      end
+      $display("%s", line);
+    end
+    walk_clear();
+  endfunction
 
   task run(longint cycles);
     repeat (cycles) tick();
@@ -821,7 +920,7 @@ class apd_test;
     int             dwell_scale;
 
     // the real-valued model on its own reference link
-    ref_partner = new(seed, env.prbs);
+    ref_partner = new(seed, env.prbs_master);
     env.partner = ref_partner;
     ref_link = new(echo_taps, next_taps, env, ref_partner);
     env.sb.real_model = ref_link;
@@ -2744,7 +2843,7 @@ class apd_test;
   function apd_ref_link tim_real_link();
     apd_ref_partner ref_partner;
     apd_ref_link    ref_link;
-    ref_partner = new(seed, env.prbs);
+    ref_partner = new(seed, env.prbs_master);
     env.partner = ref_partner;
     ref_link = new(echo_taps, next_taps, env, ref_partner);
     env.sb.real_model = ref_link;
@@ -3217,6 +3316,85 @@ class apd_test;
     if (!(normal_sum_db >= S5_FIT_DB))
       env.sb.fail(env.cycle, "tap sums at the normal lane delay, dB below the NEXT path",
                   $sformatf(">= %0.1f", S5_FIT_DB), $sformatf("%0.2f", normal_sum_db));
+  endtask
+
+  // ===========================================================================
+  // Design review T5: far-end lanes inside the canceller spans
+  // ===========================================================================
+  // With one polynomial at both ends, the far-end cursor of pair p at local
+  // time n is b[n - FAR_PRE + S + 4096 s_p] (S the partner's start, s_p its
+  // lane) and the regressor of canceller lag k from local pair q is
+  // b[n - L_AFE - k + 2048 + 4096 q]. They are equal for
+  // S = FAR_PRE - L_AFE - k + 2048 + 4096 (q - s_p) modulo the period. The
+  // start below takes q = s_p and k = T5_LAG. With the lanes swapped as
+  // {0, 2, 1, 3} this puts far lanes 0 and 3 on the dense echo of pairs 0
+  // and 3 and far lanes 2 and 1 on the NEXT paths from pair 2 into pair 1
+  // and from pair 1 into pair 2, all at lag 8, which lies inside the reduced
+  // spans (32 echo and 16 NEXT taps) too.
+  localparam int  T5_LAG       = 8;
+  localparam real T5_CLEAR_DB  = 20.0;
+
+  // taps at the aliased lag against the channel, in dB below the far cursor
+  task t5_tap_check(int pair, int cls, int path, real expected, string what);
+    int  value;
+    real tap;
+    real cursor;
+    real error_db;
+    read_coef(cls, pair, path, T5_LAG, value, 0);
+    tap      = real'(value) / real'(1 << COEF_XFRAC);
+    expected = expected * real'(1 << CANC_COEF_FRAC);
+    cursor   = env.channel.far_response[pair][FAR_PRE] * real'(1 << CANC_COEF_FRAC);
+    error_db = (tap != expected) ? 20.0 * $log10(cursor / ((tap > expected) ? tap - expected : expected - tap))
+                                 : 99.0;
+    $display("T5 %s lag %0d: tap %0.1f channel %0.1f far cursor %0.1f, error %0.2f dB below the cursor",
+             what, T5_LAG, tap, expected, cursor, error_db);
+    if (!(error_db >= T5_CLEAR_DB))
+      env.sb.fail(env.cycle, $sformatf("%s tap %0d error, dB below the far cursor", what, T5_LAG),
+                  $sformatf(">= %0.1f", T5_CLEAR_DB), $sformatf("%0.2f", error_db));
+  endtask
+
+  task test_t5_far_in_span();
+    int          skew   [NUM_PAIRS];
+    int          source [NUM_PAIRS];
+    bit          found  [NUM_PAIRS];
+    int unsigned skew_word;
+    int unsigned lane_map;
+    int          start;
+    skew   = '{0, 0, 0, 0};
+    source = '{0, 2, 1, 3};
+    found  = '{1, 1, 1, 1};
+    set_channel_lanes(skew, source);
+    setup_channel(100.0);
+    start = FAR_PRE - env.channel.loop_latency - T5_LAG + PRBS_NEAR_OFFSET;
+    start = plusarg_int("PRBS_START", (start % PRBS_PERIOD + PRBS_PERIOD) % PRBS_PERIOD);
+    env.channel.prbs_start = start;
+    $display("T5 partner start %0d, one polynomial at both ends %0d", start, env.prbs_shared);
+    wait_live();
+    program_training();
+    write_reg(REG_MON_CTRL, mon_ctrl_word(10, 1'b1, 1'b1, MON_DET_W,
+                                          plusarg_int("DET_START", MON_DET_START)), 4'hF, 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+
+    // lanes found and applied while the equalizer trains
+    wait_mon("far lanes in the spans", 1'b0);
+    mon_check("far lanes in the spans", skew, source, found, skew_word, lane_map);
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    run(EXPORT_CYCLES);
+    if (!env.sb.model.mon.applied)
+      env.sb.fail(env.cycle, "APPLIED by the DFE export state", "set", "clear");
+    mon_check_lanes("far lanes in the spans", skew_word, lane_map);
+
+    // no far-end training signal learned as echo or NEXT
+    t5_tap_check(0, CLASS_ECHO, 0, env.channel.echo_response[0][T5_LAG], "echo of pair 0");
+    t5_tap_check(3, CLASS_ECHO, 0, env.channel.echo_response[3][T5_LAG], "echo of pair 3");
+    t5_tap_check(1, CLASS_NEXT, 1, env.channel.next_response[2][1][T5_LAG], "NEXT from pair 2 into pair 1");
+    t5_tap_check(2, CLASS_NEXT, 1, env.channel.next_response[1][2][T5_LAG], "NEXT from pair 1 into pair 2");
+
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
+    report_symbols(1'b1);
   endtask
 
 endclass

@@ -120,7 +120,7 @@ class apd_model_mon;
   // ===========================================================================
   // Detection
   // ===========================================================================
-  int unsigned shift_mask [DET_HYPOTHESES];
+  int unsigned shift_mask [2][DET_HYPOTHESES];   // PRBS_M, PRBS_S
   int          prev_state;
   bit          armed;
   bit          running;
@@ -167,20 +167,25 @@ class apd_model_mon;
   // ===========================================================================
   // Shift masks: b[k + 4096 r] as the parity of mask & {b[k-14], ..., b[k]}
   // ===========================================================================
-  // Bit i of a mask selects b[k - i]. The sequence obeys
-  // b[n] = b[n - 14] ^ b[n - 15], so the mask of a shift s + 1 follows from
-  // those of s - 13 and s - 14.
+  // Bit i of a mask selects b[k - i]. Set 0 is PRBS_M, b[n] = b[n - 14] ^
+  // b[n - 15], and set 1 is PRBS_S, which adds b[n - 5] and b[n - 10]. The
+  // mask of a shift s + 1 follows from those of the earlier shifts by the
+  // same recurrence.
   function void build_masks();
     int unsigned ahead [];
     int          shift;
     ahead = new[DET_PRBS_PERIOD + DET_PRBS_ORDER];
-    for (int i = 0; i < DET_PRBS_ORDER; i++) ahead[i] = 1 << (DET_PRBS_ORDER - 1 - i);
-    for (int s = DET_PRBS_ORDER; s < DET_PRBS_PERIOD + DET_PRBS_ORDER; s++)
-      ahead[s] = ahead[s - 14] ^ ahead[s - 15];
-    for (int h = 0; h < DET_HYPOTHESES; h++) begin
-      shift = DET_LANE_STEP * (DET_R_MIN + h);
-      if (shift < 0) shift += DET_PRBS_PERIOD;
-      shift_mask[h] = ahead[shift + DET_PRBS_ORDER - 1];
+    for (int poly = 0; poly < 2; poly++) begin
+      for (int i = 0; i < DET_PRBS_ORDER; i++) ahead[i] = 1 << (DET_PRBS_ORDER - 1 - i);
+      for (int s = DET_PRBS_ORDER; s < DET_PRBS_PERIOD + DET_PRBS_ORDER; s++) begin
+        ahead[s] = ahead[s - 14] ^ ahead[s - 15];
+        if (poly == 1) ahead[s] ^= ahead[s - 5] ^ ahead[s - 10];
+      end
+      for (int h = 0; h < DET_HYPOTHESES; h++) begin
+        shift = DET_LANE_STEP * (DET_R_MIN + h);
+        if (shift < 0) shift += DET_PRBS_PERIOD;
+        shift_mask[poly][h] = ahead[shift + DET_PRBS_ORDER - 1];
+      end
     end
   endfunction
 
@@ -374,12 +379,15 @@ class apd_model_mon;
     return model.tent_d[p][n & SYM_MASK] > 0;
   endfunction
 
-  // reference bit of hypothesis h for symbol k, from pair 0's decisions
+  // reference bit of hypothesis h for symbol k, from pair 0's decisions,
+  // in the partner's polynomial: PRBS_S when the block is the master
   function bit reference_bit(input int h, input int k);
     bit value;
+    int poly;
     value = 0;
+    poly  = model.master ? 1 : 0;
     for (int i = 0; i < DET_PRBS_ORDER; i++)
-      if (shift_mask[h][i]) value ^= decision(0, k - i);
+      if (shift_mask[poly][h][i]) value ^= decision(0, k - i);
     return value;
   endfunction
 

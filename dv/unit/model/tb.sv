@@ -981,26 +981,29 @@ module tb;
   // Under FREEZE with GAIN_INIT 2048 the tentative value is 32 a, so ADC words
   // of +-5 decide the PRBS bit of each symbol. Pair p sends lane src[p] of the
   // partner, advanced by step x src[p], and arrives skew[p] symbols late.
-  bit mon_prbs [32767];
+  bit mon_prbs [2][32767];
+  int mon_poly;
   int mon_skew [NUM_PAIRS];
   int mon_src  [NUM_PAIRS];
   int mon_step;
   bit mon_invert [NUM_PAIRS];
 
+  // PRBS_M, then PRBS_S with the taps 5 and 10 added
   function automatic void mon_prbs_init();
-    bit [14:0] shift;
-    shift = '1;
-    for (int i = 0; i < 32767; i++) begin
-      mon_prbs[i] = shift[14];
-      shift = {shift[13:0], shift[14] ^ shift[13]};
-    end
+    for (int poly = 0; poly < 2; poly++)
+      for (int i = 0; i < 32767; i++) begin
+        if (i < 15) mon_prbs[poly][i] = 1;
+        else mon_prbs[poly][i] = mon_prbs[poly][i-14] ^ mon_prbs[poly][i-15]
+                                 ^ (poly == 1 && (mon_prbs[poly][i-5] ^ mon_prbs[poly][i-10]));
+      end
+    mon_poly = 0;
   endfunction
 
   function automatic bit mon_bit(input longint index);
     longint wrapped;
     wrapped = index % 32767;
     if (wrapped < 0) wrapped += 32767;
-    return mon_prbs[wrapped];
+    return mon_prbs[mon_poly][wrapped];
   endfunction
 
   function automatic void mon_lane_cycle(apd_model model);
@@ -1051,16 +1054,21 @@ module tb;
     int          shift;
     mon_prbs_init();
 
-    // shift masks against the sequence
+    // shift masks of both polynomials against the sequences
     model = new(SMALL_TAPS, SMALL_TAPS);
-    for (int h = 0; h < 7; h++) begin
-      shift = 4096 * (h - 3);
-      for (int k = 100; k < 32767 + 100; k += 997) begin
-        parity = 0;
-        for (int i = 0; i < 15; i++) if (model.mon.shift_mask[h][i]) parity ^= mon_bit(k - i);
-        check($sformatf("shift mask r = %0d at %0d", h - 3, k), parity, mon_bit(k + shift));
+    for (int poly = 0; poly < 2; poly++) begin
+      mon_poly = poly;
+      for (int h = 0; h < 7; h++) begin
+        shift = 4096 * (h - 3);
+        for (int k = 100; k < 32767 + 100; k += 997) begin
+          parity = 0;
+          for (int i = 0; i < 15; i++) if (model.mon.shift_mask[poly][h][i]) parity ^= mon_bit(k - i);
+          check($sformatf("shift mask of polynomial %0d, r = %0d at %0d", poly, h - 3, k), parity,
+                mon_bit(k + shift));
+        end
       end
     end
+    mon_poly = 0;
 
     // DET_START 2 frames, DET_W 8, AUTO, MSE_W 10. Below DET_W 8 a wrong
     // hypothesis of the PRBS reaches half the dwell on clean lanes.
@@ -1133,6 +1141,28 @@ module tb;
     check("no AUTO: MON_SKEW", model.read_reg(REG_ADDR_MON_SKEW), 32'h0400_0503);
     for (int c = 0; c < 24; c++) mon_lane_cycle(model);
     check("no AUTO: LANE_MAP kept", model.read_reg(REG_ADDR_LANE_MAP), 32'hE4);
+
+    // master role: the partner's PRBS_S is found, PRBS_M is not
+    model.write_reg(REG_ADDR_CTRL, 32'h12);
+    mon_poly = 1;
+    end_cycle = mon_run(model, 32'h0002_820A, "master, PRBS_S");
+    check("master, PRBS_S: status", model.read_reg(REG_ADDR_MON_STATUS), 32'h1);
+    check("master, PRBS_S: MON_LANES", model.read_reg(REG_ADDR_MON_LANES), 32'h1B);
+    check("master, PRBS_S: MON_SKEW", model.read_reg(REG_ADDR_MON_SKEW), 32'h0400_0503);
+    mon_poly = 0;
+    end_cycle = mon_run(model, 32'h0002_820A, "master, PRBS_M");
+    check("master, PRBS_M: status", model.read_reg(REG_ADDR_MON_STATUS), 32'h5);
+    check("master, PRBS_M: MON_LANES", model.read_reg(REG_ADDR_MON_LANES), 0);
+    check("master, PRBS_M: MON_SKEW", model.read_reg(REG_ADDR_MON_SKEW), 0);
+
+    // slave role: PRBS_S is not found
+    model.write_reg(REG_ADDR_CTRL, 32'h2);
+    mon_poly = 1;
+    end_cycle = mon_run(model, 32'h0002_820A, "slave, PRBS_S");
+    check("slave, PRBS_S: status", model.read_reg(REG_ADDR_MON_STATUS), 32'h5);
+    check("slave, PRBS_S: MON_LANES", model.read_reg(REG_ADDR_MON_LANES), 0);
+    mon_poly = 0;
+    for (int c = 0; c < 24; c++) mon_lane_cycle(model);
 
     // a restart in the fourth dwell, then an abandon by command
     for (int c = 0; c < 24; c++) mon_lane_cycle(model);

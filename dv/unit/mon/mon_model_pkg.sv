@@ -40,6 +40,7 @@ package mon_model_pkg;
     int               det_w;
     int               det_start;
     int               ref_mse;
+    bit               master;
   } mon_in_t;
 
   // ===========================================================================
@@ -65,17 +66,20 @@ package mon_model_pkg;
   endfunction
 
   // ===========================================================================
-  // Reference masks by stepping the recurrence b[n + 15] = b[n] ^ b[n + 1]
+  // Reference masks by stepping the recurrence of each role's polynomial
   // ===========================================================================
+  // PRBS_M: b[n + 15] = b[n] ^ b[n + 1]
+  // PRBS_S: b[n + 15] = b[n] ^ b[n + 1] ^ b[n + 5] ^ b[n + 10]
   // v[t] is the set of b[m - 14 .. m] (bit a for b[m - a]) that sums to b[m - 14 + t]
-  function automatic bit [PRBS_ORDER-1:0] mask_of(int r);
+  function automatic bit [PRBS_ORDER-1:0] mask_of(int r, bit slave_poly);
     bit [PRBS_ORDER-1:0] v[$];
     int shift;
     shift = (LANE_STEP * r) % PRBS_PERIOD;
     if (shift < 0) shift += PRBS_PERIOD;
     for (int t = 0; t < PRBS_ORDER; t++) v.push_back(PRBS_ORDER'(1) << (PRBS_ORDER - 1 - t));
     for (int t = PRBS_ORDER; t <= PRBS_ORDER - 1 + shift; t++) begin
-      v.push_back(v[0] ^ v[1]);
+      if (slave_poly) v.push_back(v[0] ^ v[1] ^ v[5] ^ v[10]);
+      else v.push_back(v[0] ^ v[1]);
       void'(v.pop_front());
     end
     return v[PRBS_ORDER-1];
@@ -101,7 +105,7 @@ package mon_model_pkg;
     } margin_event_t;
 
     longint                         clock;
-    bit            [PRBS_ORDER-1:0] masks           [ 7];
+    bit            [PRBS_ORDER-1:0] masks           [ 2] [ 7];
 
     // MSE
     longint                         sum             [NP];
@@ -154,7 +158,10 @@ package mon_model_pkg;
     int                             applies;
 
     function new();
-      for (int k = 0; k < 7; k++) masks[k] = mask_of(k - 3);
+      for (int k = 0; k < 7; k++) begin
+        masks[0][k] = mask_of(k - 3, 1'b0);
+        masks[1][k] = mask_of(k - 3, 1'b1);
+      end
       clock = 0;
       reset();
     endfunction
@@ -276,7 +283,8 @@ package mon_model_pkg;
     // =========================================================================
     // Detection, one enabled cycle of a dwell
     // =========================================================================
-    function void correlate();
+    // the partner's polynomial: PRBS_S when the block is the master
+    function void correlate(bit master);
       for (int l = 0; l < 2; l++) begin
         int age;
         age = 1 - l;
@@ -286,7 +294,7 @@ package mon_model_pkg;
             bit bp;
             rf = 0;
             for (int a = 0; a < PRBS_ORDER; a++) begin
-              if (masks[dwell][a]) rf ^= dec_at(0, age + j + a);
+              if (masks[master][dwell][a]) rf ^= dec_at(0, age + j + a);
             end
             bp = dec_at(p, age + 16);
             counts[p][j] += (bp == rf) ? 1 : -1;
@@ -429,7 +437,7 @@ package mon_model_pkg;
         if (cycle_in == 0) begin
           for (int p = 0; p < NP; p++) for (int j = 0; j < OFFSETS; j++) counts[p][j] = 0;
         end
-        correlate();
+        correlate(in.master);
         if (cycle_in == (1 << (det_w - 1)) - 1) begin
           end_of_dwell();
           cycle_in = 0;

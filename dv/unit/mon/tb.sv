@@ -33,6 +33,7 @@ module tb;
   logic         [          3:0]               det_w;
   logic         [         15:0]               det_start;
   logic         [         19:0]               ref_mse;
+  logic                                       master;
   logic         [NUM_PAIRS-1:0][        19:0] mse;
   logic         [NUM_PAIRS-1:0][        11:0] margin;
   logic                                       done;
@@ -113,6 +114,7 @@ module tb;
     in.det_w      = int'(det_w);
     in.det_start  = int'(det_start);
     in.ref_mse    = int'(ref_mse);
+    in.master     = master;
     return in;
   endfunction
 
@@ -163,26 +165,32 @@ module tb;
   end
 
   // ===========================================================================
-  // Training pattern: PRBS15 as the partner sends it
+  // Training patterns: PRBS_M and PRBS_S as the partner sends them
   // ===========================================================================
-  bit prbs_table[PRBS_PERIOD];
+  bit prbs_table[2][PRBS_PERIOD];
 
   function automatic void build_prbs();
-    bit [14:0] shift;
-    shift = '1;
-    for (int i = 0; i < PRBS_PERIOD; i++) begin
-      bit feedback;
-      feedback      = shift[14] ^ shift[13];
-      prbs_table[i] = shift[14];
-      shift         = {shift[13:0], feedback};
+    for (int poly = 0; poly < 2; poly++) begin
+      for (int i = 0; i < PRBS_PERIOD; i++) begin
+        if (i < PRBS_ORDER) prbs_table[poly][i] = 1;
+        else if (poly == 1)
+          prbs_table[poly][i] = prbs_table[poly][i-5] ^ prbs_table[poly][i-10]
+                                ^ prbs_table[poly][i-14] ^ prbs_table[poly][i-15];
+        else prbs_table[poly][i] = prbs_table[poly][i-14] ^ prbs_table[poly][i-15];
+      end
     end
   endfunction
 
-  function automatic bit prbs_at(longint index);
+  // the partner sends PRBS_S when the block is the master, unless a case
+  // sends the wrong one
+  bit wrong_poly;
+
+  function automatic bit prbs_at(longint index, int poly = -1);
     longint wrapped;
     wrapped = index % PRBS_PERIOD;
     if (wrapped < 0) wrapped += PRBS_PERIOD;
-    return prbs_table[wrapped];
+    if (poly < 0) poly = int'(master ^ wrong_poly);
+    return prbs_table[poly][wrapped];
   endfunction
 
   // ===========================================================================
@@ -374,6 +382,8 @@ module tb;
   // Scenarios
   // ===========================================================================
   int cov_perm_ok      [PERMS];
+  int cov_perm_master  [PERMS];
+  int cov_wrong_poly;
   int cov_skew_err;
   int cov_lane_err;
   int cov_apply;
@@ -410,7 +420,8 @@ module tb;
       set_clean(order[i], (i % 4 == 0) ? 0 : 16);
       one_detection(9 + $urandom % 2, $urandom % 3, auto_on, 1 << ($urandom % 3));
       expect_truth($sformatf("permutation %0d", order[i]));
-      if (done && !lane_err && !skew_err) cov_perm_ok[order[i]]++;
+      if (done && !lane_err && !skew_err && !master) cov_perm_ok[order[i]]++;
+      if (done && !lane_err && !skew_err && master) cov_perm_master[order[i]]++;
       if (auto_on && !applied) miss("AUTO set and the clean result was not applied");
       if (!auto_on && applied) fail("AUTO clear and the result was applied");
       if (auto_on && applied) cov_apply++;
@@ -618,23 +629,40 @@ module tb;
     if (table_errors > 0) fail($sformatf("LG mismatches on %0d values", table_errors));
   endtask
 
-  // the masks of the model against the PRBS itself
+  // the masks of the model against the sequences themselves
   task automatic test_masks();
-    for (int k = 0; k < 7; k++) begin
-      repeat (200) begin
-        int m;
-        bit expect_bit;
-        bit formed;
-        m          = $urandom % PRBS_PERIOD;
-        expect_bit = prbs_at(m + LANE_STEP * (k - 3));
-        formed     = 0;
-        for (int a = 0; a < 15; a++) if (model.masks[k][a]) formed ^= prbs_at(m - a);
-        if (formed != expect_bit) begin
-          fail($sformatf("model mask of r = %0d does not form the shifted PRBS", k - 3));
-          break;
+    for (int poly = 0; poly < 2; poly++) begin
+      for (int k = 0; k < 7; k++) begin
+        repeat (200) begin
+          int m;
+          bit expect_bit;
+          bit formed;
+          m          = $urandom % PRBS_PERIOD;
+          expect_bit = prbs_at(m + LANE_STEP * (k - 3), poly);
+          formed     = 0;
+          for (int a = 0; a < 15; a++) if (model.masks[poly][k][a]) formed ^= prbs_at(m - a, poly);
+          if (formed != expect_bit) begin
+            fail($sformatf("model mask of polynomial %0d, r = %0d, does not form the shifted PRBS",
+                           poly, k - 3));
+            break;
+          end
         end
       end
     end
+  endtask
+
+  // the other polynomial on clean lanes is found on no pair
+  task automatic test_wrong_poly();
+    dec_err_rate = 0;
+    wrong_poly   = 1;
+    repeat (2) begin
+      set_clean($urandom % PERMS, 8);
+      one_detection(8, 0, 1, 1);
+      if (!lane_err) miss("the partner on the local role's polynomial did not give LANE_ERR");
+      if (applied) fail("a result on the wrong polynomial was applied");
+      cov_wrong_poly++;
+    end
+    wrong_poly = 0;
   endtask
 
   // ===========================================================================
@@ -643,6 +671,7 @@ module tb;
   initial begin
     int seed;
     int perms_seen;
+    int perms_master;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
     build_prbs();
     build_perms();
@@ -666,6 +695,8 @@ module tb;
     det_w          = 4'd10;
     det_start      = 16'd64;
     ref_mse        = 20'd11115;
+    master         = 0;
+    wrong_poly     = 0;
     dec_err_rate   = 1000;
     valid_drop     = 0;
     err_kind       = 0;
@@ -694,19 +725,31 @@ module tb;
     test_errors();
     test_restarts();
     test_soak();
+    test_wrong_poly();
+
+    // master role, the partner on PRBS_S
+    cycles(100);
+    master = 1;
+    valid_drop = 200;
+    test_permutations();
+    test_wrong_poly();
     cycles(100);
 
     perms_seen = 0;
     foreach (cov_perm_ok[i]) if (cov_perm_ok[i] > 0) perms_seen++;
-    $display("coverage: permutations applied or found %0d of %0d, applies %0d, AUTO off %0d",
-             perms_seen, PERMS, cov_apply, cov_auto_off);
+    perms_master = 0;
+    foreach (cov_perm_master[i]) if (cov_perm_master[i] > 0) perms_master++;
+    $display("coverage: permutations applied or found %0d of %0d as slave, %0d as master, %s",
+             perms_seen, PERMS, perms_master, $sformatf("applies %0d, AUTO off %0d", cov_apply, cov_auto_off));
+    $display("coverage: detections on the wrong polynomial %0d", cov_wrong_poly);
     $display("coverage: SKEW_ERR %0d, LANE_ERR %0d, restarts %0d mid and %0d at apply, %s",
              cov_skew_err, cov_lane_err, cov_restart_mid, cov_restart_wait,
              $sformatf("leave %0d, DETECT clear %0d", cov_leave, cov_detect_off));
     $display("coverage: model detections %0d, starts %0d, kills %0d, MSE blocks %0d, extremes %0d",
              model.detections_done, model.starts, model.kills, model.blocks_done, cov_mse_extreme);
-    if (perms_seen != PERMS || cov_skew_err < 4 || cov_lane_err < 8 || cov_apply == 0 ||
-        cov_auto_off == 0 || model.kills < 3 || cov_mse_extreme != 2)
+    if (perms_seen != PERMS || perms_master != PERMS || cov_wrong_poly < 4 || cov_skew_err < 4 ||
+        cov_lane_err < 8 || cov_apply == 0 || cov_auto_off == 0 || model.kills < 3 ||
+        cov_mse_extreme != 2)
       fail("a required case was never reached");
     if (truth_errors != 0)
       fail($sformatf("%0d results differ from the sent arrangement", truth_errors));
