@@ -1,5 +1,5 @@
 // =============================================================================
-// apd_mon_detect.sv : skew and pair-swap detection from the training PRBS
+// apd_mon_detect.sv : skew and pair-swap detection from the partner PRBS
 // =============================================================================
 
 module apd_mon_detect
@@ -10,6 +10,7 @@ module apd_mon_detect
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
     input  logic                                       i_en,
+    input  logic                                       i_master,
     input  logic         [  PHASE_W-1:0]               i_phi,
     input  train_state_e                               i_state,
     input  logic         [NUM_PAIRS-1:0][   LANES-1:0] i_dec_bit,
@@ -72,59 +73,75 @@ module apd_mon_detect
   // ===========================================================================
   // Reference masks
   // ===========================================================================
-  // The training PRBS (x^15 + x^14 + 1) obeys b[n + 15] = b[n + 1] ^ b[n], whose
-  // characteristic polynomial is C(x) = x^15 + x + 1. If x^e mod C(x) has bit k
-  // set, b[m - 14 + k] is a term of b[m - 14 + e]. With e = 14 + (4096 r mod
-  // 32767), bit 14 - a of the remainder weighs the decision of age a in
-  // ref[m] = b0[m + 4096 r]. The powers are formed by squaring at elaboration.
-  localparam poly_wide_t PRBS_CHAR = poly_wide_t'((1 << PRBS_ORDER) | 3);
+  // A training PRBS with characteristic polynomial C(x) obeys the recurrence
+  // of C. If x^e mod C(x) has bit k set, b[m - 14 + k] is a term of
+  // b[m - 14 + e]. With e = 14 + (4096 r mod 32767), bit 14 - a of the
+  // remainder weighs the decision of age a in ref[m] = b0[m + 4096 r]. The
+  // powers are formed by squaring at elaboration.
+  //
+  // PRBS_M (x^15 + x^14 + 1): b[n + 15] = b[n + 1] ^ b[n], C(x) = x^15 + x + 1
+  // PRBS_S (x^15 + x^14 + x^10 + x^5 + 1): b[n + 15] = b[n + 10] ^ b[n + 5]
+  //   ^ b[n + 1] ^ b[n], C(x) = x^15 + x^10 + x^5 + x + 1
+  localparam poly_wide_t CHAR_MASTER = poly_wide_t'((1 << PRBS_ORDER) | 3);
+  localparam poly_wide_t CHAR_SLAVE = poly_wide_t'((1 << PRBS_ORDER) | (1 << 10) | (1 << 5) | 3);
 
-  function automatic poly_t poly_mulmod(input poly_t a, input poly_t b);
+  function automatic poly_t poly_mulmod(input poly_t a, input poly_t b, input poly_wide_t char_poly);
     poly_wide_t prod;
     prod = '0;
     for (int i = 0; i < PRBS_ORDER; i++) begin
       if (b[i]) prod = prod ^ (poly_wide_t'(a) << i);
     end
     for (int i = 2 * PRBS_ORDER - 2; i >= PRBS_ORDER; i--) begin
-      if (prod[i]) prod = prod ^ (PRBS_CHAR << (i - PRBS_ORDER));
+      if (prod[i]) prod = prod ^ (char_poly << (i - PRBS_ORDER));
     end
     return prod[PRBS_ORDER-1:0];
   endfunction
 
-  function automatic poly_t poly_power(input int exponent);
+  function automatic poly_t poly_power(input int exponent, input poly_wide_t char_poly);
     poly_t result;
     poly_t base;
     result = poly_t'(1);
     base   = poly_t'(2);
     for (int i = 0; i < 16; i++) begin
-      if (exponent[i]) result = poly_mulmod(result, base);
-      base = poly_mulmod(base, base);
+      if (exponent[i]) result = poly_mulmod(result, base, char_poly);
+      base = poly_mulmod(base, base, char_poly);
     end
     return result;
   endfunction
 
   // bit a of mask k selects the decision of age a for r = k - 3
-  function automatic poly_t ref_mask(input int dwell);
+  function automatic poly_t ref_mask(input int dwell, input poly_wide_t char_poly);
     int    shift;
     poly_t remainder;
     poly_t mask;
     shift = (PRBS_LANE_STEP * (dwell - LANE_RANGE)) % PRBS_PERIOD;
     if (shift < 0) shift = shift + PRBS_PERIOD;
-    remainder = poly_power(PRBS_ORDER - 1 + shift);
+    remainder = poly_power(PRBS_ORDER - 1 + shift, char_poly);
     for (int a = 0; a < PRBS_ORDER; a++) begin
       mask[a] = remainder[PRBS_ORDER-1-a];
     end
     return mask;
   endfunction
 
-  localparam poly_t REF_MASK[DWELLS] = '{
-      ref_mask(0),
-      ref_mask(1),
-      ref_mask(2),
-      ref_mask(3),
-      ref_mask(4),
-      ref_mask(5),
-      ref_mask(6)
+  // the partner of a slave is the master, and the other way round
+  localparam poly_t MASK_OF_MASTER[DWELLS] = '{
+      ref_mask(0, CHAR_MASTER),
+      ref_mask(1, CHAR_MASTER),
+      ref_mask(2, CHAR_MASTER),
+      ref_mask(3, CHAR_MASTER),
+      ref_mask(4, CHAR_MASTER),
+      ref_mask(5, CHAR_MASTER),
+      ref_mask(6, CHAR_MASTER)
+  };
+
+  localparam poly_t MASK_OF_SLAVE[DWELLS] = '{
+      ref_mask(0, CHAR_SLAVE),
+      ref_mask(1, CHAR_SLAVE),
+      ref_mask(2, CHAR_SLAVE),
+      ref_mask(3, CHAR_SLAVE),
+      ref_mask(4, CHAR_SLAVE),
+      ref_mask(5, CHAR_SLAVE),
+      ref_mask(6, CHAR_SLAVE)
   };
 
   // ===========================================================================
@@ -265,7 +282,7 @@ module apd_mon_detect
   logic                            first_r;
   logic                            last_r;
 
-  assign mask = REF_MASK[dwell_now];
+  assign mask = i_master ? MASK_OF_SLAVE[dwell_now] : MASK_OF_MASTER[dwell_now];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

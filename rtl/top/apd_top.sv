@@ -823,6 +823,7 @@ module apd_top
       .i_clk           (i_clk),
       .i_rst_n         (dp_rst_n),
       .i_en            (sym_en),
+      .i_master        (master),
       .i_phi           (phi),
       .i_run           (run),
       .i_state         (state_dp),
