@@ -515,7 +515,7 @@ t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2,
                      lag 8 and that of pairs 1 and 2 the NEXT regressor of lag 8 from pairs
                      2 and 1 (start FAR_PRE - L_AFE - 8 + 2,048 modulo the period). The
                      monitor must find the lanes and apply them, the four aliased taps must
-                     stay at least 20 dB below the far cursor away from the channel after
+                     stay at least 40 dB below the far cursor away from the channel after
                      the DFE-export state, and data mode must run with zero symbol errors
 ===================  ========================================================================
 

@@ -849,8 +849,8 @@ class apd_channel;
 
   // one line per pair for the log
   function void report();
-    $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d",
-             length_m, noise_rms, far_pga, loop_latency);
+    $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d  partner start %0d",
+             length_m, noise_rms, far_pga, loop_latency, prbs_start);
     for (int p = 0; p < NUM_PAIRS; p++)
       $display("CHANNEL pair %0d  far %0.2f %0.2f [%0.2f] %0.2f %0.2f %0.2f  echo peak %0.4f  skew %0d  reflection taps %0d",
                p, far_response[p][FAR_PRE-2], far_response[p][FAR_PRE-1], far_response[p][FAR_PRE],

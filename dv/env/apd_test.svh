@@ -1727,6 +1727,15 @@ class apd_test;
   task fext_to_data(int skew [NUM_PAIRS]);
     foreach (skew[p]) skew[p] = plusarg_int($sformatf("SKEW%0d", p), skew[p]);
     foreach (skew[p]) env.channel.skew[p] = skew[p];
+    // +REAL_MODEL runs the real-valued model on its own reference link
+    fext_ref = null;
+    if (env.sb.use_real) begin
+      apd_ref_partner ref_partner;
+      ref_partner = new(seed, env.prbs_master);
+      env.partner = ref_partner;
+      fext_ref = new(echo_taps, next_taps, env, ref_partner);
+      env.sb.real_model = fext_ref;
+    end
     setup_channel(100.0);
     require_fext();
     wait_live();
@@ -1736,10 +1745,136 @@ class apd_test;
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
     run(EXPORT_CYCLES);
     export_dfe();
+    if (fext_ref != null) fext_ref.export_dfe();
     go_data();
     run(FRAME_CYCLES * plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES));
     env.meter.clear();
   endtask
+
+  // ===========================================================================
+  // Probe: depth that 16 taps on unfolded decisions can reach, zero skew
+  // ===========================================================================
+  // The FEXT of path q into p through the victim's gain and FFE is h[i]
+  // against the disturber's precoded symbols, and the unfolded decisions are
+  // those symbols through 1 + B of the disturber's precoder. Sixteen taps W
+  // on the decisions leave h - (1 + B) * W, whose least-squares minimum is
+  // the bound on the power removed. The truncation figure is the test's own
+  // metric, h / (1 + B) outside the window.
+  apd_ref_link fext_ref;
+
+  function void fext_bound(int p, int j, real ffe [FFE_TAPS], real gain, real dfe [DFE_TAPS],
+                           real taps [FEXT_TAPS], output real trunc_db, output real ls_db,
+                           output real taps_db);
+    localparam int ROWS = FEXT_SPAN + FEXT_TAPS + DFE_TAPS;
+    int  q;
+    int  first;
+    real precoded [ROWS];
+    real decided  [ROWS];
+    real one_b    [DFE_TAPS + 1];
+    real matrix   [FEXT_TAPS][FEXT_TAPS + 1];
+    real total;
+    real outside;
+    real energy;
+    real residual;
+    real fit      [ROWS];
+    q     = disturber(p, j);
+    first = -FEXT_DELTA_FIRST - 2;
+    one_b[0] = 1.0;
+    for (int k = 1; k <= DFE_TAPS; k++) one_b[k] = dfe[k - 1];
+    for (int i = 0; i < ROWS; i++) begin
+      precoded[i] = 0.0;
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        int lag;
+        lag = i + FEXT_DELTA_FIRST + 7 - k;
+        if (lag >= 1 && lag < FAR_LEN)
+          precoded[i] += ffe[k] * gain * env.channel.fext_response[q][p][lag];
+      end
+      decided[i] = precoded[i];
+      for (int m = 1; m <= DFE_TAPS && m <= i; m++) decided[i] -= one_b[m] * decided[i - m];
+    end
+
+    // tap k meets the decision of partner offset k - 2, row k + first
+    total   = 0.0;
+    outside = 0.0;
+    energy  = 0.0;
+    foreach (decided[i]) begin
+      total += decided[i] ** 2;
+      if (i < first || i >= first + FEXT_TAPS) outside += decided[i] ** 2;
+      energy += precoded[i] ** 2;
+    end
+    trunc_db = 10.0 * $log10(total / outside);
+
+    // normal equations of the least-squares taps, Gauss-Jordan elimination
+    for (int a = 0; a < FEXT_TAPS; a++) begin
+      for (int b = 0; b < FEXT_TAPS; b++) begin
+        matrix[a][b] = 0.0;
+        for (int m = 0; m <= DFE_TAPS; m++)
+          if (m + a - b >= 0 && m + a - b <= DFE_TAPS) matrix[a][b] += one_b[m] * one_b[m + a - b];
+      end
+      matrix[a][FEXT_TAPS] = 0.0;
+      for (int m = 0; m <= DFE_TAPS; m++)
+        if (first + a + m < ROWS) matrix[a][FEXT_TAPS] += one_b[m] * precoded[first + a + m];
+    end
+    for (int c = 0; c < FEXT_TAPS; c++) begin
+      real pivot;
+      pivot = matrix[c][c];
+      for (int b = 0; b <= FEXT_TAPS; b++) matrix[c][b] /= pivot;
+      for (int a = 0; a < FEXT_TAPS; a++)
+        if (a != c) begin
+          real factor;
+          factor = matrix[a][c];
+          for (int b = 0; b <= FEXT_TAPS; b++) matrix[a][b] -= factor * matrix[c][b];
+        end
+    end
+
+    // residual of the least-squares taps and of the given taps
+    foreach (fit[i]) fit[i] = precoded[i];
+    for (int k = 0; k < FEXT_TAPS; k++)
+      for (int m = 0; m <= DFE_TAPS; m++)
+        if (first + k + m < ROWS) fit[first + k + m] -= one_b[m] * matrix[k][FEXT_TAPS];
+    residual = 0.0;
+    foreach (fit[i]) residual += fit[i] ** 2;
+    ls_db = 10.0 * $log10(energy / residual);
+    foreach (fit[i]) fit[i] = precoded[i];
+    for (int k = 0; k < FEXT_TAPS; k++)
+      for (int m = 0; m <= DFE_TAPS; m++)
+        if (first + k + m < ROWS) fit[first + k + m] -= one_b[m] * taps[k];
+    residual = 0.0;
+    foreach (fit[i]) residual += fit[i] ** 2;
+    taps_db = 10.0 * $log10(energy / residual);
+  endfunction
+
+  // the bound with the block's equalizers and, with +REAL_MODEL, the
+  // real-valued model's, each against its own FEXT taps
+  function void fext_bound_report();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int j = 0; j < OTHER_PAIRS; j++) begin
+        int  q;
+        real dfe   [DFE_TAPS];
+        real taps  [FEXT_TAPS];
+        real ffe   [FFE_TAPS];
+        real trunc_db;
+        real ls_db;
+        real taps_db;
+        string line;
+        q = disturber(p, j);
+        for (int k = 0; k < DFE_TAPS; k++)
+          dfe[k] = real'(env.partner.thp_taps[env.channel.pair_source[q]][k]) / DFE_TAP_SCALE;
+        for (int k = 0; k < FEXT_TAPS; k++) taps[k] = real'(fext_coef[p][j][k]) / FEXT_STORED_SCALE;
+        fext_bound(p, j, fext_ffe[p], fext_gain[p], dfe, taps, trunc_db, ls_db, taps_db);
+        line = $sformatf("FEXT bound path %0d->%0d: block equalizer, truncation %0.1f dB, 16 taps %0.1f dB, block taps %0.1f dB",
+                         q, p, trunc_db, ls_db, taps_db);
+        if (fext_ref != null) begin
+          for (int k = 0; k < DFE_TAPS; k++) dfe[k] = fext_ref.ref_taps[env.channel.pair_source[q]][k] / DFE_TAP_SCALE;
+          for (int k = 0; k < FEXT_TAPS; k++) taps[k] = fext_ref.fext_coef[p][j][k] / FEXT_STORED_SCALE;
+          for (int k = 0; k < FFE_TAPS; k++) ffe[k] = fext_ref.ffe_coef[p][k] / FFE_STORED_SCALE;
+          fext_bound(p, j, ffe, fext_ref.gain[p] / GAIN_SCALE, dfe, taps, trunc_db, ls_db, taps_db);
+          line = {line, $sformatf("; real-valued, truncation %0.1f dB, 16 taps %0.1f dB, its taps %0.1f dB",
+                                  trunc_db, ls_db, taps_db)};
+        end
+        $display("%s", line);
+      end
+  endfunction
 
   // Error power of the final slicer with and without the FEXT term over the
   // data symbols of the next cycles. The figures come from the bit-exact
@@ -1934,6 +2069,7 @@ class apd_test;
     read_equalizers();
     read_fext();
     fext_suppression(suppression, outside_db);
+    fext_bound_report();
     fext_report_snr("fext_entry_gain", with_db, without_db);
     check_suppression("fext_entry_residual", suppression);
     report_symbols(1'b1);
@@ -3332,7 +3468,11 @@ class apd_test;
   // and from pair 1 into pair 2, all at lag 8, which lies inside the reduced
   // spans (32 echo and 16 NEXT taps) too.
   localparam int  T5_LAG       = 8;
-  localparam real T5_CLEAR_DB  = 20.0;
+  // The slicer takes the far cursor out of the canceller error from the
+  // equalizer state on, so an aliased tap learns only part of the far-end
+  // pulse. With one polynomial the taps missed the channel by 24.9 to 29.7 dB
+  // below the cursor on seed 46, with two by 57.8 to 65.7 dB.
+  localparam real T5_CLEAR_DB  = 40.0;
 
   // taps at the aliased lag against the channel, in dB below the far cursor
   task t5_tap_check(int pair, int cls, int path, real expected, string what);
@@ -3343,7 +3483,7 @@ class apd_test;
     read_coef(cls, pair, path, T5_LAG, value, 0);
     tap      = real'(value) / real'(1 << COEF_XFRAC);
     expected = expected * real'(1 << CANC_COEF_FRAC);
-    cursor   = env.channel.far_response[pair][FAR_PRE] * real'(1 << CANC_COEF_FRAC);
+    cursor   = env.channel.far_response[pair][FAR_PRE] / real'(DAC_CODES_PER_UNIT) * real'(1 << CANC_COEF_FRAC);
     error_db = (tap != expected) ? 20.0 * $log10(cursor / ((tap > expected) ? tap - expected : expected - tap))
                                  : 99.0;
     $display("T5 %s lag %0d: tap %0.1f channel %0.1f far cursor %0.1f, error %0.2f dB below the cursor",

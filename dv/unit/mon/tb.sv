@@ -53,7 +53,7 @@ module tb;
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_en            (en),
-      .i_master        (1'b0),
+      .i_master        (master),
       .i_phi           (phi),
       .i_run           (run),
       .i_state         (state),
