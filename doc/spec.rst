@@ -1051,6 +1051,46 @@ A COEF_DATA access of class 5 addresses tap k (TAP 0 to 15) of the path from
 the PATH-th disturber of victim PAIR. It is served in the slot in which lane
 (PATH, k mod 2) of PAIR reads tap k.
 
+Depth Bound
+-----------
+
+The depth of a path is the FEXT power of the path divided by the power left
+after its 16 taps. In the channel class FEXT is the first difference of the
+far-end pulse, so through the victim's gain and FFE the path has the
+response h = (1 - z^-1) c to the disturber's precoded symbols x, where c is
+the equalized far-end pulse. The taps multiply the unfolded decisions
+v = (1 + B) x, where 1 + B is the partner's precoder for the disturber. The
+residual is x filtered by h - (1 + B) W, and x is white, so the best taps W
+minimize the energy of that sequence. Because c = 1 + B + epsilon, where
+epsilon is the ISI that the FFE and DFE leave (precursors and the tail
+beyond tap 16), the path seen on the decisions is (1 - z^-1)(1 + epsilon /
+(1 + B)). Its main part is two taps at partner offsets 0 and 1, inside the
+window, so the bound is set by epsilon and not by the number of taps. Skew
+adds a second limit, because coupling spread between the two pairs' timing
+can fall outside the window.
+
+The bound was computed by least squares on the equalizers that training
+leaves and compared with the taps reached. The table below gives the range
+over the 12 paths of fext_entry (100 m, FEXT 40 dB, zero skew, seed 30) on
+the reduced-size build of ``make test_top``, run with +REAL_MODEL=1 so that
+the real-valued model trains on its own reference link.
+
+===============================  ================  ================
+Equalizer                        Bound, 16 taps    Trained taps
+===============================  ================  ================
+Block equalizers                 19.2 to 28.8 dB   3.0 to 14.9 dB
+Real-valued model                17.1 to 24.5 dB   6.8 to 18.3 dB
+MMSE DFE, scripts/fext_bound.py  61.4 dB           not trained
+===============================  ================  ================
+
+The bound stays above the 10 dB aim on every path with either equalizer.
+The worst path of the block (0 into 3) reaches 3.0 dB against a bound of
+19.2 dB, so the shortfall lies in the adaptation and not in the span of 16
+taps. The script computes the MMSE DFE of the channel-class pulse at
+0.3 codes of noise and gives 61.4 dB at 100 m and more on shorter cables
+(87.7 dB at 50 m), so the residual ISI of the trained equalizers, not the
+precoder response, sets the bound.
+
 Link Monitor
 ============
 

@@ -189,6 +189,13 @@ class apd_test;
                        10.0 * $log10(walk_echo[p] / (walk_real[p] + 1.0e-30)));
       line = {line, $sformatf(" offset %0d / %0.1f, gain %0d / %0.1f", env.sb.model.offset[p],
                               env.sb.real_model.offset[p], env.sb.model.gain[p], env.sb.real_model.gain[p])};
+      line = {line, $sformatf(", FFE taps 3 to 5 %0.3f %0.3f %0.3f / %0.3f %0.3f %0.3f",
+                              real'(env.sb.model.ffe_coef[p][3]) / FFE_STORED_SCALE,
+                              real'(env.sb.model.ffe_coef[p][4]) / FFE_STORED_SCALE,
+                              real'(env.sb.model.ffe_coef[p][5]) / FFE_STORED_SCALE,
+                              env.sb.real_model.ffe_coef[p][3] / FFE_STORED_SCALE,
+                              env.sb.real_model.ffe_coef[p][4] / FFE_STORED_SCALE,
+                              env.sb.real_model.ffe_coef[p][5] / FFE_STORED_SCALE)};
       for (int path = 0; path < 4; path++) begin
         int  taps;
         real diff;
