@@ -517,6 +517,8 @@ t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2,
                      monitor must find the lanes and apply them, the four aliased taps must
                      stay at least 40 dB below the far cursor away from the channel after
                      the DFE-export state, and data mode must run with zero symbol errors
+t5_master_in_span    the same with the block as the master (+MASTER=1, seed 47), so that the
+                     local end sends PRBS_M and the monitor detects the partner's PRBS_S
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from

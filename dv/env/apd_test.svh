@@ -3516,6 +3516,9 @@ class apd_test;
     start = plusarg_int("PRBS_START", (start % PRBS_PERIOD + PRBS_PERIOD) % PRBS_PERIOD);
     env.channel.prbs_start = start;
     $display("T5 partner start %0d, one polynomial at both ends %0d", start, env.prbs_shared);
+
+    // +MASTER=1 makes the block the master, which detects PRBS_S
+    if (plusarg_int("MASTER", 0) != 0) write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
     wait_live();
     program_training();
     write_reg(REG_MON_CTRL, mon_ctrl_word(10, 1'b1, 1'b1, MON_DET_W,
