@@ -24,6 +24,7 @@ rtl/slicer/apd_dfe_slicer.sv
 rtl/slicer/apd_slicer_pair.sv
 rtl/slicer/apd_slicer.sv
 rtl/lms/apd_lfsr.sv
+rtl/lms/apd_lms_scale.sv
 rtl/lms/apd_lms_lane.sv
 rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv

@@ -183,14 +183,12 @@ module apd_lms_engine #(
   end
 
   // ===========================================================================
-  // Read cycle E: shared error, regressor, dither and enable registers
+  // Read cycle E: shared enable, regressor and dither registers
   // ===========================================================================
   logic                                  adapt_ok;
   errq_t [           3:0][          1:0] canc_err_nxt;
   logic  [           3:0][          1:0] canc_ok;
   logic  [           3:0][          1:0] tent_ok;
-  errq_t [           3:0][          1:0] canc_err_r;
-  errq_t [           3:0][          1:0] tent_err_r;
   logic  [           3:0][          1:0] echo_upd_r;
   logic  [           3:0][          1:0] next_upd_r;
   logic  [           3:0][          1:0] ffe_upd_r;
@@ -200,9 +198,6 @@ module apd_lms_engine #(
   regq_t [           3:0][          1:0] dfe_regr_r;
   logic  [           3:0][   LFSR_W-1:0] lfsr_state;
   logic  [           3:0][   LFSR_W-1:0] dither_r;
-  logic  [CLASS_WINDOW:0][  SHIFT_W-1:0] mu_r;
-  logic  [CLASS_WINDOW:0][  SHIFT_W-1:0] leak_r;
-  logic  [   SHIFT_W-1:0]                mu_shadow_r;
 
   assign adapt_ok = i_run & ~i_freeze & ~i_store_freeze;
   assign o_win_err = canc_err_nxt;
@@ -235,26 +230,112 @@ module apd_lms_engine #(
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      canc_err_r <= canc_err_nxt;
-      tent_err_r <= i_tent_err;
       ffe_regr_r <= i_ffe_regr;
       dfe_regr_r <= i_dfe_regr;
       dither_r   <= lfsr_state;
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
         hist_regr_r[pair] <= i_hist_regr[pair][REGR_USED-1:0];
       end
-      mu_r[CLASS_ECHO] <= canc_track ? i_step_cfg[CLASS_ECHO].mu_track :
-                                       i_step_cfg[CLASS_ECHO].mu_train;
-      mu_r[CLASS_NEXT] <= canc_track ? i_step_cfg[CLASS_NEXT].mu_track :
-                                       i_step_cfg[CLASS_NEXT].mu_train;
-      mu_r[CLASS_FFE]  <= ffe_track ? i_step_cfg[CLASS_FFE].mu_track :
-                                      i_step_cfg[CLASS_FFE].mu_train;
-      mu_r[CLASS_DFE] <= i_step_cfg[CLASS_DFE].mu_train;
-      mu_r[CLASS_WINDOW] <= canc_track ? i_step_cfg[CLASS_WINDOW].mu_track :
-                                         i_step_cfg[CLASS_WINDOW].mu_train;
-      mu_shadow_r <= i_step_cfg[CLASS_WINDOW].mu_train;
-      for (int cls = 0; cls <= CLASS_WINDOW; cls++) leak_r[cls] <= i_step_cfg[cls].leak;
     end
+  end
+
+  // ===========================================================================
+  // Step shifts and scaled errors
+  // ===========================================================================
+  // Each error is scaled by the step of its class in cycle E, and the
+  // multiples are registered, so the lanes see them in E+1 as they saw e_q.
+  logic [SHIFT_W-1:0] mu_echo;
+  logic [SHIFT_W-1:0] mu_next;
+  logic [SHIFT_W-1:0] mu_ffe;
+  logic [SHIFT_W-1:0] mu_window;
+
+  assign mu_echo = canc_track ? i_step_cfg[CLASS_ECHO].mu_track : i_step_cfg[CLASS_ECHO].mu_train;
+  assign mu_next = canc_track ? i_step_cfg[CLASS_NEXT].mu_track : i_step_cfg[CLASS_NEXT].mu_train;
+  assign mu_ffe = ffe_track ? i_step_cfg[CLASS_FFE].mu_track : i_step_cfg[CLASS_FFE].mu_train;
+  assign mu_window = canc_track ? i_step_cfg[CLASS_WINDOW].mu_track :
+                                  i_step_cfg[CLASS_WINDOW].mu_train;
+
+  lms_step_t [3:0][1:0] echo_step;
+  lms_step_t [3:0][1:0] next_step;
+  lms_step_t [3:0][1:0] ffe_step;
+  lms_step_t [3:0][1:0] dfe_step;
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_scale_pair
+    for (genvar par = 0; par < LANES; par++) begin : g_scale_par
+      apd_lms_scale u_echo (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en),
+          .i_err  (canc_err_nxt[pair][par]),
+          .i_shift(mu_echo),
+          .o_step (echo_step[pair][par])
+      );
+
+      apd_lms_scale u_next (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en),
+          .i_err  (canc_err_nxt[pair][par]),
+          .i_shift(mu_next),
+          .o_step (next_step[pair][par])
+      );
+
+      apd_lms_scale u_ffe (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en),
+          .i_err  (i_tent_err[pair][par]),
+          .i_shift(mu_ffe),
+          .o_step (ffe_step[pair][par])
+      );
+
+      // DFE regressors are +1 or -1 and need e_m alone
+      apd_lms_scale #(
+          .MULTIPLES(1'b0)
+      ) u_dfe (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en),
+          .i_err  (i_tent_err[pair][par]),
+          .i_shift(i_step_cfg[CLASS_DFE].mu_train),
+          .o_step (dfe_step[pair][par])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Leak schedule
+  // ===========================================================================
+  // A tap leaks in read cycle E when the low n bits of its frame count E >> 3
+  // are zero, n = max(L - 12, 0), so one visit in 2^n leaks.
+  logic [  LMS_CYCLE_W-1:0] cycle_r;
+  logic [ LMS_SPREAD_W-1:0] frame;
+  logic [  NUM_CLASSES-1:0] leak_nxt;
+  logic [  NUM_CLASSES-1:0] leak_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cycle_r <= '0;
+    else if (!i_run) cycle_r <= '0;
+    else if (i_en) cycle_r <= cycle_r + LMS_CYCLE_W'(1);
+  end
+
+  assign frame = cycle_r[LMS_CYCLE_W-1:PHASE_W];
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      logic [     SHIFT_W-1:0] field;
+      logic [     SHIFT_W-1:0] spread;
+      logic [LMS_SPREAD_W-1:0] mask;
+      field  = i_step_cfg[cls].leak;
+      spread = (field > SHIFT_W'(LMS_LEAK_SHIFT)) ? field - SHIFT_W'(LMS_LEAK_SHIFT) : '0;
+      mask   = ~({LMS_SPREAD_W{1'b1}} << spread);
+      leak_nxt[cls] = field != '0 && (frame & mask) == '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) leak_r <= '0;
+    else if (i_en) leak_r <= leak_nxt;
   end
 
   // ===========================================================================
@@ -451,7 +532,8 @@ module apd_lms_engine #(
       for (genvar block = 0; block < ECHO_BLOCKS; block++) begin : g_echo
         apd_lms_lane #(
             .COEF_W(echo_coef_w(block) + COEF_XFRAC),
-            .NEGATE(1'b0)
+            .NEGATE(1'b0),
+            .REGR  (LMS_REGR_ODD)
         ) u_lane (
             .i_clk       (i_clk),
             .i_rst_n     (i_rst_n),
@@ -459,10 +541,9 @@ module apd_lms_engine #(
             .i_wr_gate   (wr_gate),
             .i_rd_coef   (i_echo_rd_coef[pair][block][par]),
             .i_upd       (echo_upd_r[pair][par]),
-            .i_err       (canc_err_r[pair][par]),
+            .i_step      (echo_step[pair][par]),
             .i_regr      (hist_regr_r[pair][block]),
             .i_dither    (dither_field(dither_r[pair], LANE_BASE_ECHO + LANES * block + par)),
-            .i_mu        (mu_r[CLASS_ECHO]),
             .i_leak      (leak_r[CLASS_ECHO]),
             .i_acc_wr    (echo_wr[pair][block][par]),
             .i_acc_wdata (echo_wdata[pair][block][par]),
@@ -482,7 +563,8 @@ module apd_lms_engine #(
         for (genvar block = 0; block < NEXT_BLOCKS; block++) begin : g_next
           apd_lms_lane #(
               .COEF_W(next_coef_w(block) + COEF_XFRAC),
-              .NEGATE(1'b0)
+              .NEGATE(1'b0),
+              .REGR  (LMS_REGR_ODD)
           ) u_lane (
               .i_clk(i_clk),
               .i_rst_n(i_rst_n),
@@ -490,12 +572,11 @@ module apd_lms_engine #(
               .i_wr_gate(wr_gate),
               .i_rd_coef(i_next_rd_coef[PATH][block][par]),
               .i_upd(next_upd_r[pair][par]),
-              .i_err(canc_err_r[pair][par]),
+              .i_step(next_step[pair][par]),
               .i_regr(hist_regr_r[DISTURBER][block]),
               .i_dither(dither_field(
                   dither_r[pair], LANE_BASE_NEXT + LANES * (NEXT_BLOCKS_FULL * other + block) + par
               )),
-              .i_mu(mu_r[CLASS_NEXT]),
               .i_leak(leak_r[CLASS_NEXT]),
               .i_acc_wr(next_wr[PATH][block][par]),
               .i_acc_wdata(next_wdata[PATH][block][par]),
@@ -519,7 +600,8 @@ module apd_lms_engine #(
         end
         apd_lms_lane #(
             .COEF_W(FFE_COEF_STORED_W),
-            .NEGATE(1'b1)
+            .NEGATE(1'b1),
+            .REGR  (LMS_REGR_ODD)
         ) u_lane (
             .i_clk       (i_clk),
             .i_rst_n     (i_rst_n),
@@ -527,10 +609,9 @@ module apd_lms_engine #(
             .i_wr_gate   (wr_gate),
             .i_rd_coef   (i_ffe_rd_coef[pair][block][par]),
             .i_upd       (upd),
-            .i_err       (tent_err_r[pair][par]),
+            .i_step      (ffe_step[pair][par]),
             .i_regr      (ffe_regr_r[pair][block]),
             .i_dither    (dither_field(dither_r[pair], LANE_BASE_FFE + LANES * block + par)),
-            .i_mu        (mu_r[CLASS_FFE]),
             .i_leak      (leak_r[CLASS_FFE]),
             .i_acc_wr    (ffe_wr[pair][block][par]),
             .i_acc_wdata (ffe_wdata[pair][block][par]),
@@ -546,7 +627,8 @@ module apd_lms_engine #(
       // DFE
       apd_lms_lane #(
           .COEF_W(DFE_COEF_STORED_W),
-          .NEGATE(1'b0)
+          .NEGATE(1'b0),
+          .REGR  (LMS_REGR_SIGN)
       ) u_dfe_lane (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
@@ -554,10 +636,9 @@ module apd_lms_engine #(
           .i_wr_gate   (wr_gate),
           .i_rd_coef   (i_dfe_rd_coef[pair][par]),
           .i_upd       (dfe_upd_r[pair][par]),
-          .i_err       (tent_err_r[pair][par]),
+          .i_step      (dfe_step[pair][par]),
           .i_regr      (dfe_regr_r[pair][par]),
           .i_dither    (dither_field(dither_r[pair], LANE_BASE_DFE + par)),
-          .i_mu        (mu_r[CLASS_DFE]),
           .i_leak      (leak_r[CLASS_DFE]),
           .i_acc_wr    (dfe_wr[pair][par]),
           .i_acc_wdata (dfe_wdata[pair][par]),
@@ -590,10 +671,10 @@ module apd_lms_engine #(
         .i_shadow    (i_win_shadow[pair]),
         .i_force     (i_win_force[pair]),
         .i_force_coef(i_win_force_data[pair]),
-        .i_canc_err  (canc_err_r[pair]),
+        .i_canc_err  (canc_err_nxt[pair]),
+        .i_mu_active (mu_window),
+        .i_mu_shadow (i_step_cfg[CLASS_WINDOW].mu_train),
         .i_lfsr_state(dither_r[pair]),
-        .i_mu_active (mu_r[CLASS_WINDOW]),
-        .i_mu_shadow (mu_shadow_r),
         .i_leak      (leak_r[CLASS_WINDOW]),
         .i_acc_wr    (win_wr[pair]),
         .i_acc_wdata (win_wdata[pair]),
@@ -619,10 +700,12 @@ module apd_lms_engine #(
       .i_err        (i_fext_err),
       .i_err_valid  (i_fext_err_valid),
       .i_regr       (i_fext_regr),
-      .i_step_cfg   (i_step_cfg[CLASS_FEXT]),
+      .i_mu_train   (i_step_cfg[CLASS_FEXT].mu_train),
+      .i_mu_track   (i_step_cfg[CLASS_FEXT].mu_track),
       .i_dwell      (i_fext_dwell),
       .i_rd_coef    (i_fext_rd_coef),
       .i_lfsr_state (dither_r),
+      .i_leak       (leak_r[CLASS_FEXT]),
       .i_acc_wr     (fext_wr),
       .i_acc_wdata  (fext_wdata),
       .o_wr_en      (o_fext_wr_en),
@@ -677,6 +760,37 @@ module apd_lms_engine #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |{o_echo_wr_en, o_next_wr_en, o_ffe_wr_en, o_dfe_wr_en, o_win_wr_en, o_fext_wr_en} |->
       i_en && i_run);
+
+  // leak flags against the rule, with a count of enabled cycles that never wraps
+  longint                 enabled_cycles;
+  logic [NUM_CLASSES-1:0] leak_expect_nxt;
+  logic [NUM_CLASSES-1:0] leak_expect_r;
+
+  function automatic logic leak_rule(input int field, input longint cycle);
+    int spread;
+    if (field == 0) return 1'b0;
+    spread = (field > LMS_LEAK_SHIFT) ? field - LMS_LEAK_SHIFT : 0;
+    return (cycle >>> PHASE_W) % (64'sd1 <<< spread) == 0;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) enabled_cycles <= 0;
+    else if (i_en) enabled_cycles <= enabled_cycles + 1;
+  end
+
+  always_comb begin
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      leak_expect_nxt[cls] = leak_rule(int'(i_step_cfg[cls].leak), enabled_cycles);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) leak_expect_r <= '0;
+    else if (i_en) leak_expect_r <= leak_expect_nxt;
+  end
+
+  a_leak_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_r == leak_expect_r);
 
   logic ffe_short_wr;
 

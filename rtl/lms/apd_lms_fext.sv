@@ -18,11 +18,13 @@ module apd_lms_fext
     input  errq_t        [NUM_PAIRS-1:0][      LANES-1:0]            i_err,
     input  logic         [NUM_PAIRS-1:0][      LANES-1:0]            i_err_valid,
     input  regq_t        [NUM_PAIRS-1:0][OTHER_PAIRS-1:0]            i_regr,
-    input  step_cfg_t                                                i_step_cfg,
+    input  logic         [  SHIFT_W-1:0]                             i_mu_train,
+    input  logic         [  SHIFT_W-1:0]                             i_mu_track,
     input  logic         [         15:0]                             i_dwell,
     input  lms_coef_t    [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] i_rd_coef,
     // cycle E+1
     input  logic         [NUM_PAIRS-1:0][     LFSR_W-1:0]            i_lfsr_state,
+    input  logic                                                     i_leak,
     input  logic         [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] i_acc_wr,
     input  lms_coef_t    [NUM_PAIRS-1:0][OTHER_PAIRS-1:0][LANES-1:0] i_acc_wdata,
     // write cycle E+2
@@ -57,13 +59,12 @@ module apd_lms_fext
   end
 
   // ===========================================================================
-  // Read cycle E: enables, errors, regressors and step
+  // Read cycle E: enables, regressors and scaled errors
   // ===========================================================================
-  logic  [NUM_PAIRS-1:0][      LANES-1:0] upd_r;
-  errq_t [NUM_PAIRS-1:0][      LANES-1:0] err_r;
-  regq_t [NUM_PAIRS-1:0][OTHER_PAIRS-1:0] regr_r;
-  logic  [  SHIFT_W-1:0]                  mu_r;
-  logic  [  SHIFT_W-1:0]                  leak_r;
+  logic      [NUM_PAIRS-1:0][      LANES-1:0] upd_r;
+  regq_t     [NUM_PAIRS-1:0][OTHER_PAIRS-1:0] regr_r;
+  logic      [  SHIFT_W-1:0]                  mu;
+  lms_step_t [NUM_PAIRS-1:0][      LANES-1:0] step;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) upd_r <= '0;
@@ -78,11 +79,21 @@ module apd_lms_fext
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      err_r  <= i_err;
-      regr_r <= i_regr;
-      mu_r   <= (frames_r < i_dwell) ? i_step_cfg.mu_train : i_step_cfg.mu_track;
-      leak_r <= i_step_cfg.leak;
+    if (i_en) regr_r <= i_regr;
+  end
+
+  assign mu = (frames_r < i_dwell) ? i_mu_train : i_mu_track;
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_scale_pair
+    for (genvar par = 0; par < LANES; par++) begin : g_scale_par
+      apd_lms_scale u_scale (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en),
+          .i_err  (i_err[pair][par]),
+          .i_shift(mu),
+          .o_step (step[pair][par])
+      );
     end
   end
 
@@ -103,7 +114,8 @@ module apd_lms_fext
         apd_lms_lane #(
             .COEF_W(FEXT_COEF_STORED_W),
             .NEGATE(1'b0),
-            .FORCE (1'b1)
+            .FORCE (1'b1),
+            .REGR  (LMS_REGR_ANY)
         ) u_lane (
             .i_clk       (i_clk),
             .i_rst_n     (i_rst_n),
@@ -111,11 +123,10 @@ module apd_lms_fext
             .i_wr_gate   (i_wr_gate),
             .i_rd_coef   (i_rd_coef[pair][j][par]),
             .i_upd       (upd_r[pair][par]),
-            .i_err       (err_r[pair][par]),
+            .i_step      (step[pair][par]),
             .i_regr      (regr_r[pair][j]),
             .i_dither    (dither_field(i_lfsr_state[pair], LANE_BASE_FEXT + LANES * j + par)),
-            .i_mu        (mu_r),
-            .i_leak      (leak_r),
+            .i_leak      (i_leak),
             .i_acc_wr    (i_acc_wr[pair][j][par]),
             .i_acc_wdata (i_acc_wdata[pair][j][par]),
             .i_force     (!data_on),

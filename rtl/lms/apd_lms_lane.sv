@@ -3,9 +3,10 @@
 // =============================================================================
 
 module apd_lms_lane #(
-    parameter int COEF_W = 20,
-    parameter bit NEGATE = 1'b0,
-    parameter bit FORCE  = 1'b0
+    parameter int                 COEF_W = 20,
+    parameter bit                 NEGATE = 1'b0,
+    parameter bit                 FORCE  = 1'b0,
+    parameter apd_pkg::lms_regr_e REGR   = apd_pkg::LMS_REGR_ODD
 ) (
     input  logic                                       i_clk,
     input  logic                                       i_rst_n,
@@ -16,11 +17,13 @@ module apd_lms_lane #(
     input  apd_pkg::lms_coef_t                         i_rd_coef,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       i_upd,
-    input  apd_pkg::errq_t                             i_err,
+    // a lane for +1 and -1 takes e_m alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apd_pkg::lms_step_t                         i_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  apd_pkg::regq_t                             i_regr,
     input  logic               [apd_pkg::DITHER_W-1:0] i_dither,
-    input  logic               [ apd_pkg::SHIFT_W-1:0] i_mu,
-    input  logic               [ apd_pkg::SHIFT_W-1:0] i_leak,
+    input  logic                                       i_leak,
     input  logic                                       i_acc_wr,
     input  apd_pkg::lms_coef_t                         i_acc_wdata,
     // forced write of cycle E, used with FORCE only
@@ -38,14 +41,12 @@ module apd_lms_lane #(
   // ===========================================================================
   // Widths
   // ===========================================================================
-  // The product e_q * x_q lies within +-1024 and fits PROD_W. For COEF_W of 12 or
-  // more, the scaled coefficient with its dither, the step and the leak together
-  // stay below 2^(COEF_W+8) in magnitude, which SUM_W holds.
-  localparam int PROD_W = ERRQ_W + REGQ_W;
-  localparam int STEP_W = PROD_W + DITHER_W;
-  localparam int SCALED_W = COEF_W + DITHER_W;
-  localparam int SUM_W = SCALED_W + 1;
+  // The sum C 2^12 + t - k + 16 d + 8 stays below 2^(COEF_W+12) in magnitude
+  // for COEF_W of 12 or more, because abs(t) is below 2^22.
+  localparam int SUM_W = COEF_W + LMS_FRAC + 1;
   localparam int NEW_W = COEF_W + 1;
+  localparam int ROUND_W = LMS_FRAC - DITHER_W;
+  localparam logic [ROUND_W-1:0] ROUND = ROUND_W'(1) << (ROUND_W - 1);
 
   localparam logic signed [COEF_W-1:0] COEF_MAX = {1'b0, {(COEF_W - 1) {1'b1}}};
   localparam logic signed [COEF_W-1:0] COEF_MIN = {1'b1, {(COEF_W - 1) {1'b0}}};
@@ -91,44 +92,72 @@ module apd_lms_lane #(
   assign o_coef = LMS_COEF_W'(coef_r);
 
   // ===========================================================================
-  // Cycle E+1: gradient, step, leak and dithered sum
+  // Cycle E+1: term, leak and rounded sum
   // ===========================================================================
-  logic signed [    REGQ_W:0] regr_signed;
-  logic signed [  PROD_W-1:0] gradient;
-  logic signed [  STEP_W-1:0] gradient_scaled;
-  logic signed [  STEP_W-1:0] step;
-  logic signed [SCALED_W-1:0] coef_scaled;
-  logic signed [SCALED_W-1:0] leak;
-  logic signed [SCALED_W-1:0] coef_dither;
+  logic                       negative;
+  lms_term_t                  product;
+  lms_term_t                  term;
+  logic signed [   SUM_W-1:0] leak;
+  logic        [ ROUND_W-1:0] round;
+  logic signed [   SUM_W-1:0] base;
+  // the fraction bits of the sum only carry into the new value
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [   SUM_W-1:0] sum;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [   NEW_W-1:0] new_nxt;
   logic signed [   NEW_W-1:0] new_r;
   logic                       wr_nxt;
   logic                       wr_r;
 
-  // sign of the class folded into the regressor
-  assign regr_signed = NEGATE ? -(REGQ_W + 1)'(i_regr) : (REGQ_W + 1)'(i_regr);
-  assign gradient = PROD_W'(i_err) * PROD_W'(regr_signed);
-  assign gradient_scaled = {gradient, {DITHER_W{1'b0}}};
-  assign step = gradient_scaled >>> i_mu;
+  // sign of the class folded into the regressor sign
+  assign negative = i_regr[REGQ_W-1] ^ NEGATE;
 
-  assign coef_scaled = {coef_r, {DITHER_W{1'b0}}};
+  // abs(x_q) e_m from the broadcast multiples
+  if (REGR == LMS_REGR_SIGN) begin : g_sign
+    assign product = i_step[0];
+  end else if (REGR == LMS_REGR_ODD) begin : g_odd
+    // 2j + 1 carries j in bits 2:1, and -(2j + 1) carries its complement
+    logic [1:0] index;
 
-  // kept out of a conditional operator, whose unsigned zero would make the shift logical
-  always_comb begin
-    if (i_leak == '0) leak = '0;
-    else leak = coef_scaled >>> i_leak;
+    assign index   = i_regr[2:1] ^ {2{i_regr[REGQ_W-1]}};
+    assign product = i_step[index];
+  end else begin : g_any
+    logic [REGQ_W-2:0] level;
+
+    assign level = i_regr[REGQ_W-1] ? (REGQ_W - 1)'(-i_regr) : i_regr[REGQ_W-2:0];
+
+    always_comb begin
+      case (level)
+        3'd1:    product = i_step[0];
+        3'd2:    product = i_step[0] <<< 1;
+        3'd3:    product = i_step[1];
+        3'd4:    product = i_step[0] <<< 2;
+        3'd5:    product = i_step[2];
+        3'd6:    product = i_step[1] <<< 1;
+        3'd7:    product = i_step[3];
+        default: product = '0;
+      endcase
+    end
   end
 
-  // C * 2^8 + d is the coefficient with the dither appended below it
-  assign coef_dither = {coef_r, i_dither};
-  assign sum = SUM_W'(coef_dither) + SUM_W'(step) - SUM_W'(leak);
+  // The negated term and the leak enter as one's complements. Both carries go
+  // into the rounding bits below the dither, which hold 8 and cannot overflow.
+  assign term = negative ? ~product : product;
+
+  always_comb begin
+    if (i_leak) leak = ~(SUM_W'(coef_r) <<< (LMS_FRAC - LMS_LEAK_SHIFT));
+    else leak = '0;
+  end
+
+  assign round = ROUND + ROUND_W'(i_leak) + ROUND_W'(negative);
+  assign base  = SUM_W'($signed({coef_r, i_dither, round}));
+  assign sum   = base + SUM_W'(term) + leak;
 
   // an access write takes the slot over a forced write; both are inside the stored range
   always_comb begin
     if (i_acc_wr) new_nxt = NEW_W'($signed(i_acc_wdata[COEF_W-1:0]));
     else if (force_r) new_nxt = NEW_W'(coef_r);
-    else new_nxt = sum[SUM_W-1:DITHER_W];
+    else new_nxt = sum[SUM_W-1:LMS_FRAC];
   end
 
   assign wr_nxt = i_upd | i_acc_wr | force_r;
@@ -161,10 +190,52 @@ module apd_lms_lane #(
   if (COEF_W < 12 || COEF_W > LMS_COEF_W) begin : g_bad_width
     $error("apd_lms_lane: COEF_W out of range");
   end
+  if (LMS_LEAK_SHIFT > LMS_FRAC || ROUND_W < 3) begin : g_bad_fraction
+    $error("apd_lms_lane: the leak and the carries must fit the update fraction");
+  end
+
+  // exact update of cycle E+1, held for the saturation check of E+2
+  longint exact_nxt;
+  longint exact_r;
+  logic   upd_slot_r;
+
+  always_comb begin
+    exact_nxt = longint'(coef_r) * (64'sd1 <<< LMS_FRAC);
+    exact_nxt += (NEGATE ? -64'sd1 : 64'sd1) * longint'(i_regr) * longint'(i_step[0]);
+    if (i_leak) exact_nxt -= longint'(coef_r) * (64'sd1 <<< (LMS_FRAC - LMS_LEAK_SHIFT));
+    exact_nxt += 64'sd16 * longint'({1'b0, i_dither}) + 64'sd8;
+    exact_nxt = exact_nxt >>> LMS_FRAC;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) upd_slot_r <= 1'b0;
+    else if (i_en) upd_slot_r <= i_upd && !i_acc_wr && !force_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) exact_r <= exact_nxt;
+  end
+
+  function automatic longint clamp_coef(input longint value);
+    if (value > longint'(COEF_MAX)) return longint'(COEF_MAX);
+    if (value < longint'(COEF_MIN)) return longint'(COEF_MIN);
+    return value;
+  endfunction
 
   a_sum_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |->
-      longint'(sum) == longint'(coef_dither) + longint'(step) - longint'(leak));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd |->
+      longint'(sum[SUM_W-1:LMS_FRAC]) == exact_nxt);
+
+  a_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en && upd_slot_r |->
+      longint'(clamped) == clamp_coef(exact_r) &&
+      o_sat == (exact_r != clamp_coef(exact_r)));
+
+  a_regressor_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd |->
+      (REGR == LMS_REGR_ODD && i_regr[0]) ||
+      (REGR == LMS_REGR_SIGN && (i_regr == 4'sd1 || i_regr == -4'sd1)) ||
+      (REGR == LMS_REGR_ANY && i_regr != -4'sd8));
 
   a_acc_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_acc_wr |->

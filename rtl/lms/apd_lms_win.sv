@@ -23,12 +23,12 @@ module apd_lms_win
     input  logic      [     WIN_ENGINES-1:0]                                        i_shadow,
     input  logic      [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_force,
     input  lms_coef_t [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_force_coef,
-    // cycle E+1, held from E
     input  errq_t     [           LANES-1:0]                                        i_canc_err,
-    input  logic      [          LFSR_W-1:0]                                        i_lfsr_state,
     input  logic      [         SHIFT_W-1:0]                                        i_mu_active,
     input  logic      [         SHIFT_W-1:0]                                        i_mu_shadow,
-    input  logic      [         SHIFT_W-1:0]                                        i_leak,
+    // cycle E+1, held from E
+    input  logic      [          LFSR_W-1:0]                                        i_lfsr_state,
+    input  logic                                                                    i_leak,
     input  logic      [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_acc_wr,
     input  lms_coef_t [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_acc_wdata,
     // write cycle E+2
@@ -48,7 +48,6 @@ module apd_lms_win
   regq_t [WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0] regr_r;
   logic  [WIN_ENGINES-1:0][           1:0]      err_par_r;
   logic  [WIN_ENGINES-1:0]                      shadow_r;
-  errq_t [      LANES-1:0]                      shadow_err_r;
 
   // state, role, settle and error of one engine and tap parity
   always_comb begin
@@ -82,26 +81,49 @@ module apd_lms_win
           end
         end
       end
-      err_par_r    <= i_err_par;
-      shadow_r     <= i_shadow;
-      shadow_err_r <= i_shadow_err;
+      err_par_r <= i_err_par;
+      shadow_r  <= i_shadow;
     end
   end
 
   // ===========================================================================
-  // Cycle E+1: error and step of each engine
+  // Scaled errors of the active engines and the shadow
   // ===========================================================================
-  errq_t [WIN_ENGINES-1:0][  LANES-1:0] engine_err;
-  errq_t [WIN_ENGINES-1:0][        1:0] lane_err;
-  logic  [WIN_ENGINES-1:0][SHIFT_W-1:0] engine_mu;
-
   // the shadow learns the shadow error at the training step
+  lms_step_t [LANES-1:0] active_step;
+  lms_step_t [LANES-1:0] shadow_step;
+
+  for (genvar par = 0; par < LANES; par++) begin : g_scale
+    apd_lms_scale u_active (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_en),
+        .i_err  (i_canc_err[par]),
+        .i_shift(i_mu_active),
+        .o_step (active_step[par])
+    );
+
+    apd_lms_scale u_shadow (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_en),
+        .i_err  (i_shadow_err[par]),
+        .i_shift(i_mu_shadow),
+        .o_step (shadow_step[par])
+    );
+  end
+
+  // ===========================================================================
+  // Cycle E+1: step of each engine and tap parity
+  // ===========================================================================
+  lms_step_t [WIN_ENGINES-1:0][LANES-1:0] engine_step;
+  lms_step_t [WIN_ENGINES-1:0][      1:0] lane_step;
+
   always_comb begin
     for (int engine = 0; engine < WIN_ENGINES; engine++) begin
-      engine_err[engine] = shadow_r[engine] ? shadow_err_r : i_canc_err;
-      engine_mu[engine]  = shadow_r[engine] ? i_mu_shadow : i_mu_active;
+      engine_step[engine] = shadow_r[engine] ? shadow_step : active_step;
       for (int tp = 0; tp < 2; tp++) begin
-        lane_err[engine][tp] = engine_err[engine][err_par_r[engine][tp]];
+        lane_step[engine][tp] = engine_step[engine][err_par_r[engine][tp]];
       end
     end
   end
@@ -130,12 +152,11 @@ module apd_lms_win
             .i_wr_gate(i_wr_gate),
             .i_rd_coef(i_rd_coef[engine][block][tp]),
             .i_upd(upd_r[engine][block][tp]),
-            .i_err(lane_err[engine][tp]),
+            .i_step(lane_step[engine][tp]),
             .i_regr(regr_r[engine][block][tp]),
             .i_dither(dither_field(
                 i_lfsr_state, LANE_BASE_WIN + WIN_BLOCKS * 2 * engine + 2 * block + tp
             )),
-            .i_mu(engine_mu[engine]),
             .i_leak(i_leak),
             .i_acc_wr(i_acc_wr[engine][block][tp]),
             .i_acc_wdata(i_acc_wdata[engine][block][tp]),

@@ -254,8 +254,30 @@ package apd_pkg;
   // read to write-back delay of a lane: read in cycle E, written at the end of E+2
   localparam int LMS_WR_LAT     = 2;
 
+  // update fraction below the stored LSB, and the fixed leak shift
+  localparam int LMS_FRAC       = 12;
+  localparam int LMS_LEAK_SHIFT = 12;
+  // a LEAK field of 31 spreads the leak over 2^19 visits, so the enabled-cycle
+  // count needs the frame phase and 19 bits of frame count
+  localparam int LMS_SPREAD_W   = 2 ** SHIFT_W - 1 - LMS_LEAK_SHIFT;
+  localparam int LMS_CYCLE_W    = PHASE_W + LMS_SPREAD_W;
+  // step-scaled error e_m and its multiples up to 7 e_m
+  localparam int LMS_ERR_W      = ERRQ_W + LMS_FRAC;
+  localparam int LMS_TERM_W     = LMS_ERR_W + 3;
+  localparam int LMS_MULTIPLES  = 4;
+
   typedef logic signed [ERRQ_W-1:0] errq_t;
   typedef logic signed [REGQ_W-1:0] regq_t;
+  typedef logic signed [LMS_TERM_W-1:0] lms_term_t;
+  // e_m, 3 e_m, 5 e_m and 7 e_m, broadcast to the lanes of one error
+  typedef lms_term_t [LMS_MULTIPLES-1:0] lms_step_t;
+
+  // regressor codes a lane accepts
+  typedef enum logic [1:0] {
+    LMS_REGR_ODD  = 2'd0,
+    LMS_REGR_SIGN = 2'd1,
+    LMS_REGR_ANY  = 2'd2
+  } lms_regr_e;
 
   typedef enum logic [2:0] {
     CLASS_ECHO   = 3'd0,

@@ -2,6 +2,7 @@ rtl/pkg/apd_pkg.sv
 rtl/fext/apd_fext_path.sv
 rtl/fext/apd_fext_bank.sv
 rtl/lms/apd_lfsr.sv
+rtl/lms/apd_lms_scale.sv
 rtl/lms/apd_lms_lane.sv
 rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv

@@ -1,5 +1,6 @@
 rtl/pkg/apd_pkg.sv
 rtl/lms/apd_lfsr.sv
+rtl/lms/apd_lms_scale.sv
 rtl/lms/apd_lms_lane.sv
 rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv
