@@ -75,16 +75,24 @@ package fext_model_pkg;
     bit sat;
   } update_t;
 
-  // C' = sat(C + ((t - k + d) >>> 8)), sigma = +1
+  // leak flag of a read in enabled cycle E for the LEAK field L
+  function automatic bit leak_flag(input longint cycle, input int leak);
+    int n;
+    if (leak == 0) return 1'b0;
+    n = (leak > 12) ? leak - 12 : 0;
+    return floor_shift(cycle, 3) % (64'sd1 <<< n) == 0;
+  endfunction
+
+  // C' = sat(C + ((t - k + 16 d + 8) >>> 12)), t = x_q ((e_q 2^12) >>> m)
   function automatic update_t lms_update(input int coef, input int err, input int regr,
-                                         input int mu, input int leak, input int dither_value);
+                                         input int mu, input bit leak, input int dither_value);
     update_t result;
-    longint  step;
+    longint  err_scaled;
     longint  leak_term;
     longint  next;
-    step       = floor_shift(longint'(err) * regr * 256, mu);
-    leak_term  = (leak == 0) ? 0 : floor_shift(longint'(coef) * 256, leak);
-    next       = coef + floor_shift(step - leak_term + dither_value, 8);
+    err_scaled = floor_shift(longint'(err) * 4096, mu);
+    leak_term  = leak ? longint'(coef) : 0;
+    next       = coef + floor_shift(regr * err_scaled - leak_term + 16 * dither_value + 8, 12);
     result.sat = 1'b0;
     if (next > STORED_MAX) begin
       next       = STORED_MAX;

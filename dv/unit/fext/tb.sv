@@ -396,7 +396,7 @@ module tb;
                   ),
                   x,
                   mu,
-                  int'(step_cfg[CLASS_FEXT].leak),
+                  leak_flag(E, int'(step_cfg[CLASS_FEXT].leak)),
                   dither(
                       lfsr[p], LANE_BASE + LANES * j + par)
               );

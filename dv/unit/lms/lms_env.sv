@@ -391,6 +391,7 @@ module lms_env #(
     longint old;
     longint raw;
     int     dither;
+    bit     leak;
   } entry_t;
 
   lane_t                    lanes        [NUM_LANES];
@@ -401,6 +402,8 @@ module lms_env #(
   int                       win_tap_d2   [NUM_LANES];
   int                       cycle;
   int                       errors;
+  // enabled cycle E, counted from the end of the flush
+  longint                   lms_cycle;
 
   // expectations that are due in a later clock
   logic   [NUM_CLASSES-1:0] sat_expect;
@@ -471,6 +474,19 @@ module lms_env #(
   localparam int DISTINCT_FIELDS = 4;
   pair_stats_t                tap_stats;
   pair_stats_t                field_stats;
+
+  // leak schedule and mean leakage, per stored tap
+  localparam int LEAK_VISIBLE = 4096;
+  bit                         leak_stats_on;
+  int                         leak_field;
+  int                         leak_frames;
+  int                         leak_period;
+  int                         leak_hidden;
+  int                         leak_visits     [MEM_SIZE];
+  int                         leak_moves      [MEM_SIZE];
+  longint                     leak_first      [MEM_SIZE];
+  longint                     leak_last       [MEM_SIZE];
+  real                        leak_expect     [MEM_SIZE];
 
   // pending stand-in writes, applied after the clock edge
   int                         pend_index      [$];
@@ -667,6 +683,45 @@ module lms_env #(
           add_pair(field_stats, field_value[p][k], field_value[p][k+1]);
   endfunction
 
+  // Visit v of a tap, counted from the flush, must leak exactly when
+  // v mod 2^n is zero. A zero error leaves a tap alone unless it leaks, and a
+  // leak moves every tap of magnitude LEAK_VISIBLE or more.
+  function automatic void collect_leak(int n, longint got);
+    int  index;
+    int  visit;
+    bit  moved;
+    bit  due;
+    real mean_step;
+    index = stage2[n].index;
+    visit = leak_visits[index];
+    if (visit >= leak_frames) return;
+    if (visit == 0) leak_first[index] = stage2[n].old;
+    moved = got != stage2[n].old;
+    due   = leak_field != 0 && visit % leak_period == 0;
+    if (stage2[n].old < LEAK_VISIBLE && stage2[n].old > -LEAK_VISIBLE) leak_hidden++;
+    else if (moved != due) begin
+      fail($sformatf(
+           "LEAK %0d lane %0d class %0d tap index %0d visit %0d: %s, expected %s (%0d to %0d)",
+           leak_field,
+           n,
+           lanes[n].cls,
+           index,
+           visit,
+           moved ? "leaked" : "kept",
+           due ? "a leak" : "none",
+           stage2[n].old,
+           got
+           ));
+    end
+    if (stage2[n].leak != due)
+      fail($sformatf("model leak flag at visit %0d of index %0d", visit, index));
+    mean_step = 1.0 / real'(64'sd1 <<< ((leak_field > 12) ? leak_field : 12));
+    leak_moves[index] += moved;
+    if (leak_field != 0) leak_expect[index] += real'(stage2[n].old) * mean_step;
+    leak_last[index] = got;
+    leak_visits[index]++;
+  endfunction
+
   function automatic void check_cycle();
     bit                       write_slot;
     logic   [NUM_CLASSES-1:0] sat_now;
@@ -757,6 +812,7 @@ module lms_env #(
           frac_var_sum[lanes[n].cls] += frac_variance(stage2[n].raw);
         end
       end
+      if (leak_stats_on && stage2[n].update) collect_leak(n, got);
       if (stage2[n].sat) begin
         sat_now[lanes[n].cls] = 1'b1;
         sat_cover[lanes[n].cls][lanes[n].width][stage2[n].sat_high] = 1'b1;
@@ -810,6 +866,7 @@ module lms_env #(
           decided[n].wr = 1'b1;
           decided[n].update = 1'b1;
           decided[n].dither = dither(lfsr[l.pair], l.lfsr_lane);
+          decided[n].leak = leak_flag(lms_cycle, int'(step_cfg[l.cls].leak));
           decided[n].value = lms_update(
               decided[n].old,
               e,
@@ -817,7 +874,7 @@ module lms_env #(
                   n
               ),
               mu,
-              int'(step_cfg[l.cls].leak),
+              decided[n].leak,
               decided[n].dither,
               (l.cls == FFE) ? -1 : 1,
               l.width,
@@ -937,6 +994,8 @@ module lms_env #(
       if (!rst_n || !run) lfsr[p] = lfsr_seed(p);
       else if (en) lfsr[p] = lfsr_next(lfsr[p]);
     end
+    if (!rst_n || !run) lms_cycle = 0;
+    else if (en) lms_cycle++;
   endfunction
 
   // ===========================================================================
@@ -975,6 +1034,8 @@ module lms_env #(
       run   = 1'b0;
       flush_left--;
     end else begin
+      // the frame phase restarts with E = 0 at the end of the flush
+      if (!run) phi = '0;
       rst_n = 1'b1;
       run   = 1'b1;
     end
@@ -1240,6 +1301,10 @@ module lms_env #(
           end
           // middle of the range
           1: v = longint'(int'(rnd32())) % (64'sd1 <<< (w - 3));
+          // large magnitude of either sign, which every leak moves
+          4:
+          v = (chance(50) ? 64'sd1 : -64'sd1) *
+              ((64'sd1 <<< (w - 1)) - 1 - longint'(rnd(0, 1 << (w - 3))));
           // next to the upper limit, or the lower one for the FFE
           2:
           v = (lanes[n].cls == FFE) ?
@@ -1464,6 +1529,111 @@ module lms_env #(
     end
   endtask
 
+  // Each leak subtracts C 2^-12 rounded to a whole LSB by the dither, an error
+  // of mean below 2^-9 LSB and standard deviation below 1/2 LSB. Spreading a
+  // leak over the 2^n visits it stands for moves the expected sum by less than
+  // 2^-4 LSB, because C moves by at most 129 LSB per leak. Over K = N 2^-n
+  // leaks a tap's decay therefore lies within K/8 + 5 sqrt(K)/2 LSB of the sum
+  // of C 2^-max(L,12) over its N visits.
+  localparam int LEAK_CASES = 7;
+  localparam int LEAK_FIELD_LIST[LEAK_CASES] = '{0, 5, 12, 13, 16, 20, 31};
+  localparam int LEAK_FRAME_LIST[LEAK_CASES] = '{32, 64, 128, 128, 256, 256, 32};
+
+  task automatic scenario_leak();
+    for (int i = 0; i < LEAK_CASES; i++) begin
+      int     start;
+      int     leaks;
+      int     short_taps;
+      int     bad_count;
+      int     bad_mean;
+      real    worst;
+      real    decay_sum;
+      real    expect_sum;
+      longint visit_sum;
+      bit     mean_check;
+      leak_field  = LEAK_FIELD_LIST[i];
+      leak_frames = LEAK_FRAME_LIST[i];
+      leak_period = 1 << ((leak_field > 12) ? leak_field - 12 : 0);
+      mean_check  = leak_field != 0 && leak_frames % leak_period == 0;
+      leaks       = (leak_field == 0) ? 0 : (leak_frames + leak_period - 1) / leak_period;
+
+      quiet_control(ST_EQUALIZER);
+      set_steps(rnd(0, 12), leak_field);
+      hold_data(0, 7, -7);
+      foreach (leak_visits[index]) begin
+        leak_visits[index] = 0;
+        leak_moves[index]  = 0;
+        leak_expect[index] = 0.0;
+      end
+      leak_hidden   = 0;
+      leak_stats_on = 1'b1;
+      do_reset(4);
+      start = en_count;
+      while (en_count - start < 8 * (leak_frames + 4)) wait_cycles(1);
+      leak_stats_on = 1'b0;
+      compare_memories();
+
+      short_taps = 0;
+      bad_count  = 0;
+      bad_mean   = 0;
+      worst      = 0.0;
+      decay_sum  = 0.0;
+      expect_sum = 0.0;
+      visit_sum  = 0;
+      foreach (leak_visits[index]) begin
+        if (leak_visits[index] != leak_frames) begin
+          short_taps++;
+          continue;
+        end
+        if (leak_moves[index] != leaks) bad_count++;
+        if (mean_check) begin
+          real decay;
+          real bound;
+          real k;
+          k     = real'(leak_frames / leak_period);
+          decay = real'(leak_first[index] - leak_last[index]);
+          bound = k / 8.0 + 2.5 * $sqrt(k);
+          if (decay - leak_expect[index] > bound || leak_expect[index] - decay > bound) begin
+            bad_mean++;
+            if (bad_mean <= 3)
+              fail($sformatf(
+                   "LEAK %0d index %0d: decay %0.2f LSB over %0d visits, expected %0.2f, bound %0.2f",
+                   leak_field,
+                   index,
+                   decay,
+                   leak_frames,
+                   leak_expect[index],
+                   bound
+                   ));
+          end
+          if ((decay - leak_expect[index]) / bound > worst)
+            worst = (decay - leak_expect[index]) / bound;
+          if ((leak_expect[index] - decay) / bound > worst)
+            worst = (leak_expect[index] - decay) / bound;
+          decay_sum += decay / real'(leak_first[index]);
+          expect_sum += leak_expect[index] / real'(leak_first[index]);
+          visit_sum += leak_frames;
+        end
+      end
+      if (short_taps > 0)
+        fail($sformatf(
+             "LEAK %0d: %0d taps short of %0d visits", leak_field, short_taps, leak_frames));
+      if (bad_count > 0)
+        fail($sformatf("LEAK %0d: %0d taps off %0d leaks", leak_field, bad_count, leaks));
+      if (leak_hidden > 0)
+        fail($sformatf("LEAK %0d: %0d visits too small to show a leak", leak_field, leak_hidden));
+      if (mean_check) begin
+        $display(
+            "env%0d leak L=%0d: %0d taps, %0d visits and %0d leaks each, mean decay %0.3e C per visit, expected %0.3e, worst %0.2f of bound, %0d off",
+            ENV_ID, leak_field, MEM_SIZE - short_taps, leak_frames, leaks,
+            decay_sum / real'(visit_sum), expect_sum / real'(visit_sum), worst, bad_mean);
+      end else begin
+        $display("env%0d leak L=%0d: %0d taps, %0d visits and %0d leaks each, %0d taps off",
+                 ENV_ID, leak_field, MEM_SIZE - short_taps, leak_frames, leaks, bad_count);
+      end
+    end
+  endtask
+
   // extreme writes, invalid addresses and read-back under freeze
   task automatic scenario_access();
     quiet_control(ST_DATA);
@@ -1530,6 +1700,46 @@ module lms_env #(
   endtask
 
   // ===========================================================================
+  // Model arithmetic against hand-worked updates
+  // ===========================================================================
+  function automatic void check_model_value(string name, longint got, longint expected);
+    if (got != expected) fail($sformatf("model %s: %0d, expected %0d", name, got, expected));
+  endfunction
+
+  function automatic void check_model();
+    bit     sat;
+    longint raw;
+    // e_m = -592, t = -2960, k = 1000, 16 d + 8 = 3608: -352 >>> 12 = -1
+    check_model_value("update with leak", lms_update(1000, -37, 5, 8, 1, 225, 1, 20, sat, raw),
+                      999);
+    check_model_value("raw of the update", raw, -247);
+    // the FFE sign: 2960 - 1000 + 3608 = 5568
+    check_model_value("update of the FFE", lms_update(1000, -37, 5, 8, 1, 225, -1, 20, sat, raw),
+                      1001);
+    // step shift past 12: e_m = floor(-9.25) = -10, t = -50
+    check_model_value("shift 14, d 0", lms_update(300, -37, 5, 14, 0, 0, 1, 20, sat, raw), 299);
+    check_model_value("shift 14, d 255", lms_update(300, -37, 5, 14, 0, 255, 1, 20, sat, raw), 300);
+    // a negative tap leaks up: 5000 + 8 and 5000 + 4088
+    check_model_value("leak of -5000, d 0", lms_update(-5000, 0, 3, 4, 1, 0, 1, 17, sat, raw),
+                      -4999);
+    check_model_value("leak of -5000, d 255", lms_update(-5000, 0, 3, 4, 1, 255, 1, 17, sat, raw),
+                      -4998);
+    // 524000 + 889 clamps at the 20-bit limit
+    check_model_value("saturation", lms_update(524000, 127, 7, 0, 0, 0, 1, 20, sat, raw), 524287);
+    check_model_value("saturation flag", longint'(sat), 1);
+    // leak flags: L below 13 every frame, L = 13 every second, L = 16 every 16th
+    check_model_value("LEAK 0", longint'(leak_flag(0, 0)), 0);
+    check_model_value("LEAK 5 cycle 1234", longint'(leak_flag(1234, 5)), 1);
+    check_model_value("LEAK 12 cycle 15", longint'(leak_flag(15, 12)), 1);
+    check_model_value("LEAK 13 cycle 8", longint'(leak_flag(8, 13)), 0);
+    check_model_value("LEAK 13 cycle 23", longint'(leak_flag(23, 13)), 1);
+    check_model_value("LEAK 16 cycle 120", longint'(leak_flag(120, 16)), 0);
+    check_model_value("LEAK 16 cycle 135", longint'(leak_flag(135, 16)), 1);
+    check_model_value("LEAK 31 cycle 7", longint'(leak_flag(7, 31)), 1);
+    check_model_value("LEAK 31 cycle 8", longint'(leak_flag(8, 31)), 0);
+  endfunction
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
   initial begin
@@ -1539,6 +1749,7 @@ module lms_env #(
     build_lanes();
     cycle = 0;
     errors = 0;
+    check_model();
     en_count = 0;
     done_cycle = -10;
     sat_expect = '0;
@@ -1548,6 +1759,7 @@ module lms_env #(
     round_sum = 0;
     round_count = 0;
     dither_stats_on = 1'b0;
+    leak_stats_on = 1'b0;
     reset_left = 0;
     flush_left = 0;
     init_how = 0;
@@ -1579,6 +1791,7 @@ module lms_env #(
     run = 1'b0;
     en = 1'b0;
     phi = '0;
+    lms_cycle = 0;
     state = ST_SILENT;
     freeze = 1'b0;
     clip = '0;
@@ -1633,6 +1846,7 @@ module lms_env #(
     scenario_visits();
     scenario_saturation();
     scenario_dither();
+    scenario_leak();
     scenario_access();
     scenario_window();
     compare_memories();

@@ -165,21 +165,34 @@ package lms_model_pkg;
     return q;
   endfunction
 
-  // new stored value; raw gets t - k for the rounding statistics
-  function automatic longint lms_update(longint c, int e, int x, int m, int lambda, int d,
+  localparam int LMS_FRAC = 12;
+  localparam int LEAK_SHIFT = 12;
+
+  // leak flag of a read in enabled cycle E for the LEAK field L
+  function automatic bit leak_flag(longint cycle, int leak);
+    /* verilator no_inline_task */
+    int n;
+    if (leak == 0) return 1'b0;
+    n = (leak > LEAK_SHIFT) ? leak - LEAK_SHIFT : 0;
+    return ((cycle >>> 3) % (64'sd1 <<< n)) == 0;
+  endfunction
+
+  // New stored value. raw gets (t - k + 8) >>> 4, the increment in 1/256 LSB
+  // that the dither rounds, for the rounding statistics.
+  function automatic longint lms_update(longint c, int e, int x, int m, bit leak, int d,
                                         int sigma, int width, output bit sat, output longint raw);
     /* verilator no_inline_task */
-    longint g;
+    longint e_m;
     longint t;
     longint k;
     longint v;
     longint hi;
     longint lo;
-    g   = sigma * e * x;
-    t   = floor_div_pow2(g * 256, m);
-    k   = (lambda == 0) ? 0 : floor_div_pow2(c * 256, lambda);
-    raw = t - k;
-    v   = c + floor_div_pow2(t - k + d, 8);
+    e_m = floor_div_pow2(longint'(e) * (64'sd1 <<< LMS_FRAC), m);
+    t   = longint'(sigma) * longint'(x) * e_m;
+    k   = leak ? c : 0;
+    raw = floor_div_pow2(t - k + 8, 4);
+    v   = c + floor_div_pow2(t - k + 16 * longint'(d) + 8, LMS_FRAC);
     hi  = (64'sd1 <<< (width - 1)) - 1;
     lo  = -(64'sd1 <<< (width - 1));
     sat = 1'b0;
