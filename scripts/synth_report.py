@@ -48,7 +48,14 @@ def load_units():
             continue
         params = " ".join(fields[5:])
         units.append({"unit": fields[0], "module": fields[1], "parent": fields[2],
+                      "boxes": [] if fields[4] == "-" else fields[4].split(","),
                       "params": "" if params == "-" else params})
+    # a module that its parent does not keep as a black box is measured alone
+    # as well, and its area is already part of the parent's
+    by_name = {unit["unit"]: unit for unit in units}
+    for unit in units:
+        parent = by_name.get(unit["parent"])
+        unit["inside"] = parent is not None and unit["module"] not in parent["boxes"]
     return units
 
 
@@ -149,7 +156,7 @@ def main():
         return None if upper is None or here is None else upper * here
 
     for unit in units:
-        unit["count"] = count(unit["unit"])
+        unit["count"] = None if unit["inside"] else count(unit["unit"])
         unit["area"] = None
         if unit["cell_area"] is not None:
             unit["area"] = unit["cell_area"] + sum(unit["macros"][name] * macro[name]
@@ -169,6 +176,8 @@ def main():
     cell_total = 0.0
     macro_total = {name: 0 for name in MACROS}
     for unit in units:
+        if unit["inside"]:
+            continue
         if unit["area"] is None or unit["count"] is None:
             print(f"{unit['unit']:<12} {unit['module']:<16} {unit['params']:<50} not run")
             continue
@@ -188,6 +197,19 @@ def main():
               f"{part / nand2:>15,.0f}")
     print(f"{'apd_top':<86} {total:>32.1f} {total / nand2:>15,.0f}")
     print()
+
+    inside = [unit for unit in units if unit["inside"]]
+    if inside:
+        print("Modules measured alone, whose area is already inside their parent's")
+        print()
+        for unit in inside:
+            if unit["area"] is None:
+                print(f"  {unit['unit']:<12} {unit['module']:<16} {unit['params']:<30} not run")
+            else:
+                print(f"  {unit['unit']:<12} {unit['module']:<16} {unit['params']:<30} "
+                      f"{unit['area']:>9.1f} um2 {unit['area'] / nand2:>9,.1f} NAND2-eq "
+                      f"(in {unit['parent']})")
+        print()
 
     # ------------------------------------------------------------------------
     # Canceller area per tap
@@ -216,7 +238,8 @@ def main():
         engine_part = engine["area"] * share
         canceller += engine_part
         print(f"  {'lms_engine':<12} {canc_lanes:>3} of {lanes} lanes x "
-              f"{engine['area']:.1f} um2 {engine_part:>12.1f} um2")
+              f"{engine['area']:.1f} um2 {engine_part:>12.1f} um2 "
+              f"({engine['area'] / nand2 / lanes:,.0f} NAND2-eq per lane)")
         store_part = store["area"] * share
         canceller += store_part
         print(f"  {'save_store':<12} {canc_lanes:>3} of {lanes} lanes x "

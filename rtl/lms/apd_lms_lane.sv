@@ -62,19 +62,7 @@ module apd_lms_lane #(
   // discards the update. o_coef then holds the forced value, so an access read
   // of such a lane takes the stored value in cycle E.
   if (FORCE) begin : g_force
-    localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
-    logic [HIGH_W-1:0] force_high;
-    logic              force_fits;
-
-    assign force_high = i_force_coef[LMS_COEF_W-1:COEF_W-1];
-    assign force_fits = force_high == '0 || force_high == '1;
-
-    always_comb begin
-      if (!i_force) coef_nxt = i_rd_coef[COEF_W-1:0];
-      else if (force_fits) coef_nxt = i_force_coef[COEF_W-1:0];
-      else if (i_force_coef[LMS_COEF_W-1]) coef_nxt = COEF_MIN;
-      else coef_nxt = COEF_MAX;
-    end
+    assign coef_nxt = i_force ? i_force_coef[COEF_W-1:0] : i_rd_coef[COEF_W-1:0];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) force_r <= 1'b0;
@@ -94,12 +82,16 @@ module apd_lms_lane #(
   // ===========================================================================
   // Cycle E+1: term, leak and rounded sum
   // ===========================================================================
+  logic                       update_on;
+  logic                       leak_on;
   logic                       negative;
   lms_term_t                  product;
   lms_term_t                  term;
   logic signed [   SUM_W-1:0] leak;
+  logic        [   SUM_W-1:0] base;
+  logic        [   SUM_W-1:0] partial;
+  logic        [   SUM_W-1:0] majority;
   logic        [ ROUND_W-1:0] round;
-  logic signed [   SUM_W-1:0] base;
   // the fraction bits of the sum only carry into the new value
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [   SUM_W-1:0] sum;
@@ -109,54 +101,79 @@ module apd_lms_lane #(
   logic                       wr_nxt;
   logic                       wr_r;
 
-  // sign of the class folded into the regressor sign
-  assign negative = i_regr[REGQ_W-1] ^ NEGATE;
+  // A forced slot adds no term and no leak, so the sum returns the forced
+  // value and no multiplexer is needed for it.
+  assign update_on = !force_r;
+  assign leak_on   = i_leak & update_on;
 
-  // abs(x_q) e_m from the broadcast multiples
+  // sign of the class folded into the regressor sign
+  assign negative = (i_regr[REGQ_W-1] ^ NEGATE) & update_on;
+
+  // abs(x_q) e_m from the broadcast multiples, selected by AND-OR with a
+  // one-hot select, which maps to about two thirds of a multiplexer tree
   if (REGR == LMS_REGR_SIGN) begin : g_sign
-    assign product = i_step[0];
+    assign product = i_step[0] & {LMS_TERM_W{update_on}};
   end else if (REGR == LMS_REGR_ODD) begin : g_odd
     // 2j + 1 carries j in bits 2:1, and -(2j + 1) carries its complement
-    logic [1:0] index;
+    logic [              1:0] index;
+    logic [LMS_MULTIPLES-1:0] select;
 
-    assign index   = i_regr[2:1] ^ {2{i_regr[REGQ_W-1]}};
-    assign product = i_step[index];
-  end else begin : g_any
-    logic [REGQ_W-2:0] level;
-
-    assign level = i_regr[REGQ_W-1] ? (REGQ_W - 1)'(-i_regr) : i_regr[REGQ_W-2:0];
+    assign index  = i_regr[2:1] ^ {2{i_regr[REGQ_W-1]}};
+    assign select = update_on ? LMS_MULTIPLES'(1) << index : '0;
 
     always_comb begin
-      case (level)
-        3'd1:    product = i_step[0];
-        3'd2:    product = i_step[0] <<< 1;
-        3'd3:    product = i_step[1];
-        3'd4:    product = i_step[0] <<< 2;
-        3'd5:    product = i_step[2];
-        3'd6:    product = i_step[1] <<< 1;
-        3'd7:    product = i_step[3];
-        default: product = '0;
-      endcase
+      product = '0;
+      for (int multiple = 0; multiple < LMS_MULTIPLES; multiple++) begin
+        product |= i_step[multiple] & {LMS_TERM_W{select[multiple]}};
+      end
+    end
+  end else begin : g_any
+    localparam int LEVELS = 2 ** (REGQ_W - 1);
+    logic      [REGQ_W-2:0] level;
+    logic      [LEVELS-1:0] select;
+    lms_term_t [LEVELS-1:0] level_term;
+
+    assign level  = i_regr[REGQ_W-1] ? (REGQ_W - 1)'(-i_regr) : i_regr[REGQ_W-2:0];
+    assign select = update_on ? LEVELS'(1) << level : '0;
+
+    // 0 to 7 e_m, the even ones shifted from the odd ones
+    assign level_term[0] = '0;
+    assign level_term[1] = i_step[0];
+    assign level_term[2] = i_step[0] <<< 1;
+    assign level_term[3] = i_step[1];
+    assign level_term[4] = i_step[0] <<< 2;
+    assign level_term[5] = i_step[2];
+    assign level_term[6] = i_step[1] <<< 1;
+    assign level_term[7] = i_step[3];
+
+    always_comb begin
+      product = '0;
+      for (int index = 1; index < LEVELS; index++) begin
+        product |= level_term[index] & {LMS_TERM_W{select[index]}};
+      end
     end
   end
 
-  // The negated term and the leak enter as one's complements. Both carries go
-  // into the rounding bits below the dither, which hold 8 and cannot overflow.
   assign term = negative ? ~product : product;
 
   always_comb begin
-    if (i_leak) leak = ~(SUM_W'(coef_r) <<< (LMS_FRAC - LMS_LEAK_SHIFT));
+    if (leak_on) leak = ~(SUM_W'(coef_r) <<< (LMS_FRAC - LMS_LEAK_SHIFT));
     else leak = '0;
   end
 
-  assign round = ROUND + ROUND_W'(i_leak) + ROUND_W'(negative);
-  assign base  = SUM_W'($signed({coef_r, i_dither, round}));
-  assign sum   = base + SUM_W'(term) + leak;
+  // The negated term and the leak enter as one's complements. Both increments
+  // go into the rounding bits below the dither, which hold 8 and cannot carry
+  // out. The carry-save stage is written out, because the mapping of a
+  // three-operand add came out larger.
+  assign round    = ROUND + ROUND_W'(leak_on) + ROUND_W'(negative);
+  assign base     = SUM_W'($signed({coef_r, i_dither, round}));
+  assign partial  = base ^ SUM_W'(term) ^ leak;
+  assign majority = (base & SUM_W'(term)) | (base & leak) | (SUM_W'(term) & leak);
+  assign sum      = partial + (majority << 1);
 
   // an access write takes the slot over a forced write; both are inside the stored range
   always_comb begin
     if (i_acc_wr) new_nxt = NEW_W'($signed(i_acc_wdata[COEF_W-1:0]));
-    else if (force_r) new_nxt = NEW_W'(coef_r);
     else new_nxt = sum[SUM_W-1:LMS_FRAC];
   end
 
@@ -223,8 +240,12 @@ module apd_lms_lane #(
   endfunction
 
   a_sum_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd && !force_r |->
       longint'(sum[SUM_W-1:LMS_FRAC]) == exact_nxt);
+
+  a_forced_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && force_r && !i_acc_wr |->
+      new_nxt == NEW_W'(coef_r));
 
   a_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en && upd_slot_r |->
@@ -246,7 +267,9 @@ module apd_lms_lane #(
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_en);
 
-  a_forced_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && force_r |->
-      new_nxt[NEW_W-1] == new_nxt[NEW_W-2]);
+  a_force_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && FORCE && i_force |->
+      i_force_coef == LMS_COEF_W'($signed(
+      i_force_coef[COEF_W-1:0]
+  )));
 endmodule

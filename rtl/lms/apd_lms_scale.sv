@@ -15,41 +15,45 @@ module apd_lms_scale #(
   import apd_pkg::*;
 
   // ===========================================================================
-  // Read cycle E: step shift and multiples
+  // Read cycle E: step shift
   // ===========================================================================
   logic signed [LMS_ERR_W-1:0] err_frac;
   logic signed [LMS_ERR_W-1:0] err_scaled;
-  lms_term_t                   times1;
-  lms_step_t                   step_nxt;
-  lms_step_t                   step_r;
+  logic signed [LMS_ERR_W-1:0] err_scaled_r;
 
   assign err_frac   = {i_err, {LMS_FRAC{1'b0}}};
   assign err_scaled = err_frac >>> i_shift;
-  assign times1     = LMS_TERM_W'(err_scaled);
-
-  always_comb begin
-    step_nxt[0] = times1;
-    if (MULTIPLES) begin
-      step_nxt[1] = times1 + (times1 <<< 1);
-      step_nxt[2] = times1 + (times1 <<< 2);
-      step_nxt[3] = (times1 <<< 3) - times1;
-    end else begin
-      step_nxt[1] = '0;
-      step_nxt[2] = '0;
-      step_nxt[3] = '0;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
-    if (i_en) step_r <= step_nxt;
+    if (i_en) err_scaled_r <= err_scaled;
   end
 
-  assign o_step = step_r;
+  // ===========================================================================
+  // Cycle E+1: multiples
+  // ===========================================================================
+  // The multiples are formed after the register, which holds 20 bits in place
+  // of 88, and the lane path still meets 2.5 ns with the adder in front of it.
+  lms_term_t times1;
+
+  assign times1 = LMS_TERM_W'(err_scaled_r);
+
+  always_comb begin
+    o_step[0] = times1;
+    if (MULTIPLES) begin
+      o_step[1] = times1 + (times1 <<< 1);
+      o_step[2] = times1 + (times1 <<< 2);
+      o_step[3] = (times1 <<< 3) - times1;
+    end else begin
+      o_step[1] = '0;
+      o_step[2] = '0;
+      o_step[3] = '0;
+    end
+  end
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   a_multiples :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && MULTIPLES |->
-      step_nxt[1] == 3 * times1 && step_nxt[2] == 5 * times1 && step_nxt[3] == 7 * times1);
+      o_step[1] == 3 * times1 && o_step[2] == 5 * times1 && o_step[3] == 7 * times1);
 endmodule
