@@ -416,6 +416,14 @@ generator* (thesis), Sections 2.4.4 and 3.2.2. When the sum leaves the
 range, C' is clamped and the class's saturation status bit is set. A
 coefficient never wraps.
 
+The step shift is the one that applies in cycle E (Sections 7.5 and 13.2),
+and e_m is registered at the end of E, so all lanes of one error use it in
+E + 1. A lane forms x_q e_m by selecting among e_m, 3 e_m, 5 e_m and 7 e_m
+and, for FEXT, their doubles. The lanes therefore accept only the regressor
+codes that Sections 7.1 and 13.2 give: odd levels from -7 to 7 for the
+cancellers and the FFE, +1 or -1 for the DFE, and every level from -7 to 7
+for FEXT.
+
 Leakage subtracts the coefficient at the fixed shift of 12 bits on one visit
 in every 2^n of a tap. With the LEAK field L of the class's step register,
 L = 0 disables leakage, and otherwise n = max(L - 12, 0) and
