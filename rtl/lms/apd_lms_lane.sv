@@ -62,7 +62,19 @@ module apd_lms_lane #(
   // discards the update. o_coef then holds the forced value, so an access read
   // of such a lane takes the stored value in cycle E.
   if (FORCE) begin : g_force
-    assign coef_nxt = i_force ? i_force_coef[COEF_W-1:0] : i_rd_coef[COEF_W-1:0];
+    localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
+    logic [HIGH_W-1:0] force_high;
+    logic              force_fits;
+
+    assign force_high = i_force_coef[LMS_COEF_W-1:COEF_W-1];
+    assign force_fits = force_high == '0 || force_high == '1;
+
+    always_comb begin
+      if (!i_force) coef_nxt = i_rd_coef[COEF_W-1:0];
+      else if (force_fits) coef_nxt = i_force_coef[COEF_W-1:0];
+      else if (i_force_coef[LMS_COEF_W-1]) coef_nxt = COEF_MIN;
+      else coef_nxt = COEF_MAX;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) force_r <= 1'b0;
@@ -266,10 +278,4 @@ module apd_lms_lane #(
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_en);
-
-  a_force_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && FORCE && i_force |->
-      i_force_coef == LMS_COEF_W'($signed(
-      i_force_coef[COEF_W-1:0]
-  )));
 endmodule
