@@ -242,8 +242,8 @@ module apd_lms_engine #(
   // ===========================================================================
   // Step shifts and scaled errors
   // ===========================================================================
-  // Each error is scaled by the step of its class in cycle E, and the
-  // multiples are registered, so the lanes see them in E+1 as they saw e_q.
+  // Each error is scaled by the step of its class in cycle E and registered,
+  // so the lanes take e_m and its multiples in E+1.
   logic [SHIFT_W-1:0] mu_echo;
   logic [SHIFT_W-1:0] mu_next;
   logic [SHIFT_W-1:0] mu_ffe;

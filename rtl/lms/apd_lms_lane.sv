@@ -253,7 +253,7 @@ module apd_lms_lane #(
 
   a_sum_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd && !force_r |->
-      longint'(sum[SUM_W-1:LMS_FRAC]) == exact_nxt);
+      longint'($signed(sum[SUM_W-1:LMS_FRAC])) == exact_nxt);
 
   a_forced_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && force_r && !i_acc_wr |->
