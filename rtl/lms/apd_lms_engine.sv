@@ -185,19 +185,19 @@ module apd_lms_engine #(
   // ===========================================================================
   // Read cycle E: shared enable, regressor and dither registers
   // ===========================================================================
-  logic                                  adapt_ok;
-  errq_t [           3:0][          1:0] canc_err_nxt;
-  logic  [           3:0][          1:0] canc_ok;
-  logic  [           3:0][          1:0] tent_ok;
-  logic  [           3:0][          1:0] echo_upd_r;
-  logic  [           3:0][          1:0] next_upd_r;
-  logic  [           3:0][          1:0] ffe_upd_r;
-  logic  [           3:0][          1:0] dfe_upd_r;
-  regq_t [           3:0][REGR_USED-1:0] hist_regr_r;
-  regq_t [           3:0][          1:0] ffe_regr_r;
-  regq_t [           3:0][          1:0] dfe_regr_r;
-  logic  [           3:0][   LFSR_W-1:0] lfsr_state;
-  logic  [           3:0][   LFSR_W-1:0] dither_r;
+  logic                       adapt_ok;
+  errq_t [3:0][          1:0] canc_err_nxt;
+  logic  [3:0][          1:0] canc_ok;
+  logic  [3:0][          1:0] tent_ok;
+  logic  [3:0][          1:0] echo_upd_r;
+  logic  [3:0][          1:0] next_upd_r;
+  logic  [3:0][          1:0] ffe_upd_r;
+  logic  [3:0][          1:0] dfe_upd_r;
+  regq_t [3:0][REGR_USED-1:0] hist_regr_r;
+  regq_t [3:0][          1:0] ffe_regr_r;
+  regq_t [3:0][          1:0] dfe_regr_r;
+  logic  [3:0][   LFSR_W-1:0] lfsr_state;
+  logic  [3:0][   LFSR_W-1:0] dither_r;
 
   assign adapt_ok = i_run & ~i_freeze & ~i_store_freeze;
   assign o_win_err = canc_err_nxt;
@@ -308,10 +308,10 @@ module apd_lms_engine #(
   // ===========================================================================
   // A tap leaks in read cycle E when the low n bits of its frame count E >> 3
   // are zero, n = max(L - 12, 0), so one visit in 2^n leaks.
-  logic [  LMS_CYCLE_W-1:0] cycle_r;
-  logic [ LMS_SPREAD_W-1:0] frame;
-  logic [  NUM_CLASSES-1:0] leak_nxt;
-  logic [  NUM_CLASSES-1:0] leak_r;
+  logic [ LMS_CYCLE_W-1:0] cycle_r;
+  logic [LMS_SPREAD_W-1:0] frame;
+  logic [ NUM_CLASSES-1:0] leak_nxt;
+  logic [ NUM_CLASSES-1:0] leak_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cycle_r <= '0;
@@ -326,9 +326,9 @@ module apd_lms_engine #(
       logic [     SHIFT_W-1:0] field;
       logic [     SHIFT_W-1:0] spread;
       logic [LMS_SPREAD_W-1:0] mask;
-      field  = i_step_cfg[cls].leak;
+      field = i_step_cfg[cls].leak;
       spread = (field > SHIFT_W'(LMS_LEAK_SHIFT)) ? field - SHIFT_W'(LMS_LEAK_SHIFT) : '0;
-      mask   = ~({LMS_SPREAD_W{1'b1}} << spread);
+      mask = ~({LMS_SPREAD_W{1'b1}} << spread);
       leak_nxt[cls] = field != '0 && (frame & mask) == '0;
     end
   end
@@ -762,9 +762,9 @@ module apd_lms_engine #(
       i_en && i_run);
 
   // leak flags against the rule, with a count of enabled cycles that never wraps
-  longint                 enabled_cycles;
-  logic [NUM_CLASSES-1:0] leak_expect_nxt;
-  logic [NUM_CLASSES-1:0] leak_expect_r;
+  longint                   enabled_cycles;
+  logic   [NUM_CLASSES-1:0] leak_expect_nxt;
+  logic   [NUM_CLASSES-1:0] leak_expect_r;
 
   function automatic logic leak_rule(input int field, input longint cycle);
     int spread;

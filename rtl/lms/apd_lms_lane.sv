@@ -94,24 +94,24 @@ module apd_lms_lane #(
   // ===========================================================================
   // Cycle E+1: term, leak and rounded sum
   // ===========================================================================
-  logic                       update_on;
-  logic                       leak_on;
-  logic                       negative;
-  lms_term_t                  product;
-  lms_term_t                  term;
-  logic signed [   SUM_W-1:0] leak;
-  logic        [   SUM_W-1:0] base;
-  logic        [   SUM_W-1:0] partial;
-  logic        [   SUM_W-1:0] majority;
-  logic        [ ROUND_W-1:0] round;
+  logic                      update_on;
+  logic                      leak_on;
+  logic                      negative;
+  lms_term_t                 product;
+  lms_term_t                 term;
+  logic signed [  SUM_W-1:0] leak;
+  logic        [  SUM_W-1:0] base;
+  logic        [  SUM_W-1:0] partial;
+  logic        [  SUM_W-1:0] majority;
+  logic        [ROUND_W-1:0] round;
   // the fraction bits of the sum only carry into the new value
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [   SUM_W-1:0] sum;
+  logic signed [  SUM_W-1:0] sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [   NEW_W-1:0] new_nxt;
-  logic signed [   NEW_W-1:0] new_r;
-  logic                       wr_nxt;
-  logic                       wr_r;
+  logic signed [  NEW_W-1:0] new_nxt;
+  logic signed [  NEW_W-1:0] new_r;
+  logic                      wr_nxt;
+  logic                      wr_r;
 
   // A forced slot adds no term and no leak, so the sum returns the forced
   // value and no multiplexer is needed for it.
@@ -119,7 +119,7 @@ module apd_lms_lane #(
   assign leak_on   = i_leak & update_on;
 
   // sign of the class folded into the regressor sign
-  assign negative = (i_regr[REGQ_W-1] ^ NEGATE) & update_on;
+  assign negative  = (i_regr[REGQ_W-1] ^ NEGATE) & update_on;
 
   // abs(x_q) e_m from the broadcast multiples, selected by AND-OR with a
   // one-hot select, which maps to about two thirds of a multiplexer tree
@@ -145,7 +145,7 @@ module apd_lms_lane #(
     logic      [LEVELS-1:0] select;
     lms_term_t [LEVELS-1:0] level_term;
 
-    assign level  = i_regr[REGQ_W-1] ? (REGQ_W - 1)'(-i_regr) : i_regr[REGQ_W-2:0];
+    assign level = i_regr[REGQ_W-1] ? (REGQ_W - 1)'(-i_regr) : i_regr[REGQ_W-2:0];
     assign select = update_on ? LEVELS'(1) << level : '0;
 
     // 0 to 7 e_m, the even ones shifted from the odd ones
@@ -253,7 +253,9 @@ module apd_lms_lane #(
 
   a_sum_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd && !force_r |->
-      longint'($signed(sum[SUM_W-1:LMS_FRAC])) == exact_nxt);
+      longint'($signed(
+      sum[SUM_W-1:LMS_FRAC]
+  )) == exact_nxt);
 
   a_forced_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && force_r && !i_acc_wr |->
@@ -261,8 +263,11 @@ module apd_lms_lane #(
 
   a_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en && upd_slot_r |->
-      longint'(clamped) == clamp_coef(exact_r) &&
-      o_sat == (exact_r != clamp_coef(exact_r)));
+      longint'(clamped) == clamp_coef(
+      exact_r
+  ) && o_sat == (exact_r != clamp_coef(
+      exact_r
+  )));
 
   a_regressor_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_upd |->

@@ -5,12 +5,12 @@
 module apd_lms_scale #(
     parameter bit MULTIPLES = 1'b1
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_en,
-    input  apd_pkg::errq_t                     i_err,
-    input  logic           [apd_pkg::SHIFT_W-1:0] i_shift,
-    output apd_pkg::lms_step_t                 o_step
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_en,
+    input  apd_pkg::errq_t                            i_err,
+    input  logic               [apd_pkg::SHIFT_W-1:0] i_shift,
+    output apd_pkg::lms_step_t                        o_step
 );
   import apd_pkg::*;
 
