@@ -180,6 +180,7 @@ class apd_channel;
   apd_rng draw_rng;
   apd_rng shape_rng;
   apd_rng noise_rng;
+  apd_rng start_rng;
   int     echo_taps;
   int     next_taps;
   real    length_m;
@@ -193,6 +194,7 @@ class apd_channel;
   int     pair_source         [NUM_PAIRS];
   bit     invert              [NUM_PAIRS];     // polarity swap inside the pair
   int     loop_latency;         // symbols from DAC word to the echo at canceller lag 0
+  int     prbs_start;           // partner's sequence index minus the local one
   bit     randomized;
   bit     built;
 
@@ -272,6 +274,14 @@ class apd_channel;
     shape_rng = new(seed, 11);
     noise_rng = new(seed, 12);
     srandom(apd_rng::seed_of(seed, 13));
+
+    // The two ends start at an arbitrary relative time. The draw has its own
+    // stream, so the other channel fields keep their values on every seed.
+    start_rng = new(seed, 14);
+    if (!$value$plusargs("PRBS_START=%d", prbs_start)) prbs_start = start_rng.range(0, PRBS_PERIOD - 1);
+    prbs_start = prbs_start % PRBS_PERIOD;
+    if (prbs_start < 0) prbs_start += PRBS_PERIOD;
+
     return_loss_level = 0.012;
     reflection_count  = -1;
     loop_latency      = L_AFE_SYMBOLS;
@@ -839,8 +849,8 @@ class apd_channel;
 
   // one line per pair for the log
   function void report();
-    $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d",
-             length_m, noise_rms, far_pga, loop_latency);
+    $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d  partner start %0d",
+             length_m, noise_rms, far_pga, loop_latency, prbs_start);
     for (int p = 0; p < NUM_PAIRS; p++)
       $display("CHANNEL pair %0d  far %0.2f %0.2f [%0.2f] %0.2f %0.2f %0.2f  echo peak %0.4f  skew %0d  reflection taps %0d",
                p, far_response[p][FAR_PRE-2], far_response[p][FAR_PRE-1], far_response[p][FAR_PRE],
