@@ -642,7 +642,8 @@ Figures
 
 The figures below were taken by scripts/coverage.py, the script of ``make
 coverage``, with ``--merge-only`` over the data of three instrumented builds
-of the same RTL, which differ only in the testbench (the random and cover
+of the same RTL, taken before the step-scaled LMS error, the scheduled leak
+and the role polynomials of the monitor were merged, which differ only in the testbench (the random and cover
 tests, the C4 sampling and the C9 lane counters). Each test's data comes from
 the build that was current when it started, and C4 from cover_seq on the
 last build. The machine was shared and
