@@ -641,10 +641,11 @@ Figures
 -------
 
 The figures below were taken by scripts/coverage.py, the script of ``make
-coverage``, with ``--merge-only`` over the data of three instrumented builds
-of the same RTL, taken before the step-scaled LMS error, the scheduled leak
-and the role polynomials of the monitor were merged, which differ only in the testbench (the random and cover
-tests, the C4 sampling and the C9 lane counters). Each test's data comes from
+coverage``, with ``--merge-only`` over the data of three instrumented builds.
+The builds hold the RTL from before the step-scaled LMS error, the scheduled
+leak and the role polynomials of the monitor were merged, and differ only in
+the testbench (the random and cover tests, the C4 sampling and the C9 lane
+counters). Each test's data comes from
 the build that was current when it started, and C4 from cover_seq on the
 last build. The machine was shared and
 heavily loaded, so only 22 of the 43 tests that are not known failures wrote
