@@ -648,21 +648,21 @@ the testbench (the random and cover tests, the C4 sampling and the C9 lane
 counters). Each test's data comes from
 the build that was current when it started, and C4 from cover_seq on the
 last build. The machine was shared and
-heavily loaded, so only 22 of the 43 tests that are not known failures wrote
-data in the time available: apb_regs, cadence_5g, cadence_2g5, clip_burst,
-coef_access, coef_sat, cold_start_short, cold_start_long, fext_access,
-mon_errors, mon_errors_5g, mon_mse, mon_mse_2g5, mon_skew_swap, reset_hard,
-reset_soft, window_manual, window_meet, window_reset, cover_seq, cover_sat and
-cover_tim. The timing, save and retrain tests, window_move, s5_lane_delay,
-cover_clip and the random seeds wrote none, so C3 (EMPTY_ERR, reached by
+heavily loaded, so only 24 tests of the list wrote data in the time
+available: apb_regs, cadence_5g, cadence_2g5, clip_burst, coef_access,
+coef_sat, cold_start_short, cold_start_long, fext_access, mon_errors,
+mon_errors_5g, mon_mse, mon_mse_2g5, mon_skew_swap, reset_hard, reset_soft,
+tim_half, window_manual, window_meet, window_move, window_reset, cover_seq,
+cover_sat and cover_tim. The other timing tests, the save and retrain tests,
+s5_lane_delay, cover_clip and the random seeds wrote none, so C3 (EMPTY_ERR, reached by
 save_empty before), C11 and C12 stay open in this run and the figures are
 lower bounds for the whole list.
 
 =====================  =========================  ===========  ================
 Measure                Value                      Target       Make target
 =====================  =========================  ===========  ================
-Lines of rtl/          94.9% (2,859 of 3,014)     90%          ``coverage``
-Branches of rtl/       95.9% (1,775 of 1,851)     90%          ``coverage``
+Lines of rtl/          95.3% (2,871 of 3,014)     90%          ``coverage``
+Branches of rtl/       96.6% (1,788 of 1,851)     90%          ``coverage``
 Cover points reached   15 of 18                   18 of 18     ``coverage``
 =====================  =========================  ===========  ================
 

@@ -126,7 +126,7 @@ that produced it.
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M51 left the table because the FEXT path was rewritten and its line is gone, and M53 and M54 were drawn for the new path | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 6 of 6 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error) in 37 s with 3 jobs | `make formal` |
-| Coverage of `rtl/`, reduced size, 22 of the tests that are not known failures | 90% of lines and branches, every cover point | lines 94.9% (2,859 of 3,014), branches 95.9% (1,775 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`, and the timing, save and retrain tests, window_move, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
+| Coverage of `rtl/`, reduced size, 24 tests of the list | 90% of lines and branches, every cover point | lines 95.3% (2,871 of 3,014), branches 96.6% (1,788 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, with C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`; the other timing tests, the save and retrain tests, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,570 s (26.2 min) with the proofs added, 39 top-level tests passing and 9 known failures, 6 target runs passing and accuracy a known failure | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
