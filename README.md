@@ -171,7 +171,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Timing is pre-placement only, and `make pnr` is not run | no layout has been run |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
-| The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, did not finish a run in the session, and no case is narrowed down yet |
+| The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
 | The window model clears WIN_STATUS bits set in the clock of their W1C write | the interface datasheet keeps such a bit set. The model now keeps STATUS bits set by hardware in the clock of their clear, which the first version of cover_clip showed the block doing (STATUS read 1 where the model gave 0 at cycle 1,082). With that change cover_clip ran 12 minutes on the instrumented build without a failure, which at the rate of the runs beside it is well past its clear tests (about cycle 2,500), but it did not finish its 66,000-conversion burst in the session. WIN_STATUS.CMD_ERR and MOVE_CANCEL are cleared as before (found by reading the model, no test meets it) |
 | cover_tim does not move the phase count | with the master in the echo-only state, 560 TIM_STEP requests move the PI code by up to 140 codes but TIM_PHASE and TIM_SPLIT stay at 0, so the interpolator table is reached only by the timing tests. Moving the test to the equalizer state was not tried |
 | Formal proofs cover three units | `make formal` proves the coefficient access channel, the save store with its register block and the register file at small sizes. The sequencer's empty-bank check before a restore, the exclusion of window swaps, copies and clears during a transfer, the timing unit, the save header words and the SRAM contents are not proved, and the harnesses model the cadence and reset timing rather than prove it |
