@@ -557,6 +557,11 @@ Dither statistics    mean of the rounded increments within 5 sigma            ``
                      sqrt(f (1 - f) / N) of the exact increment, correlation
                      of successive dither values of one tap and of
                      neighbouring fields within 5 / sqrt(N)
+Leak schedule        zero error on taps of at least 4,096 LSB for LEAK 0,      ``unit_lms``
+                     5, 12, 13, 16, 20 and 31, a leak on exactly visits 0,
+                     2^n, 2 2^n and so on of every tap, and the decay over
+                     N visits within K/8 + 5 sqrt(K)/2 LSB of the sum of
+                     C 2^-max(L, 12) for K = N 2^-n leaks
 FEXT model cases     hand-computed FEXT terms with deskew and the clip         ``unit_model``
                      zero rule, first LMS updates with their dither fields
                      and regressor ages, the zero writes outside the data
