@@ -199,8 +199,9 @@ are listed below.
 Part                   Model
 =====================  ==================================================================
 Engines                five fast-FIR engines per pair on a 4,096-symbol transmit history,
-                       Booth-row products as the dense echo, outputs added to the replica
-                       sum with the roles and settle flags of the cycle that adds them
+                       tap products rounded once to even as in the dense echo, outputs
+                       added to the replica sum with the roles and settle flags of the
+                       cycle that adds them
 Settle, copy, clear    32 cycles from the boundary, the first 8 writing zero or the value
                        the source lane reads, a COEF_DATA write replacing either
 Window LMS lanes       four lanes per engine with the rotated tap order of the start lag,
@@ -301,6 +302,9 @@ Test                 Checks
 cold_start_short     5 m channel: every state from silent to data, DFE_TAP readout, THP
                      data mode, zero symbol errors
 cold_start_long      the same on the 100 m channel
+cold_start_leak      30 m channel with LEAK 14 on every class, so one visit in four of a
+                     tap leaks, which exercises the leak schedule against the model
+cold_start_leak_every  5 m channel with LEAK 12, a leak on every visit
 reset_hard           hard reset of 1 to 6 cycles in the crosstalk state with traffic, a read
                      whose setup phase is the first cycle after the reset, every register at
                      its reset value, retraining
@@ -569,6 +573,34 @@ Monitor model cases  the log2 table against its formula, LG and MARGIN by      `
                      pair, lane step 5,000, two pairs on one lane, no AUTO,
                      restart, abandon)
 ===================  =======================================================  ============
+
+Quantizer Probes
+----------------
+
+The accuracy loss is attributed by substitution in the fixed-point model
+alone. Each plusarg below replaces one quantizer of the model by its exact
+value in double precision, and the accuracy run is repeated with it on the
+full-size build. The model is then no longer bit-exact, so the scoreboard
+counts mismatches instead of stopping, register reads return the model's
+values (the DFE taps sent to the partner among them), and the figure is the
+model's SNR against the real-valued model. The block itself is not changed
+by any probe.
+
+=========================  ===================================================================
+Plusarg                    Substitution in the fixed-point model
+=========================  ===================================================================
++PROBE_EXACT_ERROR         LMS error v / 2^k instead of errq_code(v, k), no 8-bit saturation,
+                           for every class including the window shadow error
++PROBE_EXACT_REGRESSOR     regressor x / 2^(k-1) instead of the 4-bit code of regq_code(x, k),
+                           and L / 2 for the FEXT decisions
++PROBE_EXACT_UPDATE        each coefficient keeps the fraction of its updates, so the stored
+                           value is the floor of the exact sum and no dither is added
++PROBE_EXACT_REPLICA       exact tap products c x, the replica sum rounded once to the
+                           replica LSB
+=========================  ===================================================================
+
+The update is computed in double precision whenever a probe is set, so a
+step shift above 12 is not floored as in Section 7.2 of the specification.
 
 Coverage
 ========
@@ -908,4 +940,6 @@ Plusarg             Meaning
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
++LEAK               LEAK field of every step register the test writes (0)
++PROBE_EXACT_*      quantizer substitution of the fixed-point model, Section 6.2
 ==================  =================================================================

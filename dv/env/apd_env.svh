@@ -417,6 +417,7 @@ class apd_env;
       sb.check_error(cycle, txn.addr, txn.write, txn.err, txn.expect_err[0]);
     if (!txn.write && !txn.err) begin
       sb.check_register(cycle, txn.addr, txn.rdata, txn.model_rdata);
+      if (sb.model.probing) txn.rdata = txn.model_rdata;
     end
   endfunction
 
@@ -449,7 +450,9 @@ class apd_env;
     sb.check_error(cycle, txn.addr, txn.write, txn.err, txn.model_err);
     if (txn.expect_err >= 0)
       sb.check_error(cycle, txn.addr, txn.write, txn.err, txn.expect_err[0]);
-    if (!txn.write && !txn.err)
+    if (!txn.write && !txn.err) begin
       sb.check_register(cycle, txn.addr, txn.rdata, txn.model_rdata);
+      if (sb.model.probing) txn.rdata = txn.model_rdata;
+    end
   endfunction
 endclass

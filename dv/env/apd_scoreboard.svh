@@ -3,6 +3,8 @@
 // =============================================================================
 
 class apd_scoreboard;
+  localparam int PROBE_REPORTS = 5;
+
   apd_model_pkg::apd_model      model;
   apd_model_pkg::apd_real_model real_model;
 
@@ -16,6 +18,7 @@ class apd_scoreboard;
   longint symbol_checks;
   longint register_checks;
   longint coef_checks;
+  longint probe_mismatches;
 
   function new(string test_name, longint seed, int echo_taps, int next_taps, bit use_real);
     this.test_name = test_name;
@@ -27,6 +30,7 @@ class apd_scoreboard;
     symbol_checks   = 0;
     register_checks = 0;
     coef_checks     = 0;
+    probe_mismatches = 0;
     hard_reset();
   endfunction
 
@@ -51,7 +55,17 @@ class apd_scoreboard;
     if (use_real) real_model.write_reg(addr, data, strb);
   endfunction
 
+  // A model-only probe substitutes a quantizer in the model, so the block no
+  // longer matches. Mismatches are then counted and the run goes on for the
+  // model's figures.
   function void fail(longint cycle, string what, string expected, string seen);
+    if (model.probing) begin
+      probe_mismatches++;
+      if (probe_mismatches <= PROBE_REPORTS)
+        $display("PROBE %s seed %0d cycle %0d: %s expected %s seen %s", test_name, seed, cycle,
+                 what, expected, seen);
+      return;
+    end
     $fatal(1, "FAIL %s seed %0d cycle %0d: %s expected %s seen %s",
            test_name, seed, cycle, what, expected, seen);
   endfunction
@@ -106,5 +120,8 @@ class apd_scoreboard;
   function void summary();
     $display("SCOREBOARD %s: %0d output checks, %0d symbols, %0d register reads, %0d coefficient accesses",
              test_name, output_checks, symbol_checks, register_checks, coef_checks);
+    if (model.probing)
+      $display("PROBE %s: model substitution set, %0d mismatches against the block, not bit-exact",
+               test_name, probe_mismatches);
   endfunction
 endclass

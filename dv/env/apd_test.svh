@@ -222,8 +222,9 @@ class apd_test;
   localparam int DATA_CYCLES     = 8000;
   localparam int STATE_LIMIT     = 200000;
 
+  // the LEAK field is 0 (off) unless a test asks for it
   function int unsigned step_word(int train, int track);
-    return (track << 8) | train;
+    return (plusarg_int("LEAK", 0) << 16) | (track << 8) | train;
   endfunction
 
   // The LMS of one pair's cancellers is mean-square stable only while

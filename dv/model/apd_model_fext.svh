@@ -119,22 +119,24 @@ class apd_model_fext;
   // FEXT lanes
   // ===========================================================================
   function void stage_lms();
-    int phase;
-    int m;
-    int q;
-    int tap;
-    int skew;
-    int err_code;
-    int regr_code;
-    bit enable;
+    int  phase;
+    int  m;
+    int  q;
+    int  tap;
+    int  skew;
+    int  err_code;
+    real err_exact;
+    int  regr_code;
+    bit  enable;
     phase = (model.cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int par = 0; par < LANES; par++) begin
-        m        = (2 * (model.cycle - ALIGN_ERR_LAT) + par) & SYM_MASK;
-        err_code = errq(model.final_err[p][m], SLICER_ERR_SHIFT);
-        enable   = model.final_valid[p][m] && !model.freeze && !model.clip_open(p) &&
-                   model.class_enabled(FEXT_CLASS);
-        tap      = 2 * phase + par;
+        m         = (2 * (model.cycle - ALIGN_ERR_LAT) + par) & SYM_MASK;
+        err_code  = errq(model.final_err[p][m], SLICER_ERR_SHIFT);
+        err_exact = apd_model::err_value(model.final_err[p][m], SLICER_ERR_SHIFT);
+        enable    = model.final_valid[p][m] && !model.freeze && !model.clip_open(p) &&
+                    model.class_enabled(FEXT_CLASS);
+        tap       = 2 * phase + par;
         for (int j = 0; j < OTHER_PAIRS; j++) begin
           // outside the data state the lane clears its tap, except in state 6
           if (model.train_state == RETRAIN_STATE) continue;
@@ -146,7 +148,8 @@ class apd_model_fext;
           q         = apd_model::other_pair(p, j);
           skew      = min_int(model.deskew_active[p], model.deskew_active[q]);
           regr_code = fext_regq(entry(q, 7 - par + tap + skew));
-          model.lane_update(FEXT_CLASS, p, j, tap, err_code, regr_code,
+          model.lane_update(FEXT_CLASS, p, j, tap, err_code, err_exact, regr_code,
+                            real'(entry(q, 7 - par + tap + skew)) / 2.0,
                             LANE_BASE_FEXT + 2 * j + par, enable);
         end
       end

@@ -116,9 +116,29 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   apd_model_store store;
 
+  // ===========================================================================
+  // Quantizer substitutions for model-only probes
+  // ===========================================================================
+  // Each plusarg replaces one quantizer by its exact value, so the model is no
+  // longer bit-exact with the block while any of them is set.
+  bit     probing;
+  bit     exact_error;
+  bit     exact_regressor;
+  bit     exact_update;
+  bit     exact_replica;
+  real    update_residue [NUM_CLASSES][NUM_PAIRS][CANC_PATHS][ECHO_TAPS_FULL];
+  real    dac_exact      [NUM_PAIRS][FRAME_RING];
+  real    gained_exact   [NUM_PAIRS][FRAME_RING];
+  longint replica_exact  [NUM_PAIRS][LANES][CYC_RING];
+
   function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
     super.new();
-    booth_table_init();
+    exact_error     = $test$plusargs("PROBE_EXACT_ERROR");
+    exact_regressor = $test$plusargs("PROBE_EXACT_REGRESSOR");
+    exact_update    = $test$plusargs("PROBE_EXACT_UPDATE");
+    exact_replica   = $test$plusargs("PROBE_EXACT_REPLICA");
+    probing         = exact_error || exact_regressor || exact_update || exact_replica;
+    foreach (update_residue[c, p, j, k]) update_residue[c][p][j][k] = 0.0;
     num_echo_taps  = echo_taps;
     num_next_taps  = next_taps;
     path_taps[0]   = echo_taps;
@@ -175,13 +195,16 @@ class apd_model extends apd_model_ctrl;
       final_valid[p][n] = 0;
     end
     for (int f = 0; f < FRAME_RING; f++) begin
-      dac_code[p][f]    = regq(0, CANC_REG_SHIFT);
-      gained_code[p][f] = regq(0, FFE_REG_SHIFT);
+      dac_code[p][f]     = regq(0, CANC_REG_SHIFT);
+      gained_code[p][f]  = regq(0, FFE_REG_SHIFT);
+      dac_exact[p][f]    = 0.0;
+      gained_exact[p][f] = 0.0;
     end
     for (int l = 0; l < LANES; l++)
       for (int t = 0; t < CYC_RING; t++) begin
-        replica_acc[p][l][t] = 0;
-        replica[p][l][t]     = 0;
+        replica_acc[p][l][t]   = 0;
+        replica[p][l][t]       = 0;
+        replica_exact[p][l][t] = 0;
       end
     offset[p] = 0;
     gain[p]   = gain_init;
@@ -481,8 +504,10 @@ class apd_model extends apd_model_ctrl;
       gained[p][n & SYM_MASK] = z;
 
       // regressor sample z[16g + 4] of frame g
-      if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FFE_PRE)
-        gained_code[p][(n >>> 4) & FRAME_MASK] = regq(z, FFE_REG_SHIFT);
+      if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FFE_PRE) begin
+        gained_code[p][(n >>> 4) & FRAME_MASK]  = regq(z, FFE_REG_SHIFT);
+        gained_exact[p][(n >>> 4) & FRAME_MASK] = regr_value(z, FFE_REG_SHIFT);
+      end
     end
   endfunction
 
@@ -597,7 +622,7 @@ class apd_model extends apd_model_ctrl;
   endfunction
 
   // ===========================================================================
-  // Cancellers: two-parallel fast FIR with Booth rows rounded to even
+  // Cancellers: two-parallel fast FIR, tap products rounded to even
   // ===========================================================================
   // The multiples of DAC cycle t are broadcast now with the taps held now, and
   // the transposed sums are kept by output index, so index t is complete here.
@@ -606,9 +631,6 @@ class apd_model extends apd_model_ctrl;
     int x0;
     int x1;
     int xs;
-    int row0;
-    int row1;
-    int rows;
     int c0;
     int c1;
     int hs;
@@ -623,20 +645,23 @@ class apd_model extends apd_model_ctrl;
       x0     = dac_hist[source][(2 * t) & SYM_MASK];
       x1     = dac_hist[source][(2 * t + 1) & SYM_MASK];
       xs     = x0 + x1;
-      row0   = x0 + BOOTH_X_OFFSET;
-      row1   = x1 + BOOTH_X_OFFSET;
-      rows   = xs + BOOTH_X_OFFSET;
       for (int i = 0; i < path_taps[path] / 2; i++) begin
         c0   = canc_coef[p][path][2 * i] >>> COEF_XFRAC;
         c1   = canc_coef[p][path][2 * i + 1] >>> COEF_XFRAC;
         hs   = canc_sum[p][path][i];
-        pa   = x0 * booth_high(c0) + int'(booth_low_table[row0][c0 & (BOOTH_LOW_SIZE - 1)]);
-        pb   = x1 * booth_high(c1) + int'(booth_low_table[row1][c1 & (BOOTH_LOW_SIZE - 1)]);
-        pc   = xs * booth_high(hs) + int'(booth_low_table[rows][hs & (BOOTH_LOW_SIZE - 1)]);
+        pa   = canc_product(c0, x0);
+        pb   = canc_product(c1, x1);
+        pc   = canc_product(hs, xs);
         slot = (t + i) & CYC_MASK;
         replica_acc[p][0][slot]                  += pa;
         replica_acc[p][0][(slot + 1) & CYC_MASK] += pb;
         replica_acc[p][1][slot]                  += pc - pa - pb;
+        if (exact_replica) begin
+          replica_exact[p][0][slot]                  += longint'(c0) * x0;
+          replica_exact[p][0][(slot + 1) & CYC_MASK] += longint'(c1) * x1;
+          replica_exact[p][1][slot]                  += longint'(hs) * xs - longint'(c0) * x0 -
+                                                        longint'(c1) * x1;
+        end
       end
     end
 
@@ -663,17 +688,65 @@ class apd_model extends apd_model_ctrl;
            access_path == path && access_tap == tap;
   endfunction
 
+  // exact value of a regressor in units of its code
+  static function real regr_value(input int value, input int shift);
+    return real'(value) / real'(1 << (shift - 1));
+  endfunction
+
+  // exact value of an error in units of its code
+  static function real err_value(input int value, input int shift);
+    return real'(value) / real'(1 << shift);
+  endfunction
+
+  // LMS update of one tap, with the probe substitutions when any is set
+  function int lms_update(input int cls, input int pair, input int path, input int tap,
+                          input int stored, input int err_code, input real err_exact,
+                          input int regr_code, input real regr_exact, input int mu,
+                          input int lane, output bit saturated);
+    int     sigma;
+    bit     leak;
+    int     dither;
+    real    error;
+    real    regressor;
+    real    change;
+    real    total;
+    longint updated;
+    sigma  = (cls == FFE_CLASS) ? -1 : 1;
+    leak   = leak_visit(leak_shift[cls], cycle);
+    dither = lane_dither(lfsr[pair], lane);
+    if (!probing)
+      return lms_step(stored, err_code, regr_code, sigma, mu, leak, dither,
+                      stored_width(cls, tap), saturated);
+
+    // probe: the update in double precision, each quantizer exact on request
+    error     = exact_error ? err_exact : real'(err_code);
+    regressor = exact_regressor ? regr_exact : real'(regr_code);
+    change    = real'(sigma) * regressor * error / (2.0 ** mu);
+    if (leak) change -= real'(stored) / real'(1 << LMS_UPDATE_FRAC);
+    if (exact_update) begin
+      total   = real'(stored) + update_residue[cls][pair][path][tap] + change;
+      updated = longint'($floor(total));
+      update_residue[cls][pair][path][tap] = total - real'(updated);
+    end else begin
+      updated = longint'(stored) +
+                longint'($floor((change * real'(1 << LMS_UPDATE_FRAC) + 16.0 * real'(dither) + 8.0) /
+                                real'(1 << LMS_UPDATE_FRAC)));
+    end
+    saturated = sat_check(updated, stored_width(cls, tap));
+    if (saturated) update_residue[cls][pair][path][tap] = 0.0;
+    return int'(sat_signed(updated, stored_width(cls, tap)));
+  endfunction
+
   function void lane_update(input int cls, input int pair, input int path, input int tap,
-                            input int err_code, input int regr_code, input int lane,
-                            input bit enable);
+                            input int err_code, input real err_exact, input int regr_code,
+                            input real regr_exact, input int lane, input bit enable);
     int stored;
     int updated;
     bit saturated;
     if (!enable || lanes_held() || access_slot(cls, pair, path, tap)) return;
     stored  = get_coef(cls, pair, path, tap);
-    updated = lms_step(stored, err_code, regr_code, (cls == FFE_CLASS) ? -1 : 1, mu_shift(cls),
-                       leak_shift[cls], lane_dither(lfsr[pair], lane), stored_width(cls, tap),
-                       saturated);
+    updated = lms_update(cls, pair, path, tap, stored, err_code, err_exact, regr_code, regr_exact,
+                         mu_shift(cls), lane, saturated);
     if (saturated) sat_sticky[cls] = 1;
     push_write(cls, pair, path, tap, updated);
   endfunction
@@ -691,6 +764,9 @@ class apd_model extends apd_model_ctrl;
     int  canc_code;
     int  eq_code;
     int  regressor;
+    real canc_exact;
+    real eq_exact;
+    real regr_exact;
     int  error_delay;
     int  chain_shift;
     bit  pair_ok;
@@ -717,18 +793,21 @@ class apd_model extends apd_model_ctrl;
       pair_ok = !freeze && !clip_open(p);
       for (int par = 0; par < LANES; par++) begin
         // canceller error of the state held now
-        canc_ok   = 0;
-        canc_code = 0;
+        canc_ok    = 0;
+        canc_code  = 0;
+        canc_exact = 0.0;
         if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
-          n         = 2 * (cycle - CANC_ERR_LAT) + par - error_delay;
-          canc_code = errq(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
-          canc_ok   = 1;
+          n          = 2 * (cycle - CANC_ERR_LAT) + par - error_delay;
+          canc_code  = errq(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
+          canc_exact = err_value(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
+          canc_ok    = 1;
         end else if (canc_uses_final()) begin
-          m         = (canc_err_aligned(p, par, skipped) - error_delay) & SYM_MASK;
-          canc_code = errq(final_err[p][m], SLICER_ERR_SHIFT);
-          canc_ok   = final_valid[p][m] && !skipped;
+          m          = (canc_err_aligned(p, par, skipped) - error_delay) & SYM_MASK;
+          canc_code  = errq(final_err[p][m], SLICER_ERR_SHIFT);
+          canc_exact = err_value(final_err[p][m], SLICER_ERR_SHIFT);
+          canc_ok    = final_valid[p][m] && !skipped;
         end
-        window.take_error(p, par, canc_code, canc_ok);
+        window.take_error(p, par, canc_code, canc_exact, canc_ok);
         canc_ok &= pair_ok;
 
         // dense echo and NEXT lanes
@@ -738,22 +817,25 @@ class apd_model extends apd_model_ctrl;
             tap       = BLOCK_TAPS * b + 2 * canc_phase + par;
             lane      = (path == 0) ? LANE_BASE_ECHO + 2 * b + par :
                         LANE_BASE_NEXT + 2 * NEXT_BLOCKS_FULL * (path - 1) + 2 * b + par;
-            regressor = dac_code[path_source[p][path]][(canc_frame - b - chain_shift - 2) & FRAME_MASK];
-            lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_code, regressor, lane,
-                        canc_ok && class_enabled(cls));
+            regressor  = dac_code[path_source[p][path]][(canc_frame - b - chain_shift - 2) & FRAME_MASK];
+            regr_exact = dac_exact[path_source[p][path]][(canc_frame - b - chain_shift - 2) & FRAME_MASK];
+            lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_code, canc_exact, regressor,
+                        regr_exact, lane, canc_ok && class_enabled(cls));
           end
         end
 
         // tentative error for the FFE and DFE
         n       = 2 * (cycle - EQ_ERR_LAT) + par;
-        eq_code = errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT);
+        eq_code  = errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT);
+        eq_exact = err_value(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT);
         eq_ok   = pair_ok && tent_valid[p][n & SYM_MASK];
 
         for (int b = 0; b < FFE_BLOCKS; b++) begin
           tap = BLOCK_TAPS * b + 2 * eq_phase + par;
           if (tap < FFE_TAPS)
-            lane_update(FFE_CLASS, p, 0, tap, eq_code,
-                        gained_code[p][(eq_frame - b) & FRAME_MASK], LANE_BASE_FFE + 2 * b + par,
+            lane_update(FFE_CLASS, p, 0, tap, eq_code, eq_exact,
+                        gained_code[p][(eq_frame - b) & FRAME_MASK],
+                        gained_exact[p][(eq_frame - b) & FRAME_MASK], LANE_BASE_FFE + 2 * b + par,
                         eq_ok && class_enabled(FFE_CLASS));
         end
 
@@ -761,8 +843,8 @@ class apd_model extends apd_model_ctrl;
         if (tap == 0) tap = DFE_TAPS;
         regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
                                         tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
-        lane_update(DFE_CLASS, p, 0, tap, eq_code, regressor, LANE_BASE_DFE + par,
-                    eq_ok && class_enabled(DFE_CLASS));
+        lane_update(DFE_CLASS, p, 0, tap, eq_code, eq_exact, regressor, real'(regressor),
+                    LANE_BASE_DFE + par, eq_ok && class_enabled(DFE_CLASS));
       end
     end
   endfunction
@@ -881,8 +963,11 @@ class apd_model extends apd_model_ctrl;
         n = 2 * cycle + l;
         adc_hist[p][n & SYM_MASK] = sign_extend(adc[p][l], ADC_W);
         dac_hist[p][n & SYM_MASK] = sign_extend(dac[p][l], DAC_W);
-        if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
-          dac_code[p][(n >>> 4) & FRAME_MASK] = regq(dac_hist[p][n & SYM_MASK], CANC_REG_SHIFT);
+        if (l == 0 && (n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2) begin
+          dac_code[p][(n >>> 4) & FRAME_MASK]  = regq(dac_hist[p][n & SYM_MASK], CANC_REG_SHIFT);
+          dac_exact[p][(n >>> 4) & FRAME_MASK] = regr_value(dac_hist[p][n & SYM_MASK],
+                                                            CANC_REG_SHIFT);
+        end
       end
 
     for (int p = 0; p < NUM_PAIRS; p++) begin

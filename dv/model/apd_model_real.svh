@@ -686,7 +686,9 @@ class apd_real_model extends apd_model_ctrl;
     if (!enable) return;
     stored  = get_coef(cls, pair, path, tap);
     updated = stored + ((cls == FFE_CLASS) ? -1.0 : 1.0) * err * regr / (2.0 ** shift);
-    if (leak_shift[cls] != 0) updated -= stored / (2.0 ** leak_shift[cls]);
+    if (leak_shift[cls] != 0)
+      updated -= stored / (2.0 ** ((leak_shift[cls] > LEAK_SHIFT_MIN) ? leak_shift[cls] :
+                                                                        LEAK_SHIFT_MIN));
     push_write(cls, pair, path, tap, clamp_stored(cls, tap, updated));
   endfunction
 

@@ -60,10 +60,8 @@ localparam int AGC_TARGET       = 2048;
 localparam int CLIP_COUNT_MAX   = 65535;
 localparam int MAX_LMS_WRITES   = NUM_PAIRS * LANES_PER_PAIR + 1;
 localparam int MSE_WINDOW       = 1 << 14;
-localparam int BOOTH_LOW_BITS   = CANC_TRUNC;
-localparam int BOOTH_LOW_SIZE   = 1 << BOOTH_LOW_BITS;
-localparam int BOOTH_X_SIZE     = 1 << (DAC_W + 1);
-localparam int BOOTH_X_OFFSET   = 1 << DAC_W;
+localparam int LMS_UPDATE_FRAC  = 12;
+localparam int LEAK_SHIFT_MIN   = 12;
 
 // class and state codes as plain integers
 localparam int ECHO_CLASS       = int'(CLASS_ECHO);
@@ -131,80 +129,55 @@ function automatic int lane_dither(input logic [LFSR_W-1:0] state, input int lan
   return int'(rotated[DITHER_W-1:0]);
 endfunction
 
-// one LMS update of a stored coefficient
+// one LMS update of a stored coefficient, LSB 2^-12 of the stored LSB
 function automatic int lms_step(input int stored, input int err_code, input int regr_code,
-                                input int sigma, input int mu_shift, input int leak_shift,
+                                input int sigma, input int mu_shift, input bit leak,
                                 input int dither, input int stored_w, output bit saturated);
-  longint gradient;
+  longint err_scaled;
   longint step;
   longint leakage;
   longint updated;
-  gradient  = longint'(sigma) * err_code * regr_code;
-  step      = (gradient <<< DITHER_W) >>> mu_shift;
-  leakage   = (leak_shift == 0) ? 0 : ((longint'(stored) <<< DITHER_W) >>> leak_shift);
-  updated   = longint'(stored) + ((step - leakage + longint'(dither)) >>> DITHER_W);
-  saturated = sat_check(updated, stored_w);
+  err_scaled = (longint'(err_code) <<< LMS_UPDATE_FRAC) >>> mu_shift;
+  step       = longint'(sigma) * regr_code * err_scaled;
+  leakage    = leak ? longint'(stored) : 0;
+  updated    = longint'(stored) +
+               ((step - leakage + (longint'(dither) <<< (LMS_UPDATE_FRAC - DITHER_W)) +
+                 (64'sd1 <<< (LMS_UPDATE_FRAC - DITHER_W - 1))) >>> LMS_UPDATE_FRAC);
+  saturated  = sat_check(updated, stored_w);
   return int'(sat_signed(updated, stored_w));
 endfunction
 
+// leak flag of a read in enabled cycle E: one visit in every 2^n of a tap
+function automatic bit leak_visit(input int leak_field, input int read_cycle);
+  int period_log;
+  if (leak_field == 0) return 0;
+  period_log = (leak_field > LEAK_SHIFT_MIN) ? leak_field - LEAK_SHIFT_MIN : 0;
+  return ((read_cycle >>> PHASE_W) & ((1 << period_log) - 1)) == 0;
+endfunction
+
 // =============================================================================
-// Booth row rounding table
+// Canceller tap product
 // =============================================================================
-// The low four Booth digits of a coefficient depend only on its bits 7:0, and
-// the rows above column 8 are exact, so a tap product is x * high + a table
-// entry. The table is laid out by input so one broadcast input walks one row.
-shortint booth_low_table [BOOTH_X_SIZE][BOOTH_LOW_SIZE];
-bit      booth_table_ready;
-
-// row rounded to the nearest multiple of 2^CANC_TRUNC, ties to even
-function automatic longint booth_row_round(input longint row);
-  return (row + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((row >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
+// c x rounded once to a multiple of 2^CANC_TRUNC, ties to even
+function automatic int canc_round(input int product);
+  return (product + (1 <<< (CANC_TRUNC - 1)) - 1 + ((product >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
 endfunction
 
-function automatic int booth_row_sum(input int coef, input int x, input int first, input int last);
-  int sum;
-  int digit;
-  int bit_low;
-  sum = 0;
-  for (int j = first; j <= last; j++) begin
-    bit_low = (j == 0) ? 0 : ((coef >>> (2 * j - 1)) & 1);
-    digit   = -2 * ((coef >>> (2 * j + 1)) & 1) + ((coef >>> (2 * j)) & 1) + bit_low;
-    sum    += int'(booth_row_round(longint'(digit) * x * (64'sd1 <<< (2 * j))));
-  end
-  return sum;
-endfunction
-
-function automatic void booth_table_init();
-  if (booth_table_ready) return;
-  for (int x = -BOOTH_X_OFFSET; x < BOOTH_X_OFFSET; x++)
-    for (int low = 0; low < BOOTH_LOW_SIZE; low++)
-      booth_low_table[x + BOOTH_X_OFFSET][low] =
-          shortint'(booth_row_sum(sign_extend(low, BOOTH_LOW_BITS), x, 0, BOOTH_LOW_BITS / 2 - 1));
-  booth_table_ready = 1;
-endfunction
-
-// exact coefficient above the low bits, in units of 2^CANC_TRUNC
-function automatic int booth_high(input int coef);
-  return (coef - sign_extend(coef, BOOTH_LOW_BITS)) >>> BOOTH_LOW_BITS;
-endfunction
-
-// tap product P(c, x) through the table, LSB 2^-8 ADC code
-function automatic int booth_product(input int coef, input int x);
-  return x * booth_high(coef) +
-         int'(booth_low_table[x + BOOTH_X_OFFSET][coef & (BOOTH_LOW_SIZE - 1)]);
-endfunction
-
-// tap product P(c, x) digit by digit, for checks of the table path
-function automatic int booth_product_direct(input int coef, input int x, input int coef_w);
-  int width;
-  width = coef_w + (coef_w % 2);
-  return booth_row_sum(coef, x, 0, width / 2 - 1);
+// tap product P(c, x), LSB 2^-8 ADC code
+function automatic int canc_product(input int coef, input int x);
+  return canc_round(coef * x);
 endfunction
 
 // replica sum S at 2^-8 ADC code to the 18-bit replica, ties to even
 function automatic int replica_round(input longint sum);
   return int'(sat_signed((sum + (64'sd1 <<< (REPLICA_DROP - 1)) - 1 + ((sum >>> REPLICA_DROP) & 1))
                          >>> REPLICA_DROP, RES_W));
+endfunction
+
+// exact sum of tap products at 2^-16 ADC code to the replica, for the probes
+function automatic int replica_round_exact(input longint sum);
+  localparam int DROP = CANC_TRUNC + REPLICA_DROP;
+  return int'(sat_signed((sum + (64'sd1 <<< (DROP - 1)) - 1 + ((sum >>> DROP) & 1)) >>> DROP, RES_W));
 endfunction
 
 // =============================================================================

@@ -76,6 +76,12 @@ class apd_model_window;
   int coef_sum     [NUM_PAIRS][WIN_ENGINES][WIN_SUB_TAPS];
   int engine_acc   [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
   int engine_out   [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
+
+  // exact engine sums and regressors of the model-only probes
+  longint engine_exact_acc [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
+  longint engine_exact     [NUM_PAIRS][WIN_ENGINES][LANES][CYC_RING];
+  real    chain_exact      [NUM_PAIRS][WIN_CHAIN];
+  real    err_exact        [NUM_PAIRS][LANES];
   int mag_acc      [NUM_PAIRS][WIN_ENGINES];
   int mag          [NUM_PAIRS][WIN_ENGINES];
 
@@ -151,18 +157,24 @@ class apd_model_window;
         foreach (coef_sum[p][w][i]) coef_sum[p][w][i] = 0;
         for (int l = 0; l < LANES; l++)
           for (int t = 0; t < CYC_RING; t++) begin
-            engine_acc[p][w][l][t] = 0;
-            engine_out[p][w][l][t] = 0;
+            engine_acc[p][w][l][t]       = 0;
+            engine_out[p][w][l][t]       = 0;
+            engine_exact_acc[p][w][l][t] = 0;
+            engine_exact[p][w][l][t]     = 0;
           end
       end
       foreach (dac[p][n]) dac[p][n] = 0;
-      foreach (chain[p][f]) chain[p][f] = regq(0, CANC_REG_SHIFT);
+      foreach (chain[p][f]) begin
+        chain[p][f]       = regq(0, CANC_REG_SHIFT);
+        chain_exact[p][f] = 0.0;
+      end
       foreach (diff_q[p][n]) begin
         diff_q[p][n]    = 0;
         shadow_fb[p][n] = 0;
       end
       for (int l = 0; l < LANES; l++) begin
         err_code[p][l]  = 0;
+        err_exact[p][l] = 0.0;
         err_valid[p][l] = 0;
       end
     end
@@ -223,6 +235,13 @@ class apd_model_window;
     return chain[p][(canc_frame() - block - 3) & WIN_CHAIN_MASK];
   endfunction
 
+  function real regressor_exact(input int p, input int block);
+    if (!model.tim.regressor_shift(model.cycle))
+      return chain_exact[p][(canc_frame() - block - 2) & WIN_CHAIN_MASK];
+    if (block == REGR_BLOCKS_FULL - 1) return 0.0;
+    return chain_exact[p][(canc_frame() - block - 3) & WIN_CHAIN_MASK];
+  endfunction
+
   // lags of the taps of an engine meet the lags lo to hi
   function bit engine_meets(input int p, input int w, input int lo, input int hi);
     return lag[p][w] <= hi && lag[p][w] + WIN_TAPS - 1 >= lo;
@@ -243,10 +262,11 @@ class apd_model_window;
     int pa;
     int pb;
     int pc;
-    int slot;
-    int sum;
-    int diff;
-    int n;
+    int     slot;
+    int     sum;
+    int     diff;
+    int     n;
+    longint exact_sum;
     t = model.cycle - 3;
     for (int w = 0; w < WIN_ENGINES; w++) begin
       x0 = dac[p][(2 * t - lag[p][w]) & WIN_HIST_MASK];
@@ -254,18 +274,26 @@ class apd_model_window;
       for (int i = 0; i < WIN_SUB_TAPS; i++) begin
         c0   = coef[p][w][2 * i] >>> COEF_XFRAC;
         c1   = coef[p][w][2 * i + 1] >>> COEF_XFRAC;
-        pa   = booth_product(c0, x0);
-        pb   = booth_product(c1, x1);
-        pc   = booth_product(coef_sum[p][w][i], x0 + x1);
+        pa   = canc_product(c0, x0);
+        pb   = canc_product(c1, x1);
+        pc   = canc_product(coef_sum[p][w][i], x0 + x1);
         slot = (t + i) & CYC_MASK;
         engine_acc[p][w][0][slot]                  += pa;
         engine_acc[p][w][0][(slot + 1) & CYC_MASK] += pb;
         engine_acc[p][w][1][slot]                  += pc - pa - pb;
+        if (model.exact_replica) begin
+          engine_exact_acc[p][w][0][slot]                  += longint'(c0) * x0;
+          engine_exact_acc[p][w][0][(slot + 1) & CYC_MASK] += longint'(c1) * x1;
+          engine_exact_acc[p][w][1][slot] += longint'(coef_sum[p][w][i]) * (x0 + x1) -
+                                             longint'(c0) * x0 - longint'(c1) * x1;
+        end
       end
       slot = t & CYC_MASK;
       for (int l = 0; l < LANES; l++) begin
-        engine_out[p][w][l][slot] = engine_acc[p][w][l][slot];
-        engine_acc[p][w][l][slot] = 0;
+        engine_out[p][w][l][slot]       = engine_acc[p][w][l][slot];
+        engine_acc[p][w][l][slot]       = 0;
+        engine_exact[p][w][l][slot]     = engine_exact_acc[p][w][l][slot];
+        engine_exact_acc[p][w][l][slot] = 0;
       end
     end
 
@@ -277,6 +305,15 @@ class apd_model_window;
         if (is_active(p, w) && !settling(p, w)) sum += engine_out[p][w][l][slot];
       model.replica[p][l][slot]     = replica_round(longint'(sum));
       model.replica_acc[p][l][slot] = 0;
+
+      // probe: exact products, the whole sum rounded once
+      if (model.exact_replica) begin
+        exact_sum = model.replica_exact[p][l][slot];
+        for (int w = 0; w < WIN_ENGINES; w++)
+          if (is_active(p, w) && !settling(p, w)) exact_sum += engine_exact[p][w][l][slot];
+        model.replica[p][l][slot]       = replica_round_exact(exact_sum);
+        model.replica_exact[p][l][slot] = 0;
+      end
 
       diff = 0;
       if (move_busy[p] && !settling(p, shadow[p]))
@@ -306,8 +343,10 @@ class apd_model_window;
   // ===========================================================================
   // Window LMS lanes
   // ===========================================================================
-  function void take_error(input int p, input int par, input int code, input bit valid);
+  function void take_error(input int p, input int par, input int code, input real exact,
+                           input bit valid);
     err_code[p][par]  = code;
+    err_exact[p][par] = exact;
     err_valid[p][par] = valid;
   endfunction
 
@@ -321,6 +360,12 @@ class apd_model_window;
     return int'(sat_signed(longint'(err_code[p][par] - shadow_fb[p][n & SYM_MASK]), ERRQ_W));
   endfunction
 
+  function real shadow_error_exact(input int p, input int par);
+    int n;
+    n = 2 * (model.cycle - CANC_ERR_LAT) + par;
+    return err_exact[p][par] - real'(shadow_fb[p][n & SYM_MASK]);
+  endfunction
+
   function void stage_lms();
     int state;
     int j;
@@ -330,11 +375,13 @@ class apd_model_window;
     int tap;
     int stored;
     int value;
-    int error;
-    int shift;
-    int lane;
-    bit adapt;
-    bit saturated;
+    int  error;
+    real exact;
+    int  block;
+    int  shift;
+    int  lane;
+    bit  adapt;
+    bit  saturated;
     state = model.unit_state();
     for (int p = 0; p < NUM_PAIRS; p++) stage_shadow_copy(p);
 
@@ -372,10 +419,11 @@ class apd_model_window;
 
             if (!adapt || !lane_valid(p, par) || model.lanes_held()) continue;
             error = is_active(p, w) ? err_code[p][par] : shadow_error(p, par);
-            value = lms_step(stored, error,
-                             regressor(p, (lag[p][w] + k) / BLOCK_TAPS), 1, shift,
-                             model.leak_shift[WINDOW_CLASS],
-                             lane_dither(model.lfsr[p], lane), WIN_STORED_W, saturated);
+            exact = is_active(p, w) ? err_exact[p][par] : shadow_error_exact(p, par);
+            block = (lag[p][w] + k) / BLOCK_TAPS;
+            value = model.lms_update(WINDOW_CLASS, p, 0, tap, stored, error, exact,
+                                     regressor(p, block), regressor_exact(p, block), shift, lane,
+                                     saturated);
             if (saturated) model.sat_sticky[WINDOW_CLASS] = 1;
             model.push_write(WINDOW_CLASS, p, 0, tap, value);
           end
@@ -423,8 +471,11 @@ class apd_model_window;
       for (int l = 0; l < LANES; l++) begin
         n = 2 * model.cycle + l;
         dac[p][n & WIN_HIST_MASK] = model.dac_hist[p][n & SYM_MASK];
-        if ((n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2)
-          chain[p][(n >>> 4) & WIN_CHAIN_MASK] = regq(dac[p][n & WIN_HIST_MASK], CANC_REG_SHIFT);
+        if ((n & (FRAME_SYMBOLS - 1)) == FRAME_SYMBOLS / 2) begin
+          chain[p][(n >>> 4) & WIN_CHAIN_MASK]       = regq(dac[p][n & WIN_HIST_MASK], CANC_REG_SHIFT);
+          chain_exact[p][(n >>> 4) & WIN_CHAIN_MASK] = apd_model::regr_value(dac[p][n & WIN_HIST_MASK],
+                                                                              CANC_REG_SHIFT);
+        end
       end
 
     // settle counts

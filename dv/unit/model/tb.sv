@@ -51,32 +51,49 @@ module tb;
   endfunction
 
   // ===========================================================================
-  // Booth tap product and fast-FIR lanes
+  // Tap product and fast-FIR lanes
   // ===========================================================================
-  // c = 12345 has the radix-4 digits 1, -2, 0, 1, 0, 0, -1, 1 (j = 0 to 7).
-  // With x = -301 the rows rounded to even at column 8 are -1, 9, 0, -75, 0, 0,
-  // 4816, -19264.
-  task automatic test_booth();
+  // tap product rounded to the nearest multiple of 2^8, ties to even, by real division
+  function automatic int product_reference(input int coef, input int x);
+    real    quotient;
+    longint lower;
+    real    fraction;
+    quotient = real'(longint'(coef) * x) / 256.0;
+    lower    = longint'($floor(quotient));
+    fraction = quotient - real'(lower);
+    if (fraction > 0.5 || (fraction == 0.5 && (lower & 1) != 0)) lower++;
+    return int'(lower);
+  endfunction
+
+  task automatic test_tap_product();
     apd_model model;
     int       x0;
     int       x1;
     int       base;
-    check("booth row sum c=12345 x=-301", booth_product_direct(12345, -301, 16), -14515);
-    check("booth table c=12345 x=-301", booth_product(12345, -301), -14515);
-    // c = -7000: digits 0, -2, -1, -1, 1, 1, -2, 0, and x = -250 gives the tie
-    // 62.5 in row 3
-    check("booth c=-7000 x=413", booth_product(-7000, 413), -11293);
-    check("booth c=-7000 x=163", booth_product(-7000, 163), -4457);
-    check("booth c=-7000 x=-250", booth_product(-7000, -250), 6836);
+    // c x = -3715845, -14514.98 of 2^8
+    check("product c=12345 x=-301", canc_product(12345, -301), -14515);
+    check("product c=-7000 x=413", canc_product(-7000, 413), -11293);
+    check("product c=-7000 x=163", canc_product(-7000, 163), -4457);
+    check("product c=-7000 x=-250", canc_product(-7000, -250), 6836);
 
-    // table against digit-by-digit rows over random operands
+    // ties 1.5, 2.5, -1.5 and -2.5 go to the even neighbour
+    check("tie 1.5", canc_product(3, 128), 2);
+    check("tie 2.5", canc_product(5, 128), 2);
+    check("tie -1.5", canc_product(-3, 128), -2);
+    check("tie -2.5", canc_product(-5, 128), -2);
+    check("tie 0.5", canc_product(1, 128), 0);
+    check("below tie", canc_product(1, 127), 0);
+    check("above tie", canc_product(129, 1), 1);
+
+    // random operands of the widest coefficient sum and input sum
     for (int i = 0; i < 20000; i++) begin
       int coef;
       int x;
       coef = sign_extend($urandom(), 17);
       x    = sign_extend($urandom(), 11);
-      if (booth_product(coef, x) != booth_product_direct(coef, x, 17)) begin
-        check("booth table random", booth_product(coef, x), booth_product_direct(coef, x, 17));
+      if (canc_product(coef, x) != product_reference(coef, x)) begin
+        check($sformatf("product c=%0d x=%0d", coef, x), canc_product(coef, x),
+              product_reference(coef, x));
         break;
       end
     end
@@ -133,10 +150,33 @@ module tb;
     check("dither pair 1 lane 60", lane_dither(32'h1234_5678, 60), 120);
     check("dither pair 1 lane 65", lane_dither(32'h1234_5678, 65), 86);
 
-    // C = 1000, e_q = -37, x_q = 5, m = 8, lambda = 6, d = 225:
-    // t = -185, k = 4000, (t - k + d) >>> 8 = -16
-    check("lms update", lms_step(1000, -37, 5, 1, 8, 6, 225, 20, saturated), 984);
-    check("lms update sign", lms_step(1000, -37, 5, -1, 8, 6, 225, 20, saturated), 985);
+    // C = 1000, e_q = -37, x_q = 5, d = 225, so 16 d + 8 = 3608. At m = 8,
+    // e_m = -592 and t = -2960; at m = 2, e_m = -37888 and t = -189440.
+    check("lms update", lms_step(1000, -37, 5, 1, 8, 0, 225, 20, saturated), 1000);
+    check("lms update leak", lms_step(1000, -37, 5, 1, 8, 1, 225, 20, saturated), 999);
+    check("lms update sign", lms_step(1000, -37, 5, -1, 8, 1, 225, 20, saturated), 1001);
+    check("lms update m=2", lms_step(1000, -37, 5, 1, 2, 1, 225, 20, saturated), 954);
+    check("lms update m=2 sign", lms_step(1000, -37, 5, -1, 2, 1, 225, 20, saturated), 1046);
+    // m = 14 floors e_m to -10, t = -50
+    check("lms update m=14", lms_step(1000, -37, 5, 1, 14, 0, 0, 20, saturated), 999);
+    check("lms update m=14 dither", lms_step(1000, -37, 5, 1, 14, 0, 225, 20, saturated), 1000);
+    // leakage alone: C = -4000 gives 4008 without dither and 4168 with d = 10
+    check("lms leak negative", lms_step(-4000, 0, 5, 1, 8, 1, 0, 20, saturated), -4000);
+    check("lms leak negative dither", lms_step(-4000, 0, 5, 1, 8, 1, 10, 20, saturated), -3999);
+    check("lms leak positive", lms_step(4100, 0, 5, 1, 8, 1, 0, 20, saturated), 4099);
+    check("lms update no error", lms_step(4100, 0, 5, 1, 8, 0, 255, 20, saturated), 4100);
+
+    // leak flag: every visit for L up to 12, one visit in 2^(L-12) above
+    check("leak off", leak_visit(0, 0), 0);
+    check("leak L=8 cycle 5", leak_visit(8, 5), 1);
+    check("leak L=12 cycle 13", leak_visit(12, 13), 1);
+    check("leak L=14 cycle 0", leak_visit(14, 0), 1);
+    check("leak L=14 cycle 7", leak_visit(14, 7), 1);
+    check("leak L=14 cycle 8", leak_visit(14, 8), 0);
+    check("leak L=14 cycle 24", leak_visit(14, 24), 0);
+    check("leak L=14 cycle 32", leak_visit(14, 32), 1);
+    check("leak L=31 cycle 2^22", leak_visit(31, 1 << 22), 1);
+    check("leak L=31 cycle 2^21", leak_visit(31, 1 << 21), 0);
     stored = lms_step(524000, 127, 7, 1, 0, 0, 0, 20, saturated);
     check("lms saturation value", stored, 524287);
     check_true("lms saturation flag", saturated);
@@ -154,7 +194,7 @@ module tb;
       if (c == 20) check("lfsr at cycle 20", model.lfsr[0], 32'hC44B_DE46);
       model.step(adc_words, dac_words);
     end
-    // e_q = errq(192, 4) = 12, x_q = 1, t = 384; dither 70 and 222 at cycle 20
+    // e_q = errq(192, 4) = 12, x_q = 1, e_m = t = 6144; dither 70 and 222 at cycle 20
     check("echo tap 0 update", model.get_coef(ECHO_CLASS, 0, 0, 0), 1);
     check("echo tap 1 update", model.get_coef(ECHO_CLASS, 0, 0, 1), 2);
     check("echo tap 2 not yet", model.get_coef(ECHO_CLASS, 0, 0, 2), 0);
@@ -812,7 +852,7 @@ module tb;
   endtask
 
   // GAIN_INIT 9216 gives u = 144 a. Victim 0 at 3 codes has e = 176 and
-  // e_q = 44. Pair 1 carries 40 codes (L = 23, code 7) on symbol 32 and the
+  // e_q = 44, so e_m = 704 at the reset training shift of 8. Pair 1 carries 40 codes (L = 23, code 7) on symbol 32 and the
   // other symbols decide L = 1 (code 1). With DESKEW 2 and 5, tap k of the
   // pair-1 lane reads the decision of age 9 - par + k, which is symbol
   // 16 + 16 f for every tap in its update of frame f, so every tap meets
@@ -848,7 +888,7 @@ module tb;
             k      = 2 * ((e - 20) & 7) + par;
             symbol = 2 * (e - 8) + 1 - (7 - par + k + window_min[j]);
             code   = (symbol < 2) ? 0 : (j == 0 && symbol == 32) ? 7 : 1;
-            expected[j][k] += (44 * code + lane_dither(state, 86 + 2 * j + par)) >>> 8;
+            expected[j][k] += (704 * code + 16 * lane_dither(state, 86 + 2 * j + par) + 8) >>> 12;
           end
       state = lfsr_next(state);
     end
@@ -1181,8 +1221,7 @@ module tb;
   // ===========================================================================
   initial begin
     errors = 0;
-    booth_table_init();
-    test_booth();
+    test_tap_product();
     test_lfsr_lms();
     test_fold();
     test_latency();
