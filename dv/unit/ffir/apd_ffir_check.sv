@@ -9,7 +9,8 @@ module apd_ffir_check
     parameter int KIND     = KIND_ECHO,
     parameter int NUM_TAPS = 32,
     parameter int SALT     = 1,
-    parameter int RUN_LEN  = 1000
+    parameter int RUN_LEN  = 1000,
+    parameter bit SWEEP    = 0
 ) (
     input  logic i_clk,
     output logic o_done
@@ -78,6 +79,9 @@ module apd_ffir_check
   int            wr_percent;
   bit            wr_sweep;
   int            sweep_phase;
+  bit            value_sweep;
+  bit            value_both;
+  longint        sweep_value;
   bit            checking;
   bit            prev_disabled;
   longint        y_prev        [2];
@@ -240,9 +244,24 @@ module apd_ffir_check
       phase = sweep_phase;
       sweep_phase = (sweep_phase + 1) % 8;
     end
+    if (value_sweep) phase = 0;
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int par = 0; par < 2; par++) begin
         wr_index[block][par] = PHASE_W'((wr_sweep || rng.chance(50)) ? phase : rng.below(8));
+        // taps 0 and 1 take the next filter value, with random bits below it
+        if (value_sweep) begin
+          wr_index[block][par] = '0;
+          wr_coef[block][par] = lms_coef_t'(rng.range(-(1 << 19), (1 << 19) - 1));
+          if (block == 0 && (par == 0 || value_both)) begin
+            value = sweep_value * 16 + rng.range(0, 15);
+            wr_en[block][par] = 1'b1;
+            wr_coef[block][par] = lms_coef_t'(value);
+            model.write(block, par, 0, value);
+            last_write = model.cycle;
+            writes++;
+          end
+          continue;
+        end
         wr_coef[block][par] = lms_coef_t'(rng.range(-(1 << 19), (1 << 19) - 1));
         tap = 16 * block + 2 * int'(wr_index[block][par]) + par;
         // a lane of a short block has no tap past the last one
@@ -312,6 +331,31 @@ module apd_ffir_check
     end
   endtask
 
+  // Every filter value of tap 0, one per enabled cycle, first alone and then
+  // with tap 1 equal to it, so H0 + H1 takes every even value of its range.
+  task automatic value_sweep_run();
+    longint low;
+    longint high;
+    low         = -(longint'(1) <<< (model.filter_w(0) - 1));
+    high        = (longint'(1) <<< (model.filter_w(0) - 1)) - 1;
+    en_percent  = 100;
+    wr_percent  = 0;
+    value_sweep = 1'b1;
+    for (int both = 0; both < 2; both++) begin
+      value_both = both != 0;
+      for (longint value = low; value <= high; value++) begin
+        sweep_value = value;
+        x_mode = rng.chance(25) ? X_RAIL : X_RANDOM;
+        run(1);
+      end
+    end
+    value_sweep = 1'b0;
+    value_both  = 1'b0;
+    x_mode      = X_RANDOM;
+    run(FILL);
+    $display("%s: tap 0 swept over %0d to %0d", name(), low, high);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -336,6 +380,9 @@ module apd_ffir_check
     en_percent    = 100;
     checking      = 1'b0;
     prev_disabled = 1'b0;
+    value_sweep   = 1'b0;
+    value_both    = 1'b0;
+    sweep_value   = 0;
 
     for (int tap = 0; tap < NUM_TAPS; tap++) begin
       if (model.filter_w(tap) != canc_coef_w(KIND, tap))
@@ -359,6 +406,11 @@ module apd_ffir_check
     x_mode = X_RAIL;
     coef_mode = C_RAIL;
     run(RUN_LEN / 4);
+
+    if (SWEEP) begin
+      reset_and_flush();
+      value_sweep_run();
+    end
 
     // reset in mid-stream clears the coefficients
     en_percent = 50;

@@ -21,7 +21,8 @@ module tb;
       .KIND    (KIND_ECHO),
       .NUM_TAPS(16),
       .SALT    (1),
-      .RUN_LEN (3000)
+      .RUN_LEN (3000),
+      .SWEEP   (1)
   ) u_echo_16 (
       .i_clk (clk),
       .o_done(done[0])
@@ -41,7 +42,8 @@ module tb;
       .KIND    (KIND_NEXT),
       .NUM_TAPS(16),
       .SALT    (3),
-      .RUN_LEN (3000)
+      .RUN_LEN (3000),
+      .SWEEP   (1)
   ) u_next_16 (
       .i_clk (clk),
       .o_done(done[2])
@@ -83,7 +85,8 @@ module tb;
       .KIND    (KIND_WINDOW),
       .NUM_TAPS(WIN_TAPS),
       .SALT    (7),
-      .RUN_LEN (3000)
+      .RUN_LEN (3000),
+      .SWEEP   (1)
   ) u_window_24 (
       .i_clk (clk),
       .o_done(done[6])
