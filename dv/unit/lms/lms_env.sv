@@ -392,6 +392,10 @@ module lms_env #(
     longint raw;
     int     dither;
     bit     leak;
+    int     err;
+    int     regr;
+    int     shift;
+    longint read_cycle;
   } entry_t;
 
   lane_t                    lanes        [NUM_LANES];
@@ -776,13 +780,22 @@ module lms_env #(
           int'(canc_wr_phase) : int'(tent_wr_phase);
       if (got != stage2[n].value) begin
         fail($sformatf(
-             "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d)",
+             "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d%s)",
              n,
              lanes[n].cls,
              lanes[n].block,
              got,
              stage2[n].value,
-             stage2[n].old
+             stage2[n].old,
+             stage2[n].update ? $sformatf(
+                 ", E %0d, e_q %0d, x_q %0d, m %0d, leak %0d, d %0d",
+                 stage2[n].read_cycle,
+                 stage2[n].err,
+                 stage2[n].regr,
+                 stage2[n].shift,
+                 stage2[n].leak,
+                 stage2[n].dither
+             ) : ""
              ));
       end
       if (wr_phase != stage2[n].phase) begin
@@ -867,12 +880,14 @@ module lms_env #(
           decided[n].update = 1'b1;
           decided[n].dither = dither(lfsr[l.pair], l.lfsr_lane);
           decided[n].leak = leak_flag(lms_cycle, int'(step_cfg[l.cls].leak));
+          decided[n].err = e;
+          decided[n].regr = lane_regr(n);
+          decided[n].shift = mu;
+          decided[n].read_cycle = lms_cycle;
           decided[n].value = lms_update(
               decided[n].old,
               e,
-              lane_regr(
-                  n
-              ),
+              decided[n].regr,
               mu,
               decided[n].leak,
               decided[n].dither,
@@ -1243,9 +1258,13 @@ module lms_env #(
   int p_cfg;
   bit random_data;
 
+  // regq_code gives only the odd codes -7 to 7, and the DFE regressor is a sign
   function automatic regq_t random_regr();
-    if (chance(5)) return -4'sd8;
     return regq_t'(2 * rnd(-4, 3) + 1);
+  endfunction
+
+  function automatic regq_t random_sign();
+    return chance(50) ? 4'sd1 : -4'sd1;
   endfunction
 
   function automatic step_cfg_t random_cfg();
@@ -1267,7 +1286,7 @@ module lms_env #(
           canc_valid[p][par] = chance(p_valid);
           tent_valid[p][par] = chance(p_valid);
           ffe_regr[p][par] = random_regr();
-          dfe_regr[p][par] = random_regr();
+          dfe_regr[p][par] = random_sign();
         end
         for (int b = 0; b < 64; b++) hist_regr[p][b] = random_regr();
       end
@@ -1362,7 +1381,7 @@ module lms_env #(
         canc_valid[p][par] = 1'b1;
         tent_valid[p][par] = 1'b1;
         ffe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
-        dfe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
+        dfe_regr[p][par] = (((p < 2) ? x_low : x_high) < 0) ? -4'sd1 : 4'sd1;
       end
       for (int b = 0; b < 64; b++) hist_regr[p][b] = regq_t'((p < 2) ? x_low : x_high);
     end
@@ -1458,10 +1477,10 @@ module lms_env #(
       wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
       compare_memories();
     end
-    // the lower limit of 4-bit regressors
+    // the most negative error with the most negative code
     quiet_control(ST_DATA);
     set_steps(0, 0);
-    hold_data(-128, -8, -8);
+    hold_data(-128, -7, -7);
     wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
     compare_memories();
   endtask
