@@ -204,7 +204,7 @@ module apd_ffir
     logic signed [ROW_W-1:0] x3;
     logic signed [ROW_W-1:0] x4;
 
-    assign x1 = ROW_W'(mult_x1[sub][IN_W-1:0]);
+    assign x1 = ROW_W'(mult_x1[sub]);
     assign x2 = x1 <<< 1;
     assign x3 = mult_x3[sub][ROW_W-1:0];
     assign x4 = x1 <<< 2;
