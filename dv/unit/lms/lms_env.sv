@@ -457,6 +457,11 @@ module lms_env #(
   // rounding statistics of the update writes (in 1/256 LSB)
   longint                     round_sum;
   longint                     round_count;
+  // the same per scenario, in the order of the main sequence
+  localparam int SCENARIOS = 7;
+  int                         scenario;
+  longint                     part_sum           [SCENARIOS];
+  longint                     part_count         [SCENARIOS];
   longint                     drift_sum          [5];
   longint                     exact_sum          [5];
   longint                     update_count       [5];
@@ -813,8 +818,15 @@ module lms_env #(
       pend_value.push_back(lms_coef_t'(got));
       visits[mem_index(lanes[n].cls, lanes[n].unit, tap)]++;
       if (stage2[n].update && !stage2[n].sat) begin
-        round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
-        round_count++;
+        // The leak scenario restarts the LFSRs from their seeds for every
+        // field, so its few dither values would bias this mean. It checks its
+        // own mean instead.
+        if (!leak_stats_on) begin
+          round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
+          round_count++;
+        end
+        part_sum[scenario] += (got - stage2[n].old) * 256 - stage2[n].raw;
+        part_count[scenario]++;
         // one update per dither byte, class and pair in a slot, because lanes
         // k and k + 4 of a pair share their byte (see DISTINCT_FIELDS)
         if (!byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS]) begin
@@ -1777,6 +1789,9 @@ module lms_env #(
     sat_cover = '0;
     round_sum = 0;
     round_count = 0;
+    scenario = 0;
+    part_sum = '{default: 0};
+    part_count = '{default: 0};
     dither_stats_on = 1'b0;
     leak_stats_on = 1'b0;
     reset_left = 0;
@@ -1861,12 +1876,19 @@ module lms_env #(
     randomize_inputs();
 
     do_reset(0);
+    scenario = 0;
     scenario_soak();
+    scenario = 1;
     scenario_visits();
+    scenario = 2;
     scenario_saturation();
+    scenario = 3;
     scenario_dither();
+    scenario = 4;
     scenario_leak();
+    scenario = 5;
     scenario_access();
+    scenario = 6;
     scenario_window();
     compare_memories();
 
@@ -1891,6 +1913,11 @@ module lms_env #(
       real mean;
       mean = real'(round_sum) / real'(round_count) / 256.0;
       $display("env%0d rounding: %0d updates, mean error %0.5f LSB", ENV_ID, round_count, mean);
+      for (int part = 0; part < SCENARIOS; part++) begin
+        if (part_count[part] > 0)
+          $display("env%0d rounding in scenario %0d: %0d updates, mean error %0.5f LSB", ENV_ID,
+                   part, part_count[part], real'(part_sum[part]) / real'(part_count[part]) / 256.0);
+      end
       // each error lies in (-1, 1) LSB, so its spread is below 0.5 LSB
       if (mean > 2.5 / $sqrt(real'(round_count)) || mean < -2.5 / $sqrt(real'(round_count))) begin
         fail("mean rounding error is not close to zero");
