@@ -818,19 +818,19 @@ module lms_env #(
       pend_value.push_back(lms_coef_t'(got));
       visits[mem_index(lanes[n].cls, lanes[n].unit, tap)]++;
       if (stage2[n].update && !stage2[n].sat) begin
-        // The leak scenario restarts the LFSRs from their seeds for every
-        // field, so its few dither values would bias this mean. It checks its
-        // own mean instead.
-        if (!leak_stats_on) begin
-          round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
-          round_count++;
-        end
-        part_sum[scenario] += (got - stage2[n].old) * 256 - stage2[n].raw;
-        part_count[scenario]++;
         // one update per dither byte, class and pair in a slot, because lanes
         // k and k + 4 of a pair share their byte (see DISTINCT_FIELDS)
         if (!byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS]) begin
           byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS] = 1'b1;
+          // The leak scenario restarts the LFSRs from their seeds for every
+          // field, so its few dither values would bias this mean. It checks
+          // its own mean instead.
+          if (!leak_stats_on) begin
+            round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
+            round_count++;
+          end
+          part_sum[scenario] += (got - stage2[n].old) * 256 - stage2[n].raw;
+          part_count[scenario]++;
           drift_sum[lanes[n].cls] += got - stage2[n].old;
           exact_sum[lanes[n].cls] += stage2[n].raw;
           update_count[lanes[n].cls]++;
