@@ -92,6 +92,12 @@ module tb;
       .o_lms_regr    (regr)
   );
 
+  // the other lanes see the legal code +1, because a lane accepts no code 0
+  localparam logic [NUM_PAIRS-1:0][REGR_BLOCKS_FULL-1:0][REGQ_W-1:0] HIST_REGR =
+      {(NUM_PAIRS * REGR_BLOCKS_FULL) {REGQ_W'(1)}};
+  localparam logic [NUM_PAIRS-1:0][LANES-1:0][REGQ_W-1:0] SIGN_REGR =
+      {(NUM_PAIRS * LANES) {REGQ_W'(1)}};
+
   apd_lms_engine #(
       .ECHO_TAPS  (ECHO_SMALL),
       .NEXT_TAPS  (NEXT_SMALL),
@@ -111,9 +117,9 @@ module tb;
       .i_canc_err_valid('0),
       .i_tent_err      ('0),
       .i_tent_err_valid('0),
-      .i_hist_regr     ('0),
-      .i_ffe_regr      ('0),
-      .i_dfe_regr      ('0),
+      .i_hist_regr     (HIST_REGR),
+      .i_ffe_regr      (SIGN_REGR),
+      .i_dfe_regr      (SIGN_REGR),
       .o_canc_rd_phase (canc_rd_phase),
       .o_canc_wr_phase (canc_wr_phase),
       .o_tent_rd_phase (tent_rd_phase),
