@@ -39,6 +39,10 @@ module apd_ffir
   localparam int IN_MAX_W = DAC_W + 1;
   localparam int MULT_W = IN_MAX_W + 2;
 
+  // Rows below the rounding column carry at most LOW_ROWS into it.
+  localparam int LOW_ROWS = (CANC_TRUNC + 2) / 3;
+  localparam int LOW_W = CANC_TRUNC + clog2_int(64'(LOW_ROWS + 1));
+
   localparam int PSUM_MAX_W = canc_psum_w(KIND, NUM_TAPS, SUB_C, 0);
 
   // Y1 = C - A - B is bounded by the sum of all three sub-filter bounds
@@ -78,13 +82,15 @@ module apd_ffir
 
   // Sign extension of every compressor operand is replaced by an inverted MSB
   // and one constant per tap, which keeps the sign bits out of the compressor.
-  function automatic longint sign_bias(input int mult_w, input int digits, input int psum_in_w);
+  // Every row MSB lies above the rounding column, so the constant is given in
+  // units of 2^CANC_TRUNC.
+  function automatic longint sign_bias(input int row_w, input int digits, input int psum_in_w);
     longint bias;
     bias = 0;
     for (int j = 0; j < digits; j++) begin
-      bias += 64'sd1 <<< (3 * j + mult_w - 1);
+      bias += 64'sd1 <<< (3 * j + row_w - 1 - CANC_TRUNC);
     end
-    if (psum_in_w > 0) bias += 64'sd1 <<< (psum_in_w - 1 + CANC_TRUNC);
+    if (psum_in_w > 0) bias += 64'sd1 <<< (psum_in_w - 1);
     return -bias;
   endfunction
 
@@ -220,15 +226,16 @@ module apd_ffir
           KIND, NUM_TAPS, sub, idx + 1
       );
       localparam int SUM_W = PSUM_W + CANC_TRUNC;
-      localparam logic [SUM_W-1:0] BIAS = SUM_W'(sign_bias(ROW_W, DIGITS, PSUM_IN_W));
+      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(ROW_W, DIGITS, PSUM_IN_W));
 
       // coefficient sign-extended to whole digits, with c[-1] = 0
       logic        [3*DIGITS:0] coef_bits;
-      logic        [ SUM_W-1:0] row_term     [DIGITS];
-      logic        [DIGITS-1:0] row_neg;
+      logic        [ LOW_W-1:0] low_term     [DIGITS];
+      logic        [PSUM_W-1:0] high_term    [DIGITS];
       logic        [PSUM_W-1:0] psum_in_term;
       logic                     psum_in_lsb;
-      logic        [ SUM_W-1:0] sum;
+      logic        [ LOW_W-1:0] low_sum;
+      logic        [PSUM_W-1:0] high_sum;
       logic                     inc_nxt;
       logic signed [PSUM_W-1:0] psum_r;
       logic                     inc_r;
@@ -239,6 +246,7 @@ module apd_ffir
         digit_t             digit;
         logic   [ROW_W-1:0] mag;
         logic   [ROW_W-1:0] row;
+        logic   [ROW_W-1:0] row_term;
 
         assign digit = radix8_recode(coef_bits[3*j+3-:4]);
         assign mag = ({ROW_W{digit.one}} & x1) | ({ROW_W{digit.two}} & x2) |
@@ -246,8 +254,21 @@ module apd_ffir
 
         // a negative digit adds the inverted row and a one at its LSB
         assign row = mag ^ {ROW_W{digit.neg}};
-        assign row_term[j] = SUM_W'({~row[ROW_W-1], row[ROW_W-2:0]}) << (3 * j);
-        assign row_neg[j] = digit.neg;
+        assign row_term = {~row[ROW_W-1], row[ROW_W-2:0]};
+
+        // split at the rounding column, the negation one with its row
+        if (3 * j < CANC_TRUNC) begin : g_low
+          logic [SUM_W-1:0] shifted;
+
+          assign shifted = SUM_W'(row_term) << (3 * j);
+          assign low_term[j] = LOW_W'(shifted[CANC_TRUNC-1:0]) + (LOW_W'(digit.neg) << (3 * j));
+          assign high_term[j] = shifted[SUM_W-1:CANC_TRUNC];
+        end else begin : g_high
+          localparam int SHIFT = 3 * j - CANC_TRUNC;
+
+          assign low_term[j]  = '0;
+          assign high_term[j] = (PSUM_W'(row_term) << SHIFT) + (PSUM_W'(digit.neg) << SHIFT);
+        end
       end
 
       if (PSUM_IN_W > 0) begin : g_chain
@@ -260,24 +281,31 @@ module apd_ffir
 
       assign psum_in_lsb = psum[sub][idx+1][0];
 
-      // exact product on the incoming partial sum, one compressor and one
-      // carry-propagate add per tap
+      // low columns of the exact product, kept only for their carry and the rounding
       always_comb begin
-        sum = BIAS + (SUM_W'(psum_in_term) << CANC_TRUNC) + (SUM_W'(inc[sub][idx+1]) << CANC_TRUNC);
+        low_sum = '0;
         for (int j = 0; j < DIGITS; j++) begin
-          sum = sum + row_term[j] + (SUM_W'(row_neg[j]) << (3 * j));
+          low_sum = low_sum + low_term[j];
+        end
+      end
+
+      // one compressor and one carry-propagate add over the kept columns
+      always_comb begin
+        high_sum = BIAS + psum_in_term + PSUM_W'(inc[sub][idx+1]) + PSUM_W'(low_sum[LOW_W-1:CANC_TRUNC]);
+        for (int j = 0; j < DIGITS; j++) begin
+          high_sum = high_sum + high_term[j];
         end
       end
 
       // The round-to-even increment of the product is passed to the next tap
       // as one more bit, so that no increment sits behind the add. Bit 8 of
       // the product is that of the sum less the incoming partial sum.
-      assign inc_nxt = sum[CANC_TRUNC-1] & (
-          (sum[CANC_TRUNC] ^ psum_in_lsb ^ inc[sub][idx+1]) | (|sum[CANC_TRUNC-2:0]));
+      assign inc_nxt = low_sum[CANC_TRUNC-1] & (
+          (high_sum[0] ^ psum_in_lsb ^ inc[sub][idx+1]) | (|low_sum[CANC_TRUNC-2:0]));
 
       always_ff @(posedge i_clk) begin
         if (i_en) begin
-          psum_r <= sum[SUM_W-1:CANC_TRUNC];
+          psum_r <= high_sum;
           inc_r  <= inc_nxt;
         end
       end
