@@ -332,7 +332,7 @@ placement) are listed below.
 ===========  ====  ==============  =============  =================  ================
 Filter       Taps  Before per tap  After per tap  Slack before (ps)  Slack after (ps)
 ===========  ====  ==============  =============  =================  ================
-Dense echo   192   1,676.7         1,761.5        748.3              572.8       
+Dense echo   192   1,676.7         1,761.5        748.3              572.8
 NEXT path    96    1,572.2         1,657.1        973.4              723.4
 Window       24    1,844.2         1,952.0        986.5              774.6
 ===========  ====  ==============  =============  =================  ================
