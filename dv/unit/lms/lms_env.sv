@@ -392,6 +392,10 @@ module lms_env #(
     longint raw;
     int     dither;
     bit     leak;
+    int     err;
+    int     regr;
+    int     shift;
+    longint read_cycle;
   } entry_t;
 
   lane_t                    lanes        [NUM_LANES];
@@ -453,6 +457,11 @@ module lms_env #(
   // rounding statistics of the update writes (in 1/256 LSB)
   longint                     round_sum;
   longint                     round_count;
+  // the same per scenario, in the order of the main sequence
+  localparam int SCENARIOS = 7;
+  int                         scenario;
+  longint                     part_sum           [SCENARIOS];
+  longint                     part_count         [SCENARIOS];
   longint                     drift_sum          [5];
   longint                     exact_sum          [5];
   longint                     update_count       [5];
@@ -776,13 +785,22 @@ module lms_env #(
           int'(canc_wr_phase) : int'(tent_wr_phase);
       if (got != stage2[n].value) begin
         fail($sformatf(
-             "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d)",
+             "lane %0d class %0d block %0d wr_coef %0d, expected %0d (old %0d%s)",
              n,
              lanes[n].cls,
              lanes[n].block,
              got,
              stage2[n].value,
-             stage2[n].old
+             stage2[n].old,
+             stage2[n].update ? $sformatf(
+                 ", E %0d, e_q %0d, x_q %0d, m %0d, leak %0d, d %0d",
+                 stage2[n].read_cycle,
+                 stage2[n].err,
+                 stage2[n].regr,
+                 stage2[n].shift,
+                 stage2[n].leak,
+                 stage2[n].dither
+             ) : ""
              ));
       end
       if (wr_phase != stage2[n].phase) begin
@@ -800,12 +818,19 @@ module lms_env #(
       pend_value.push_back(lms_coef_t'(got));
       visits[mem_index(lanes[n].cls, lanes[n].unit, tap)]++;
       if (stage2[n].update && !stage2[n].sat) begin
-        round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
-        round_count++;
         // one update per dither byte, class and pair in a slot, because lanes
         // k and k + 4 of a pair share their byte (see DISTINCT_FIELDS)
         if (!byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS]) begin
           byte_seen[lanes[n].pair][lanes[n].cls][lanes[n].lfsr_lane % DISTINCT_FIELDS] = 1'b1;
+          // The leak scenario restarts the LFSRs from their seeds for every
+          // field, so its few dither values would bias this mean. It checks
+          // its own mean instead.
+          if (!leak_stats_on) begin
+            round_sum += (got - stage2[n].old) * 256 - stage2[n].raw;
+            round_count++;
+          end
+          part_sum[scenario] += (got - stage2[n].old) * 256 - stage2[n].raw;
+          part_count[scenario]++;
           drift_sum[lanes[n].cls] += got - stage2[n].old;
           exact_sum[lanes[n].cls] += stage2[n].raw;
           update_count[lanes[n].cls]++;
@@ -867,12 +892,14 @@ module lms_env #(
           decided[n].update = 1'b1;
           decided[n].dither = dither(lfsr[l.pair], l.lfsr_lane);
           decided[n].leak = leak_flag(lms_cycle, int'(step_cfg[l.cls].leak));
+          decided[n].err = e;
+          decided[n].regr = lane_regr(n);
+          decided[n].shift = mu;
+          decided[n].read_cycle = lms_cycle;
           decided[n].value = lms_update(
               decided[n].old,
               e,
-              lane_regr(
-                  n
-              ),
+              decided[n].regr,
               mu,
               decided[n].leak,
               decided[n].dither,
@@ -1243,9 +1270,13 @@ module lms_env #(
   int p_cfg;
   bit random_data;
 
+  // regq_code gives only the odd codes -7 to 7, and the DFE regressor is a sign
   function automatic regq_t random_regr();
-    if (chance(5)) return -4'sd8;
     return regq_t'(2 * rnd(-4, 3) + 1);
+  endfunction
+
+  function automatic regq_t random_sign();
+    return chance(50) ? 4'sd1 : -4'sd1;
   endfunction
 
   function automatic step_cfg_t random_cfg();
@@ -1267,7 +1298,7 @@ module lms_env #(
           canc_valid[p][par] = chance(p_valid);
           tent_valid[p][par] = chance(p_valid);
           ffe_regr[p][par] = random_regr();
-          dfe_regr[p][par] = random_regr();
+          dfe_regr[p][par] = random_sign();
         end
         for (int b = 0; b < 64; b++) hist_regr[p][b] = random_regr();
       end
@@ -1362,7 +1393,7 @@ module lms_env #(
         canc_valid[p][par] = 1'b1;
         tent_valid[p][par] = 1'b1;
         ffe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
-        dfe_regr[p][par] = regq_t'((p < 2) ? x_low : x_high);
+        dfe_regr[p][par] = (((p < 2) ? x_low : x_high) < 0) ? -4'sd1 : 4'sd1;
       end
       for (int b = 0; b < 64; b++) hist_regr[p][b] = regq_t'((p < 2) ? x_low : x_high);
     end
@@ -1458,10 +1489,10 @@ module lms_env #(
       wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
       compare_memories();
     end
-    // the lower limit of 4-bit regressors
+    // the most negative error with the most negative code
     quiet_control(ST_DATA);
     set_steps(0, 0);
-    hold_data(-128, -8, -8);
+    hold_data(-128, -7, -7);
     wait_cycles(8 * 8 * (EN_MODE == 0 ? 1 : 4));
     compare_memories();
   endtask
@@ -1758,6 +1789,9 @@ module lms_env #(
     sat_cover = '0;
     round_sum = 0;
     round_count = 0;
+    scenario = 0;
+    part_sum = '{default: 0};
+    part_count = '{default: 0};
     dither_stats_on = 1'b0;
     leak_stats_on = 1'b0;
     reset_left = 0;
@@ -1842,12 +1876,19 @@ module lms_env #(
     randomize_inputs();
 
     do_reset(0);
+    scenario = 0;
     scenario_soak();
+    scenario = 1;
     scenario_visits();
+    scenario = 2;
     scenario_saturation();
+    scenario = 3;
     scenario_dither();
+    scenario = 4;
     scenario_leak();
+    scenario = 5;
     scenario_access();
+    scenario = 6;
     scenario_window();
     compare_memories();
 
@@ -1872,6 +1913,11 @@ module lms_env #(
       real mean;
       mean = real'(round_sum) / real'(round_count) / 256.0;
       $display("env%0d rounding: %0d updates, mean error %0.5f LSB", ENV_ID, round_count, mean);
+      for (int part = 0; part < SCENARIOS; part++) begin
+        if (part_count[part] > 0)
+          $display("env%0d rounding in scenario %0d: %0d updates, mean error %0.5f LSB", ENV_ID,
+                   part, part_count[part], real'(part_sum[part]) / real'(part_count[part]) / 256.0);
+      end
       // each error lies in (-1, 1) LSB, so its spread is below 0.5 LSB
       if (mean > 2.5 / $sqrt(real'(round_count)) || mean < -2.5 / $sqrt(real'(round_count))) begin
         fail("mean rounding error is not close to zero");
