@@ -169,39 +169,40 @@ hs_i = c(2i) + c(2i+1) of the two filter coefficients.
 Tap Product
 -----------
 
-Every tap product is the exact product of the filter coefficient c and the
-broadcast input x of its sub-filter (X0, X1 or X0 + X1), rounded once to a
-multiple of 2^8 with ties to even, at column CANC_TRUNC = 8. In units of
-2^-8 ADC code the product of one tap is
+Every tap product is formed from the radix-4 Booth digits of the coefficient.
+For a coefficient c of width W (sign-extended to an even width), digit
+t_j = -2 c[2j+1] + c[2j] + c[2j-1] with c[-1] = 0, so that c = sum t_j 4^j.
+The broadcast input multiples 0, +-x, +-2x are formed once per sub-filter.
+Row j is R_j = t_j x 4^j, in units of the coefficient LSB times one DAC code
+(2^-16 ADC code). Each row is rounded to the nearest multiple of 2^8, with
+ties to even, at column CANC_TRUNC = 8, so the product of one tap in units of
+2^-8 ADC code is
 
-   P(c, x) = rne8(c x)
+   P(c, x) = sum_j rne8(R_j)
    rne8(R) = (R + 2^7 - 1 + ((R >>> 8) AND 1)) >>> 8
 
-Rounding half up would bias every product by half an LSB whenever the low 8
-bits of c x are a tie, and the tie rate depends on the input statistics (the
-PAM2 training levels differ from data), while the offset loop is held in
-data mode. Ties to even keep every sub-filter free of bias. A constant per
+Rows with 2j >= 8 are exact, and a zero digit gives an exact zero. In
+hardware the kept part of row j is bits 8 - 2j and up of t_j x, and the
+increment into column 8 is
+
+   g_j = b[7-2j] AND ( b[8-2j] OR (b[6-2j] OR ... OR b[0]) )
+
+where b is t_j x in two's complement. Ties are common because the low 2j bits
+of a row are zero, so rounding half up would add a bias that depends on the
+input statistics. A bias of that kind changes the replica DC between the PAM2
+training signal and data, while the offset loop is held in data mode.
+Rounding each row to even keeps every sub-filter free of bias. A constant per
 product would not survive the fast-FIR combination, because Y1 = C - A - B
 subtracts the constants of A and B.
 
-In hardware the coefficient is recoded in radix 8. For a coefficient of
-width W, sign-extended to a multiple of three bits, digit
-t_j = -4 c[3j+2] + 2 c[3j+1] + c[3j] + c[3j-1] with c[-1] = 0 lies in -4 to
-4, and c = sum t_j 8^j. The multiples x and 3x of the broadcast input are
-formed once per sub-filter and registered (2x and 4x are shifts of x), so a
-tap only selects and negates them. A 12-bit coefficient makes 4 rows and a
-16-bit one 6. The rows are kept exact, and only their sum is rounded. The
-columns of a tap's rows below 2^8 are summed apart and give only their carry
-into column 8 and the rounding increment. The increment is passed to the
-next tap, or to the post-add at the head, as one more bit, so a partial-sum
-register holds its partial sum less the increment of its own tap. None of
-this changes P(c, x).
+The sum of a sub-filter is the exact integer sum of its tap products, and
+every partial-sum register is wide enough that it never overflows (package
+function canc_psum_w). Y0 and Y1 are exact sums of 24 bits (FFIR_OUT_W) at
+2^-8 ADC code, and they are rounded only once, in the replica sum.
 
-The sum of a sub-filter is the exact integer sum of its rounded tap
-products, and every partial-sum register is wide enough that it never
-overflows (package function canc_psum_w). Y0 and Y1 are exact sums of 24
-bits (FFIR_OUT_W) at 2^-8 ADC code, and they are rounded only once more, in
-the replica sum.
+Rounding at column 8 rather than 10 adds two columns to every rounded row,
+every partial-sum register and the post-add. At 192 echo taps with rail
+inputs, the head partial sums of A, B and C are 21, 21 and 23 bits.
 
 Timing and Coefficient Lag
 --------------------------
@@ -286,7 +287,7 @@ p, and N_qp is the same sum over the NEXT path from disturber q into pair p
 with x_q. S is exact at 2^-8 ADC code and is rounded to the replica LSB of
 2^-6 with ties to even, then saturated. The sums follow the fast-FIR
 arithmetic above, with Y1 formed as C - A - B. Because each sub-filter rounds
-its own products, Y1 differs from a direct-form sum, so a model must form the
+its own rows, Y1 differs from a direct-form sum, so a model must form the
 three sub-filters as the RTL does. The replica that the residual stage
 subtracts from ADC symbol n is taken from the replica sums by the lag
 origin k and the interpolator fraction f of Section 15.4:
@@ -324,51 +325,52 @@ Area
 The area of the fast-FIR filters is measured by ``make synth``, whose script
 was run on three full-size filters of their own: the dense echo filter (unit
 ffir_echo, 192 taps), a NEXT path (ffir_next, 96 taps) and a window engine
-(ffir_window, 24 taps). Areas are given in NAND2-eq per filter tap. Before is
-the earlier tap product, in which every radix-4 Booth row was rounded to even
-at 2^8, and after is the radix-8 tap product of Section Tap Product. The totals and the worst setup slack at 2.5 ns (slow corner, before
-placement) are listed below.
+(ffir_window, 24 taps). The table gives the area in NAND2-eq per filter tap
+and the worst setup slack at 2.5 ns (slow corner, before placement), for the
+tap product of Section 5.2 and for a radix-8 variant with exact rows and one
+rounding per tap, which was built and measured and is not used.
 
-===========  ====  ==============  =============  =================  ================
-Filter       Taps  Before per tap  After per tap  Slack before (ps)  Slack after (ps)
-===========  ====  ==============  =============  =================  ================
-Dense echo   192   1,676.7         1,761.5        748.3              572.8
-NEXT path    96    1,572.2         1,657.1        973.4              723.4
-Window       24    1,844.2         1,952.0        986.5              774.6
-===========  ====  ==============  =============  =================  ================
+===========  ====  ========================  =====================  ==================
+Filter       Taps  Radix-4, rows rounded     Radix-8, one rounding  Slack, radix-4 (ps)
+===========  ====  ========================  =====================  ==================
+Dense echo   192   1,676.7                   1,761.5                748.3
+NEXT path    96    1,572.2                   1,657.1                973.4
+Window       24    1,844.2                   1,952.0                986.5
+===========  ====  ========================  =====================  ==================
 
-The breakdown per tap follows. Flops are counted by register in the
-netlists, and every enabled flop is charged 2.25 NAND2-eq for its enable
-multiplexer. The coefficient write enables and the lane multiplexer were
-measured on a copy of the filter without its multiply-accumulate chains. The
-row selection and the carry-propagate adds are estimates from the same logic
-mapped alone with the same script, and the last line is the rest of the
-measured total.
+The breakdown of the radix-4 filter follows. Flops are counted by register
+in the netlists, and every enabled flop is charged 2.25 NAND2-eq for its
+enable multiplexer. The coefficient write enables and the lane multiplexer
+were measured on a copy of the filter without its multiply-accumulate
+chains. The row selection and the carry-propagate adds are estimates from
+the same logic mapped alone with the same script, and the last line is the
+rest of the measured total.
 
-=================================================  =======  =======  =======  =======
-Item (NAND2-eq per tap)                            Echo     Echo     NEXT     NEXT
-                                                   before   after    before   after
-=================================================  =======  =======  =======  =======
-Coefficient flops                                  79.2     79.2     75.8     75.8
-Coefficient write enables, lane multiplexer        64.2     64.2     61.8     61.8
-H0+H1 flops, enables and adders                    93.5     93.5     88.3     88.3
-Partial-sum and increment flops                    136.3    143.8    126.7    134.2
-Partial-sum enables                                61.3     64.7     57.0     60.4
-Input multiples and post-add registers             4.9      4.9      9.3      9.4
-Row selection and recode                           445.0    572.3    422.2    538.8
-Carry-propagate adds                               205.7    312.2    190.1    296.6
-Compressors, buffers and the rest                  586.7    426.6    540.9    391.7
-Total                                              1,676.7  1,761.5  1,572.2  1,657.1
-=================================================  =======  =======  =======  =======
+=================================================  ========  ========
+Item (NAND2-eq per tap)                            Echo      NEXT
+=================================================  ========  ========
+Coefficient flops                                  79.2      75.8
+Coefficient write enables, lane multiplexer        64.2      61.8
+H0+H1 flops, enables and adders                    93.5      88.3
+Partial-sum flops                                  136.3     126.7
+Partial-sum enables                                61.3      57.0
+Input multiples and post-add registers             4.9       9.3
+Row selection and recode                           445.0     422.2
+Carry-propagate adds                               205.7     190.1
+Compressors, buffers and the rest                  586.7     540.9
+Total                                              1,676.7   1,572.2
+=================================================  ========  ========
 
-The radix-8 rows are a third fewer than the radix-4 rows and feed a smaller
-compressor, but a row bit selects one of four multiples and is negated, and
-the columns below 2^8, which the rounded radix-4 rows dropped, must now be
-summed exactly for the carry into column 8 and the rounding. Together these
-cost more than the compressor saves, so every filter is larger than before.
-The partial sums did not narrow, because the exact bound of a product
-(2^W for a W-bit coefficient in A and B) sets the same widths as the earlier
-bound.
+The radix-8 rows are a third fewer and feed a smaller compressor, but each
+row bit selects one of four multiples, and the columns below 2^8, which the
+rounded radix-4 rows drop, must be summed exactly for the carry into column
+8 and the rounding to even. Together these cost more than the compressor
+saves. A single 12-bit tap mapped alone came to 920 NAND2-eq with rounded
+radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows whose
+low columns are dropped, so the recode saves area only where the rows are
+cut short. The enable multiplexers of the coefficient, H0+H1 and partial-sum
+flops come to about 112 NAND2-eq per echo tap, which a clock gate per
+register group would remove.
 
 Transmit History Store
 ======================

@@ -205,7 +205,7 @@ are listed below.
 Part                   Model
 =====================  ==================================================================
 Engines                five fast-FIR engines per pair on a 4,096-symbol transmit history,
-                       tap products rounded once to even as in the dense echo, outputs
+                       Booth-row products as the dense echo, outputs
                        added to the replica sum with the roles and settle flags of the
                        cycle that adds them
 Settle, copy, clear    32 cycles from the boundary, the first 8 writing zero or the value

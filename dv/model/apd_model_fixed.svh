@@ -133,6 +133,7 @@ class apd_model extends apd_model_ctrl;
 
   function new(int echo_taps = ECHO_TAPS_FULL, int next_taps = NEXT_TAPS_FULL);
     super.new();
+    booth_table_init();
     exact_error     = $test$plusargs("PROBE_EXACT_ERROR");
     exact_regressor = $test$plusargs("PROBE_EXACT_REGRESSOR");
     exact_update    = $test$plusargs("PROBE_EXACT_UPDATE");

@@ -60,6 +60,10 @@ localparam int AGC_TARGET       = 2048;
 localparam int CLIP_COUNT_MAX   = 65535;
 localparam int MAX_LMS_WRITES   = NUM_PAIRS * LANES_PER_PAIR + 1;
 localparam int MSE_WINDOW       = 1 << 14;
+localparam int BOOTH_LOW_BITS   = CANC_TRUNC;
+localparam int BOOTH_LOW_SIZE   = 1 << BOOTH_LOW_BITS;
+localparam int BOOTH_X_SIZE     = 1 << (DAC_W + 1);
+localparam int BOOTH_X_OFFSET   = 1 << DAC_W;
 localparam int LMS_UPDATE_FRAC  = 12;
 localparam int LEAK_SHIFT_MIN   = 12;
 
@@ -156,16 +160,62 @@ function automatic bit leak_visit(input int leak_field, input int read_cycle);
 endfunction
 
 // =============================================================================
-// Canceller tap product
+// Booth row rounding table
 // =============================================================================
-// c x rounded once to a multiple of 2^CANC_TRUNC, ties to even
-function automatic int canc_round(input int product);
-  return (product + (1 <<< (CANC_TRUNC - 1)) - 1 + ((product >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
+// The low four Booth digits of a coefficient depend only on its bits 7:0, and
+// the rows above column 8 are exact, so a tap product is x * high + a table
+// entry. The table is laid out by input so one broadcast input walks one row.
+shortint booth_low_table [BOOTH_X_SIZE][BOOTH_LOW_SIZE];
+bit      booth_table_ready;
+
+// row rounded to the nearest multiple of 2^CANC_TRUNC, ties to even
+function automatic longint booth_row_round(input longint row);
+  return (row + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((row >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
 endfunction
 
-// tap product P(c, x), LSB 2^-8 ADC code
+function automatic int booth_row_sum(input int coef, input int x, input int first, input int last);
+  int sum;
+  int digit;
+  int bit_low;
+  sum = 0;
+  for (int j = first; j <= last; j++) begin
+    bit_low = (j == 0) ? 0 : ((coef >>> (2 * j - 1)) & 1);
+    digit   = -2 * ((coef >>> (2 * j + 1)) & 1) + ((coef >>> (2 * j)) & 1) + bit_low;
+    sum    += int'(booth_row_round(longint'(digit) * x * (64'sd1 <<< (2 * j))));
+  end
+  return sum;
+endfunction
+
+function automatic void booth_table_init();
+  if (booth_table_ready) return;
+  for (int x = -BOOTH_X_OFFSET; x < BOOTH_X_OFFSET; x++)
+    for (int low = 0; low < BOOTH_LOW_SIZE; low++)
+      booth_low_table[x + BOOTH_X_OFFSET][low] =
+          shortint'(booth_row_sum(sign_extend(low, BOOTH_LOW_BITS), x, 0, BOOTH_LOW_BITS / 2 - 1));
+  booth_table_ready = 1;
+endfunction
+
+// exact coefficient above the low bits, in units of 2^CANC_TRUNC
+function automatic int booth_high(input int coef);
+  return (coef - sign_extend(coef, BOOTH_LOW_BITS)) >>> BOOTH_LOW_BITS;
+endfunction
+
+// tap product P(c, x) through the table, LSB 2^-8 ADC code
+function automatic int booth_product(input int coef, input int x);
+  return x * booth_high(coef) +
+         int'(booth_low_table[x + BOOTH_X_OFFSET][coef & (BOOTH_LOW_SIZE - 1)]);
+endfunction
+
+// tap product P(c, x) digit by digit, for checks of the table path
+function automatic int booth_product_direct(input int coef, input int x, input int coef_w);
+  int width;
+  width = coef_w + (coef_w % 2);
+  return booth_row_sum(coef, x, 0, width / 2 - 1);
+endfunction
+
+// tap product P(c, x) of the fast-FIR filters, LSB 2^-8 ADC code
 function automatic int canc_product(input int coef, input int x);
-  return canc_round(coef * x);
+  return booth_product(coef, x);
 endfunction
 
 // replica sum S at 2^-8 ADC code to the 18-bit replica, ties to even

@@ -35,13 +35,8 @@ module apd_ffir
   localparam int COEF_MAX_W = canc_coef_w(KIND, 0);
   localparam int HSUM_MAX_W = COEF_MAX_W + 1;
 
-  // broadcast input: x, or x0+x1 for C; 3x and 4x take two bits more
+  // broadcast input: x, or x0+x1 for C
   localparam int IN_MAX_W = DAC_W + 1;
-  localparam int MULT_W = IN_MAX_W + 2;
-
-  // Rows below the rounding column carry at most LOW_ROWS into it.
-  localparam int LOW_ROWS = (CANC_TRUNC + 2) / 3;
-  localparam int LOW_W = CANC_TRUNC + clog2_int(64'(LOW_ROWS + 1));
 
   localparam int PSUM_MAX_W = canc_psum_w(KIND, NUM_TAPS, SUB_C, 0);
 
@@ -57,38 +52,34 @@ module apd_ffir
   endfunction
 
   // ===========================================================================
-  // Radix-8 recode
+  // Booth radix-4 recode
   // ===========================================================================
   typedef struct packed {
     logic neg;
     logic one;
     logic two;
-    logic three;
-    logic four;
-  } digit_t;
+  } booth_t;
 
-  // bits = {c[3j+2], c[3j+1], c[3j], c[3j-1]}, digit -4c[3j+2] + 2c[3j+1] + c[3j] + c[3j-1]
-  function automatic digit_t radix8_recode(input logic [3:0] bits);
-    digit_t       digit;
-    logic   [2:0] mag;
-    mag         = bits[2:0] ^ {3{bits[3]}};
-    digit.neg   = bits[3];
-    digit.one   = ~mag[2] & (mag[1] ^ mag[0]);
-    digit.two   = (~mag[2] & mag[1] & mag[0]) | (mag[2] & ~mag[1] & ~mag[0]);
-    digit.three = mag[2] & (mag[1] ^ mag[0]);
-    digit.four  = mag[2] & mag[1] & mag[0];
+  // bits = {c[2j+1], c[2j], c[2j-1]}; a zero digit has one = two = 0
+  function automatic booth_t booth_recode(input logic [2:0] bits);
+    booth_t digit;
+    digit.neg = bits[2];
+    digit.one = bits[1] ^ bits[0];
+    digit.two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
     return digit;
   endfunction
 
   // Sign extension of every compressor operand is replaced by an inverted MSB
   // and one constant per tap, which keeps the sign bits out of the compressor.
-  // Every row MSB lies above the rounding column, so the constant is given in
-  // units of 2^CANC_TRUNC.
-  function automatic longint sign_bias(input int row_w, input int digits, input int psum_in_w);
+  function automatic longint sign_bias(input int mult_w, input int digits, input int psum_in_w);
     longint bias;
+    int     drop;
+    int     shift;
     bias = 0;
     for (int j = 0; j < digits; j++) begin
-      bias += 64'sd1 <<< (3 * j + row_w - 1 - CANC_TRUNC);
+      drop  = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
+      shift = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
+      bias += 64'sd1 <<< (shift + mult_w - drop - 1);
     end
     if (psum_in_w > 0) bias += 64'sd1 <<< (psum_in_w - 1);
     return -bias;
@@ -162,112 +153,92 @@ module apd_ffir
   // ===========================================================================
   // Input multiples register
   // ===========================================================================
-  // x and 3x are registered; 2x and 4x are shifts of x
-  logic signed [IN_MAX_W-1:0] mult_x1[NUM_SUBS];
-  logic signed [  MULT_W-1:0] mult_x3[NUM_SUBS];
+  logic signed [IN_MAX_W-1:0] mult_pos[NUM_SUBS];
+  logic signed [  IN_MAX_W:0] mult_neg[NUM_SUBS];
 
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_mult
     localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
 
-    logic signed [IN_W-1:0] in_x1;
-    logic signed [IN_W+1:0] in_x3;
-    logic signed [IN_W-1:0] x1_r;
-    logic signed [IN_W+1:0] x3_r;
+    logic signed [IN_W-1:0] in_pos;
+    logic signed [  IN_W:0] in_neg;
+    logic signed [IN_W-1:0] pos_r;
+    logic signed [  IN_W:0] neg_r;
 
     if (sub == SUB_C) begin : g_sum
-      assign in_x1 = IN_W'(i_x[0]) + IN_W'(i_x[1]);
+      assign in_pos = IN_W'(i_x[0]) + IN_W'(i_x[1]);
+      assign in_neg = -(IN_W + 1)'(i_x[0]) - (IN_W + 1)'(i_x[1]);
     end else begin : g_lane
-      assign in_x1 = i_x[sub];
+      assign in_pos = i_x[sub];
+      assign in_neg = -(IN_W + 1)'(i_x[sub]);
     end
-
-    assign in_x3 = (IN_W + 2)'(in_x1) + ((IN_W + 2)'(in_x1) <<< 1);
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
-        x1_r <= in_x1;
-        x3_r <= in_x3;
+        pos_r <= in_pos;
+        neg_r <= in_neg;
       end
     end
 
-    assign mult_x1[sub] = IN_MAX_W'(x1_r);
-    assign mult_x3[sub] = MULT_W'(x3_r);
+    assign mult_pos[sub] = IN_MAX_W'(pos_r);
+    assign mult_neg[sub] = (IN_MAX_W + 1)'(neg_r);
   end
 
   // ===========================================================================
   // Transposed multiply-accumulate chains
   // ===========================================================================
-  // psum[sub][idx] and inc[sub][idx] leave sub-filter tap idx, and their sum is
-  // the partial sum; index SUB_TAPS is the empty tail
+  // psum[sub][idx] leaves sub-filter tap idx; psum[sub][SUB_TAPS] is the empty tail
   logic signed [PSUM_MAX_W-1:0] psum[NUM_SUBS][SUB_TAPS+1];
-  logic                         inc [NUM_SUBS][SUB_TAPS+1];
 
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_sub
     localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
-    localparam int ROW_W = IN_W + 2;
-
-    logic signed [ROW_W-1:0] x1;
-    logic signed [ROW_W-1:0] x2;
-    logic signed [ROW_W-1:0] x3;
-    logic signed [ROW_W-1:0] x4;
-
-    assign x1 = ROW_W'(mult_x1[sub]);
-    assign x2 = x1 <<< 1;
-    assign x3 = mult_x3[sub][ROW_W-1:0];
-    assign x4 = x1 <<< 2;
+    localparam int MULT_W = IN_W + 2;
 
     assign psum[sub][SUB_TAPS] = '0;
-    assign inc[sub][SUB_TAPS] = 1'b0;
 
     for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_tap
       localparam int COEF_W = canc_coef_w(KIND, 2 * idx) + ((sub == SUB_C) ? 1 : 0);
-      localparam int DIGITS = (COEF_W + 2) / 3;
+      localparam int DIGITS = (COEF_W + 1) / 2;
       localparam int PSUM_W = canc_psum_w(KIND, NUM_TAPS, sub, idx);
       localparam int PSUM_IN_W = (idx == SUB_TAPS - 1) ? 0 : canc_psum_w(
           KIND, NUM_TAPS, sub, idx + 1
       );
-      localparam int SUM_W = PSUM_W + CANC_TRUNC;
-      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(ROW_W, DIGITS, PSUM_IN_W));
+      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(MULT_W, DIGITS, PSUM_IN_W));
 
       // coefficient sign-extended to whole digits, with c[-1] = 0
-      logic        [3*DIGITS:0] coef_bits;
-      logic        [ LOW_W-1:0] low_term     [DIGITS];
-      logic        [PSUM_W-1:0] high_term    [DIGITS];
+      logic        [2*DIGITS:0] coef_bits;
+      logic        [PSUM_W-1:0] row_term     [DIGITS];
+      logic        [DIGITS-1:0] round_bit;
       logic        [PSUM_W-1:0] psum_in_term;
-      logic                     psum_in_lsb;
-      logic        [ LOW_W-1:0] low_sum;
-      logic        [PSUM_W-1:0] high_sum;
-      logic                     inc_nxt;
+      logic        [PSUM_W-1:0] psum_nxt;
       logic signed [PSUM_W-1:0] psum_r;
-      logic                     inc_r;
 
-      assign coef_bits = {(3 * DIGITS)'($signed(sub_coef[sub][idx][COEF_W-1:0])), 1'b0};
+      assign coef_bits = {(2 * DIGITS)'($signed(sub_coef[sub][idx][COEF_W-1:0])), 1'b0};
 
       for (genvar j = 0; j < DIGITS; j++) begin : g_row
-        digit_t             digit;
-        logic   [ROW_W-1:0] mag;
-        logic   [ROW_W-1:0] row;
-        logic   [ROW_W-1:0] row_term;
+        localparam int DROP = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
+        localparam int SHIFT = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
 
-        assign digit = radix8_recode(coef_bits[3*j+3-:4]);
-        assign mag = ({ROW_W{digit.one}} & x1) | ({ROW_W{digit.two}} & x2) |
-            ({ROW_W{digit.three}} & x3) | ({ROW_W{digit.four}} & x4);
+        booth_t                   digit;
+        logic signed [    IN_W:0] base;
+        logic signed [MULT_W-1:0] row;
 
-        // a negative digit adds the inverted row and a one at its LSB
-        assign row = mag ^ {ROW_W{digit.neg}};
-        assign row_term = {~row[ROW_W-1], row[ROW_W-2:0]};
+        assign digit = booth_recode(coef_bits[2*j+2-:3]);
+        assign base  = digit.neg ? (IN_W + 1)'(mult_neg[sub]) : (IN_W + 1)'(mult_pos[sub]);
 
-        // split at the rounding column, the negation one with its row
-        if (3 * j < CANC_TRUNC) begin : g_low
-          logic [SUM_W-1:0] shifted;
+        always_comb begin
+          if (digit.two) row = MULT_W'(base) <<< 1;
+          else if (digit.one) row = MULT_W'(base);
+          else row = '0;
+        end
 
-          assign shifted = SUM_W'(row_term) << (3 * j);
-          assign low_term[j] = LOW_W'(shifted[CANC_TRUNC-1:0]) + (LOW_W'(digit.neg) << (3 * j));
-          assign high_term[j] = shifted[SUM_W-1:CANC_TRUNC];
-        end else begin : g_high
-          localparam int SHIFT = 3 * j - CANC_TRUNC;
+        // kept row with inverted sign
+        assign row_term[j] = PSUM_W'({~row[MULT_W-1], row[MULT_W-2:DROP]}) << SHIFT;
 
-          assign low_term[j]  = '0;
-          assign high_term[j] = (PSUM_W'(row_term) << SHIFT) + (PSUM_W'(digit.neg) << SHIFT);
+        // round to even at the kept LSB; DROP is even, so a rounded row drops at least two bits
+        if (DROP > 0) begin : g_round
+          assign round_bit[j] = row[DROP-1] & (row[DROP] | (|row[DROP-2:0]));
+        end else begin : g_exact
+          assign round_bit[j] = 1'b0;
         end
       end
 
@@ -279,39 +250,21 @@ module apd_ffir
         assign psum_in_term = '0;
       end
 
-      assign psum_in_lsb = psum[sub][idx+1][0];
-
-      // low columns of the exact product, kept only for their carry and the rounding
+      // one compressor and one carry-propagate add per tap
       always_comb begin
-        low_sum = '0;
+        psum_nxt = BIAS + psum_in_term;
         for (int j = 0; j < DIGITS; j++) begin
-          low_sum = low_sum + low_term[j];
+          psum_nxt = psum_nxt + row_term[j] + PSUM_W'(round_bit[j]);
         end
       end
-
-      // one compressor and one carry-propagate add over the kept columns
-      always_comb begin
-        high_sum = BIAS + psum_in_term + PSUM_W'(inc[sub][idx+1]) + PSUM_W'(low_sum[LOW_W-1:CANC_TRUNC]);
-        for (int j = 0; j < DIGITS; j++) begin
-          high_sum = high_sum + high_term[j];
-        end
-      end
-
-      // The round-to-even increment of the product is passed to the next tap
-      // as one more bit, so that no increment sits behind the add. Bit 8 of
-      // the product is that of the sum less the incoming partial sum.
-      assign inc_nxt = low_sum[CANC_TRUNC-1] & (
-          (high_sum[0] ^ psum_in_lsb ^ inc[sub][idx+1]) | (|low_sum[CANC_TRUNC-2:0]));
 
       always_ff @(posedge i_clk) begin
         if (i_en) begin
-          psum_r <= high_sum;
-          inc_r  <= inc_nxt;
+          psum_r <= psum_nxt;
         end
       end
 
       assign psum[sub][idx] = PSUM_MAX_W'(psum_r);
-      assign inc[sub][idx]  = inc_r;
     end
   end
 
@@ -321,23 +274,19 @@ module apd_ffir
   localparam int HEAD_B_W = canc_psum_w(KIND, NUM_TAPS, SUB_B, 0);
 
   logic signed [  HEAD_B_W-1:0]                 head_b_dly_r;
-  logic                                         head_b_inc_dly_r;
   logic signed [FFIR_OUT_W-1:0]                 y0_nxt;
   logic signed [FFIR_OUT_W-1:0]                 y1_nxt;
   logic        [           1:0][FFIR_OUT_W-1:0] y_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      head_b_dly_r     <= HEAD_B_W'(psum[SUB_B][0]);
-      head_b_inc_dly_r <= inc[SUB_B][0];
+      head_b_dly_r <= HEAD_B_W'(psum[SUB_B][0]);
     end
   end
 
-  assign y0_nxt = FFIR_OUT_W'(psum[SUB_A][0]) + FFIR_OUT_W'(inc[SUB_A][0])
-      + FFIR_OUT_W'(head_b_dly_r) + FFIR_OUT_W'(head_b_inc_dly_r);
-  assign y1_nxt = FFIR_OUT_W'(psum[SUB_C][0]) + FFIR_OUT_W'(inc[SUB_C][0])
-      - FFIR_OUT_W'(psum[SUB_A][0]) - FFIR_OUT_W'(inc[SUB_A][0])
-      - FFIR_OUT_W'(psum[SUB_B][0]) - FFIR_OUT_W'(inc[SUB_B][0]);
+  assign y0_nxt = FFIR_OUT_W'(psum[SUB_A][0]) + FFIR_OUT_W'(head_b_dly_r);
+  assign y1_nxt = FFIR_OUT_W'(psum[SUB_C][0]) - FFIR_OUT_W'(psum[SUB_A][0])
+      - FFIR_OUT_W'(psum[SUB_B][0]);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -356,8 +305,8 @@ module apd_ffir
     else $fatal(1, "NUM_TAPS must be even, and a multiple of BLOCK_TAPS for echo and NEXT");
     assert (out_bound_w() <= FFIR_OUT_W)
     else $fatal(1, "fast-FIR output width too narrow for Y1");
-    assert (CANC_TRUNC >= 2)
-    else $fatal(1, "product rounding needs CANC_TRUNC of at least 2");
+    assert (CANC_TRUNC % 2 == 0 && CANC_TRUNC > 0)
+    else $fatal(1, "row rounding needs an even, nonzero CANC_TRUNC");
   end
 
   // lane writes land in enabled cycles only

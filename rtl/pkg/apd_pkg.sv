@@ -205,7 +205,7 @@ package apd_pkg;
   // ===========================================================================
   // filter coefficients: LSB 2^-16 ADC code per DAC code
   localparam int CANC_COEF_FRAC = 16;
-  // every tap product is rounded once, to even, at this column (2^-16 -> 2^-8)
+  // Booth rows are rounded to even at this column (product LSB 2^-16 -> 2^-8)
   localparam int CANC_TRUNC     = 8;
   localparam int CANC_FRAC      = CANC_COEF_FRAC - CANC_TRUNC;
   // fast-FIR output: exact sum, rounded and saturated only at the replica sum
@@ -391,23 +391,19 @@ package apd_pkg;
     return bits;
   endfunction
 
-  // largest magnitude of one tap product rne8(c x), in units of 2^CANC_TRUNC
+  // bound of one truncated tap product in units of 2^CANC_TRUNC
   //   sub 0 and 1: coefficient width w, 10-bit input
-  //   sub 2: H0+H1 of width w + 1 (-2^w to 2^w - 2), input X0+X1 (-1024 to 1022)
-  // The largest |c x| is the product of the two most negative operands, and
-  // rounding to even is monotonic and odd, so its rounded value bounds |P|.
+  //   sub 2: coefficient width w + 1, 11-bit input (H0+H1 times X0+X1)
   function automatic longint canc_prod_bound(input int coef_w, input int sub);
     longint mag;
     if (sub == 2) mag = (64'sd1 <<< coef_w) * (64'sd1 <<< DAC_W);
     else          mag = (64'sd1 <<< (coef_w - 1)) * (64'sd1 <<< (DAC_W - 1));
-    return (mag + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((mag >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
+    return (mag >>> CANC_TRUNC) + 64'sd8;
   endfunction
 
   // width of the transposed partial sum leaving sub-filter tap index idx
   // (idx counts sub-filter taps, 0 at the head; polyphase tap 2*idx+sub)
   // for the filter kind given
-  // The register holds the partial sum less the rounding increment of its own
-  // tap, which is passed on as a separate bit, so it spans -total - 1 to total.
   function automatic int canc_psum_w(input int kind, input int num_taps, input int sub,
                                      input int idx);
     longint total;

@@ -42,6 +42,7 @@ package apd_ffir_model_pkg;
   // ===========================================================================
   class apd_ffir_model;
     localparam int XFRAC = 4;
+    localparam int DIGITS = 10;
 
     int     num_taps;
     int     sub_taps;
@@ -115,11 +116,23 @@ package apd_ffir_model_pkg;
       return (longint'(1) <<< (stored_w(tap) - 1)) - 1;
     endfunction
 
-    // P(c, x) = rne8(c x)
+    // P(c, x): radix-4 Booth rows of c, each rounded to even at 2^8
     static function longint tap_product(input longint c, input longint x);
-      longint product;
-      product = c * x;
-      return (product + 127 + ((product >>> 8) & 1)) >>> 8;
+      longint total;
+      longint digit;
+      longint row;
+      longint check;
+      total = 0;
+      check = 0;
+      for (int j = 0; j < DIGITS; j++) begin
+        digit = -2 * ((c >>> (2 * j + 1)) & 1) + ((c >>> (2 * j)) & 1);
+        if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
+        check += digit * (longint'(1) <<< (2 * j));
+        row = digit * x * (longint'(1) <<< (2 * j));
+        total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
+      end
+      if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
+      return total;
     endfunction
 
     function int slot(input longint index);

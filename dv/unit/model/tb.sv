@@ -51,49 +51,32 @@ module tb;
   endfunction
 
   // ===========================================================================
-  // Tap product and fast-FIR lanes
+  // Booth tap product and fast-FIR lanes
   // ===========================================================================
-  // tap product rounded to the nearest multiple of 2^8, ties to even, by real division
-  function automatic int product_reference(input int coef, input int x);
-    real    quotient;
-    longint lower;
-    real    fraction;
-    quotient = real'(longint'(coef) * x) / 256.0;
-    lower    = longint'($floor(quotient));
-    fraction = quotient - real'(lower);
-    if (fraction > 0.5 || (fraction == 0.5 && (lower & 1) != 0)) lower++;
-    return int'(lower);
-  endfunction
-
-  task automatic test_tap_product();
+  // c = 12345 has the radix-4 digits 1, -2, 0, 1, 0, 0, -1, 1 (j = 0 to 7).
+  // With x = -301 the rows rounded to even at column 8 are -1, 9, 0, -75, 0, 0,
+  // 4816, -19264.
+  task automatic test_booth();
     apd_model model;
     int       x0;
     int       x1;
     int       base;
-    // c x = -3715845, -14514.98 of 2^8
-    check("product c=12345 x=-301", canc_product(12345, -301), -14515);
-    check("product c=-7000 x=413", canc_product(-7000, 413), -11293);
-    check("product c=-7000 x=163", canc_product(-7000, 163), -4457);
-    check("product c=-7000 x=-250", canc_product(-7000, -250), 6836);
+    check("booth row sum c=12345 x=-301", booth_product_direct(12345, -301, 16), -14515);
+    check("booth table c=12345 x=-301", booth_product(12345, -301), -14515);
+    // c = -7000: digits 0, -2, -1, -1, 1, 1, -2, 0, and x = -250 gives the tie
+    // 62.5 in row 3
+    check("booth c=-7000 x=413", booth_product(-7000, 413), -11293);
+    check("booth c=-7000 x=163", booth_product(-7000, 163), -4457);
+    check("booth c=-7000 x=-250", booth_product(-7000, -250), 6836);
 
-    // ties 1.5, 2.5, -1.5 and -2.5 go to the even neighbour
-    check("tie 1.5", canc_product(3, 128), 2);
-    check("tie 2.5", canc_product(5, 128), 2);
-    check("tie -1.5", canc_product(-3, 128), -2);
-    check("tie -2.5", canc_product(-5, 128), -2);
-    check("tie 0.5", canc_product(1, 128), 0);
-    check("below tie", canc_product(1, 127), 0);
-    check("above tie", canc_product(129, 1), 1);
-
-    // random operands of the widest coefficient sum and input sum
+    // table against digit-by-digit rows over random operands
     for (int i = 0; i < 20000; i++) begin
       int coef;
       int x;
       coef = sign_extend($urandom(), 17);
       x    = sign_extend($urandom(), 11);
-      if (canc_product(coef, x) != product_reference(coef, x)) begin
-        check($sformatf("product c=%0d x=%0d", coef, x), canc_product(coef, x),
-              product_reference(coef, x));
+      if (booth_product(coef, x) != booth_product_direct(coef, x, 17)) begin
+        check("booth table random", booth_product(coef, x), booth_product_direct(coef, x, 17));
         break;
       end
     end
@@ -1251,7 +1234,8 @@ module tb;
   // ===========================================================================
   initial begin
     errors = 0;
-    test_tap_product();
+    booth_table_init();
+    test_booth();
     test_lfsr_lms();
     test_fold();
     test_latency();

@@ -48,11 +48,23 @@ package win_model_pkg;
     return value;
   endfunction
 
-  // P(c, x) = rne8(c x)
+  // P(c, x): radix-4 Booth rows of c, each rounded to even at column 8
   function automatic longint tap_product(input longint c, input longint x);
-    longint product;
-    product = c * x;
-    return (product + 127 + ((product >>> 8) & 1)) >>> 8;
+    longint total;
+    longint digit;
+    longint check;
+    longint row;
+    total = 0;
+    check = 0;
+    for (int j = 0; j < 9; j++) begin
+      digit = -2 * ((c >>> (2 * j + 1)) & 1) + ((c >>> (2 * j)) & 1);
+      if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
+      check += digit * (longint'(1) <<< (2 * j));
+      row = digit * x * (longint'(1) <<< (2 * j));
+      total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
+    end
+    if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
+    return total;
   endfunction
 
   // lane rotation of window lane (b, tp) at lag L and canceller LMS phase p
