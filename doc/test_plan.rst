@@ -582,9 +582,9 @@ alone. Each plusarg below replaces one quantizer of the model by its exact
 value in double precision, and the accuracy run is repeated with it on the
 full-size build. The model is then no longer bit-exact, so the scoreboard
 counts mismatches instead of stopping, register reads return the model's
-values (the DFE taps sent to the partner among them), and the figure is the
-model's SNR against the real-valued model. The block itself is not changed
-by any probe.
+values (the DFE taps sent to the partner among them), the AFE samples at the
+model's PI code, and the figure is the model's SNR against the real-valued
+model. The block itself is not changed by any probe.
 
 =========================  ===================================================================
 Plusarg                    Substitution in the fixed-point model
@@ -599,8 +599,10 @@ Plusarg                    Substitution in the fixed-point model
                            replica LSB
 =========================  ===================================================================
 
-The update is computed in double precision whenever a probe is set, so a
-step shift above 12 is not floored as in Section 7.2 of the specification.
++PROBE_BASELINE runs the same way with no substitution, which gives the
+reference figure of the probes. The update is computed in double precision
+whenever the error, regressor or update probe is set, so a step shift above
+12 is not floored as in Section 7.2 of the specification.
 
 Coverage
 ========
@@ -942,4 +944,5 @@ Plusarg             Meaning
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
 +LEAK               LEAK field of every step register the test writes (0)
 +PROBE_EXACT_*      quantizer substitution of the fixed-point model, Section 6.2
++PROBE_BASELINE     model-only run of Section 6.2 without a substitution
 ==================  =================================================================

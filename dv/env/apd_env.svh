@@ -192,7 +192,8 @@ class apd_env;
     end else begin
       if (out_pi_code != sb.model.pi_code_out())
         sb.fail(cycle, "o_pi_code", $sformatf("%0d", sb.model.pi_code_out()), $sformatf("%0d", out_pi_code));
-      if (out_strobe && !afe.clock_code(out_pi_code))
+      // a probe run samples at the model's code, since the block no longer matches it
+      if (out_strobe && !afe.clock_code(sb.model.probing ? sb.model.pi_code_out() : out_pi_code))
         sb.fail(cycle, "AFE elastic buffer fill", $sformatf("1 to %0d words", afe.ELASTIC_DEPTH),
                 $sformatf("%0d words at phase count %0d", afe.elastic_fill, afe.phase_codes));
     end
@@ -451,7 +452,8 @@ class apd_env;
     if (txn.expect_err >= 0)
       sb.check_error(cycle, txn.addr, txn.write, txn.err, txn.expect_err[0]);
     if (!txn.write && !txn.err) begin
-      sb.check_register(cycle, txn.addr, txn.rdata, txn.model_rdata);
+      sb.check_register(cycle, txn.addr, txn.rdata, txn.model_rdata,
+                        $sformatf(" at COEF_ADDR 0x%08h", coef_addr_reg));
       if (sb.model.probing) txn.rdata = txn.model_rdata;
     end
   endfunction

@@ -104,10 +104,10 @@ class apd_scoreboard;
   endfunction
 
   function void check_register(longint cycle, int unsigned addr, int unsigned seen,
-                               int unsigned expected);
+                               int unsigned expected, string where = "");
     register_checks++;
     if (seen !== expected)
-      fail(cycle, $sformatf("PRDATA of 0x%03h", addr), $sformatf("0x%08h", expected),
+      fail(cycle, $sformatf("PRDATA of 0x%03h%s", addr, where), $sformatf("0x%08h", expected),
            $sformatf("0x%08h", seen));
   endfunction
 

@@ -137,7 +137,8 @@ class apd_model extends apd_model_ctrl;
     exact_regressor = $test$plusargs("PROBE_EXACT_REGRESSOR");
     exact_update    = $test$plusargs("PROBE_EXACT_UPDATE");
     exact_replica   = $test$plusargs("PROBE_EXACT_REPLICA");
-    probing         = exact_error || exact_regressor || exact_update || exact_replica;
+    probing         = exact_error || exact_regressor || exact_update || exact_replica ||
+                      $test$plusargs("PROBE_BASELINE");
     foreach (update_residue[c, p, j, k]) update_residue[c][p][j][k] = 0.0;
     num_echo_taps  = echo_taps;
     num_next_taps  = next_taps;
@@ -714,7 +715,7 @@ class apd_model extends apd_model_ctrl;
     sigma  = (cls == FFE_CLASS) ? -1 : 1;
     leak   = leak_visit(leak_shift[cls], cycle);
     dither = lane_dither(lfsr[pair], lane);
-    if (!probing)
+    if (!exact_error && !exact_regressor && !exact_update)
       return lms_step(stored, err_code, regr_code, sigma, mu, leak, dither,
                       stored_width(cls, tap), saturated);
 
