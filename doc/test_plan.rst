@@ -604,6 +604,24 @@ reference figure of the probes. The update is computed in double precision
 whenever the error, regressor or update probe is set, so a step shift above
 12 is not floored as in Section 7.2 of the specification.
 
+The probes below ran as the accuracy line of dv/tb/targets.txt (seed 1,
+100 m, 40,000 data cycles) with the plusarg added, on the build of
+``make tb_full`` with the tap product rounded once per tap and the step
+applied to the error. The loss is the real-valued model's SNR
+less the fixed-point model's, per pair. The baseline run was not made, and
+the real-valued model's own SNR moved by up to 0.19 dB between these runs
+(pair 0: 37.41 to 37.60 dB), which is the resolution of the table.
+
+=======================  ======  ======  ======  ======
+Substitution             Pair 0  Pair 1  Pair 2  Pair 3
+=======================  ======  ======  ======  ======
+Exact error              0.27    0.24    0.49    0.34
+Exact regressor          0.29    0.05    0.41    0.38
+Exact update             0.27    -0.12   0.54    0.06
+Exact replica            0.50    -0.02   0.60    0.36
+All four                 -0.04   -0.04   0.29    0.05
+=======================  ======  ======  ======  ======
+
 Coverage
 ========
 
