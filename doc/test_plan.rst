@@ -622,6 +622,20 @@ Exact replica            0.50    -0.02   0.60    0.36
 All four                 -0.04   -0.04   0.29    0.05
 =======================  ======  ======  ======  ======
 
+The same runs were repeated at the reduced size on the build of ``make tb``,
+where both models reach about 39 dB. The baseline matched the block in every check of its run, so it is
+the block's own figure at that size.
+
+=======================  ======  ======  ======  ======
+Substitution             Pair 0  Pair 1  Pair 2  Pair 3
+=======================  ======  ======  ======  ======
+None (baseline)          0.05    0.04    0.02    0.19
+Exact error              -0.05   0.06    -0.03   -0.04
+Exact regressor          -0.09   0.03    0.13    0.09
+Exact update             -0.06   -0.16   -0.16   -0.06
+Exact replica            -0.03   -0.04   0.01    -0.00
+=======================  ======  ======  ======  ======
+
 Coverage
 ========
 
