@@ -631,9 +631,9 @@ alone. Each plusarg below replaces one quantizer of the model by its exact
 value in double precision, and the accuracy run is repeated with it on the
 full-size build. The model is then no longer bit-exact, so the scoreboard
 counts mismatches instead of stopping, register reads return the model's
-values (the DFE taps sent to the partner among them), and the figure is the
-model's SNR against the real-valued model. The block itself is not changed
-by any probe.
+values (the DFE taps sent to the partner among them), the AFE samples at the
+model's PI code, and the figure is the model's SNR against the real-valued
+model. The block itself is not changed by any probe.
 
 =========================  ===================================================================
 Plusarg                    Substitution in the fixed-point model
@@ -648,8 +648,42 @@ Plusarg                    Substitution in the fixed-point model
                            replica LSB
 =========================  ===================================================================
 
-The update is computed in double precision whenever a probe is set, so a
-step shift above 12 is not floored as in Section 7.2 of the specification.
++PROBE_BASELINE runs the same way with no substitution, which gives the
+reference figure of the probes. The update is computed in double precision
+whenever the error, regressor or update probe is set, so a step shift above
+12 is not floored as in Section 7.2 of the specification.
+
+The probes below ran as the accuracy line of dv/tb/targets.txt (seed 1,
+100 m, 40,000 data cycles) with the plusarg added, on the build of
+``make tb_full`` with the tap product rounded once per tap and the step
+applied to the error. The loss is the real-valued model's SNR
+less the fixed-point model's, per pair. The baseline run was not made, and
+the real-valued model's own SNR moved by up to 0.19 dB between these runs
+(pair 0: 37.41 to 37.60 dB), which is the resolution of the table.
+
+=======================  ======  ======  ======  ======
+Substitution             Pair 0  Pair 1  Pair 2  Pair 3
+=======================  ======  ======  ======  ======
+Exact error              0.27    0.24    0.49    0.34
+Exact regressor          0.29    0.05    0.41    0.38
+Exact update             0.27    -0.12   0.54    0.06
+Exact replica            0.50    -0.02   0.60    0.36
+All four                 -0.04   -0.04   0.29    0.05
+=======================  ======  ======  ======  ======
+
+The same runs were repeated at the reduced size on the build of ``make tb``,
+where both models reach about 39 dB. The baseline matched the block in every check of its run, so it is
+the block's own figure at that size.
+
+=======================  ======  ======  ======  ======
+Substitution             Pair 0  Pair 1  Pair 2  Pair 3
+=======================  ======  ======  ======  ======
+None (baseline)          0.05    0.04    0.02    0.19
+Exact error              -0.05   0.06    -0.03   -0.04
+Exact regressor          -0.09   0.03    0.13    0.09
+Exact update             -0.06   -0.16   -0.16   -0.06
+Exact replica            -0.03   -0.04   0.01    -0.00
+=======================  ======  ======  ======  ======
 
 Coverage
 ========
@@ -1027,4 +1061,5 @@ Plusarg             Meaning
 +PRBS_SHARED        1 puts both ends on PRBS_M, which shows the hazard of one polynomial (0)
 +LEAK               LEAK field of every step register the test writes (0)
 +PROBE_EXACT_*      quantizer substitution of the fixed-point model, Section 6.2
++PROBE_BASELINE     model-only run of Section 6.2 without a substitution
 ==================  =================================================================
