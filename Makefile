@@ -88,6 +88,11 @@ targets: $(BUILD)/tb_full/Vtb
 
 test: units test_top targets
 
+# one test of tests.txt by name on the reduced build, for the top-level mutants
+top_%: $(BUILD)/tb/Vtb
+	@grep "^$* " dv/tb/tests.txt > $(BUILD)/tb/$*.list || { echo "top_$*: not in dv/tb/tests.txt"; exit 1; }
+	scripts/run_tests.sh $(BUILD)/tb/Vtb $(BUILD)/tb/$*.list $(BUILD)/tb
+
 # -----------------------------------------------------------------------------
 # Coverage: line and branch coverage of rtl/ and the cover points, reduced size
 # -----------------------------------------------------------------------------

@@ -7,7 +7,9 @@
 Lines are drawn with shuf from a fixed random source, half from control
 logic and half from datapath logic, and each line's fault is the first
 operator of the fixed list below that applies to it. Rows already in the
-table are kept, so a later draw only adds rows.
+table are kept, so a later draw only adds rows. With --per-file, every file
+of the folders that has no row yet gets --count rows of its own, drawn from
+its lines alone in the same way.
 """
 import argparse
 import pathlib
@@ -28,6 +30,7 @@ UNIT_TEST = {
     "mon": "unit_mon",
     "timing": "unit_timing",
     "save": "unit_save",
+    "top": "top_cold_start_short top_window_meet",
 }
 
 # fixed operator list: (pattern, replacement), first match wins
@@ -84,6 +87,15 @@ def shuf(lines, count, seed_file):
     return result.stdout.splitlines()
 
 
+def draw(keys, pool, args):
+    control = [key for key in keys if pool[int(key)][5] == "control"]
+    data = [key for key in keys if pool[int(key)][5] == "data"]
+    half = args.count // 2
+    if not control or not data:
+        return shuf(control or data, args.count, args.seed_file)
+    return shuf(control, half, args.seed_file) + shuf(data, args.count - half, args.seed_file)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
@@ -91,6 +103,10 @@ def main():
     parser.add_argument("--seed-file", default="dv/mutants/random_source.txt")
     parser.add_argument("--folders", nargs="*", default=sorted(UNIT_TEST),
                         help="RTL folders to draw from (all units by default)")
+    parser.add_argument("--per-file", action="store_true",
+                        help="draw --count rows for every file that has none yet")
+    parser.add_argument("--exclude", nargs="*", default=[],
+                        help="files left out of the draw")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -99,11 +115,16 @@ def main():
     taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
 
     pool = [row for row in candidates(args.folders) if (row[1], str(row[2])) not in taken]
+    pool = [row for row in pool if row[1] not in args.exclude]
     keys = [f"{index}" for index in range(len(pool))]
-    control = [key for key in keys if pool[int(key)][5] == "control"]
-    data = [key for key in keys if pool[int(key)][5] == "data"]
-    half = args.count // 2
-    chosen = shuf(control, half, args.seed_file) + shuf(data, args.count - half, args.seed_file)
+    if args.per_file:
+        drawn = {line.split("\t")[1] for line in rows[1:]}
+        files = sorted({row[1] for row in pool} - drawn)
+        chosen = []
+        for path in files:
+            chosen += draw([key for key in keys if pool[int(key)][1] == path], pool, args)
+    else:
+        chosen = draw(keys, pool, args)
 
     lines = existing or [
         "# Deliberate test bugs: each row is a one-line RTL fault applied to a copy of the tree,"

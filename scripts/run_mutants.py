@@ -12,6 +12,11 @@ its test is run there. A mutant is killed only when its test builds and then
 fails. A build error, a missing line or a wall-clock time-out is reported as
 such and never counts as a kill. Survivors fail the run unless listed in
 dv/mutants/waivers.txt with a reason.
+
+A test named top_<name> runs the top-level test <name> of dv/tb/tests.txt on
+the reduced build, which takes longer to build than a unit. Row ids given on
+the command line limit the run to those rows, and MUTANT_JOBS sets how many
+rows run at once.
 """
 import concurrent.futures
 import os
@@ -23,6 +28,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "mutants"
 TIMEOUT = 600
+TOP_TIMEOUT = 2400
 
 
 def load_rows():
@@ -59,12 +65,13 @@ def apply(row, target):
 
 
 def run_test(directory, test):
+    top = test.startswith("top_")
     try:
         result = subprocess.run(["make", "-s", test, "JOBS=2", "COPT=-O0"], cwd=directory, capture_output=True,
-                                text=True, timeout=TIMEOUT)
+                                text=True, timeout=TOP_TIMEOUT if top else TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
-    binary = directory / "build" / test / "Vtb"
+    binary = directory / "build" / ("tb" if top else test) / "Vtb"
     if not binary.exists():
         return "build-error"
     return "pass" if result.returncode == 0 else "fail"
@@ -91,6 +98,8 @@ def run_row(row):
 
 def main():
     rows = load_rows()
+    if len(sys.argv) > 1:
+        rows = [row for row in rows if row["id"] in sys.argv[1:]]
     waivers = {}
     waiver_file = ROOT / "dv/mutants/waivers.txt"
     if waiver_file.exists():
@@ -98,7 +107,7 @@ def main():
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
                 waivers[key] = reason
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for identifier, verdict in pool.map(run_row, rows):
