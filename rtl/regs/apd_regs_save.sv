@@ -230,6 +230,14 @@ module apd_regs_save
 
   a_save_abort_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_save_abort |=> save_abort_r);
+
+  // EMPTY_ERR reads as set from the clock after the sequencer reports it
+  localparam logic [APB_ADDR_W-3:0] CHECK_STORE_STATUS = (APB_ADDR_W - 2)'('h3C8 >> 2);
+
+  a_empty_err_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_empty_err && !(i_write && i_index == CHECK_STORE_STATUS) |=>
+    i_index != CHECK_STORE_STATUS || o_read_word[8]);
 `endif
 
 endmodule

@@ -162,6 +162,14 @@ module apd_sequencer
 
   a_take_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(o_cmd_taken && o_sched_taken));
+
+  // state 6 naming an empty bank restores nothing and leaves for silent
+  a_empty_no_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_empty_err |-> !o_restore_start && !i_bank_valid[(i_retrain_mode == 2'd3) ? 2'd2 : i_retrain_mode]);
+
+  a_empty_goes_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);
 `endif
 
 endmodule

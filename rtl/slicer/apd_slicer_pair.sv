@@ -432,4 +432,44 @@ module apd_slicer_pair (
   a_final_pam16_is_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fin_pam16 & ~o_on) == '0);
 
+`ifndef SYNTHESIS
+  // Data-mode symbols of the last four enabled cycles, kept for the fold check
+  // only while nothing but the fold can change them (no deskew, no FEXT term).
+  logic [3:0][1:0][FOLD_W-1:0] fold_y_r;
+  logic [3:0]                  fold_ok_r;
+  logic [7:0]                  fold_scale_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fold_ok_r <= '0;
+    end else if (i_en) begin
+      fold_y_r     <= {fold_y_r[2:0], i_y[1][FOLD_W-1:0], i_y[0][FOLD_W-1:0]};
+      fold_scale_r <= i_soft_scale;
+      fold_ok_r    <= {fold_ok_r[2:0], i_on && i_pam16 && i_deskew == '0 && o_deskew == '0 &&
+                       i_fext == '0 && i_soft_scale == fold_scale_r};
+    end
+  end
+
+  function automatic hard_t fold_hard(input logic signed [FOLD_W-1:0] folded);
+    return hard_t'(folded >>> 9) + hard_t'(8);
+  endfunction
+
+  function automatic soft_t fold_soft(input logic signed [FOLD_W-1:0] folded, input logic [7:0] scale);
+    logic signed [31:0] scaled;
+    scaled = (32'(folded) * $signed({24'd0, scale}) + 32'sd2048) >>> 12;
+    if (scaled > 32'sd127) return soft_t'(8'sd127);
+    if (scaled < -32'sd128) return soft_t'(-8'sd128);
+    return soft_t'(scaled);
+  endfunction
+
+  a_fold_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &fold_ok_r |-> o_hard[0] == fold_hard(fold_y_r[3][0]) && o_hard[1] == fold_hard(fold_y_r[3][1]));
+
+  a_fold_soft :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &fold_ok_r |-> o_soft[0] == fold_soft(fold_y_r[3][0], fold_scale_r) &&
+                     o_soft[1] == fold_soft(fold_y_r[3][1], fold_scale_r));
+`endif
+
 endmodule
