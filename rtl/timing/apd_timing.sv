@@ -190,4 +190,25 @@ module apd_timing
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) fraction == '0 |-> table_row == unit_row)
   else $error("table row 0 is not the unit centre tap");
 
+  // A PI_CODE write and a restore load the code and are not steps, and a
+  // restore wins over a write in the same clock. Otherwise the code moves by
+  // one at most, and only in the step cycle of a frame.
+  a_code_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_en && i_phi == PHASE_W'(TIM_STEP_PHI)) && !i_code_load && !i_restore |=> $stable(o_pi_code));
+
+  a_code_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_phi == PHASE_W'(TIM_STEP_PHI) && !i_code_load && !i_restore |=>
+      o_pi_code == $past(o_pi_code) || o_pi_code == $past(o_pi_code) + 1'b1 ||
+      o_pi_code == $past(o_pi_code) - 1'b1);
+
+  a_code_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_code_load && !i_restore |=> o_pi_code == $past(i_code_value));
+
+  a_code_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore |=> o_pi_code == $past(i_restore_state.pi_code));
+
 endmodule

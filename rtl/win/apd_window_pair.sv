@@ -412,4 +412,16 @@ module apd_window_pair
     else $error("write to a settling or idle engine");
   end
 
+  // a boundary with an access, a save or a restore pending takes no change,
+  // so no swap, copy, clear or placement starts from it
+  a_hold_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_phi == PHASE_W'(FRAME_CYCLES - 1) && i_acc_pending |->
+      !o_cmd_taken && o_manual_taken == '0 && !o_place_taken && !o_move_taken);
+
+  a_no_start_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_phi == PHASE_W'(FRAME_CYCLES - 1) && i_acc_pending |=>
+      $stable(o_shadow) && !o_move_done && (o_settling & ~$past(o_settling)) == '0);
+
 endmodule
