@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth mutants clean coverage
+.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth gatesim mutants clean coverage
 
 all: lint elab test
 
@@ -50,12 +50,15 @@ elab:
 # -----------------------------------------------------------------------------
 # Unit tests: dv/unit/<unit>/files.f lists RTL and testbench, top module is tb
 # -----------------------------------------------------------------------------
+# Verilator reports an elaboration $error or $fatal of the design as a warning
+# and builds on, so the test fails on it after the run.
 unit_%:
 	@mkdir -p $(BUILD)/unit_$*
 	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
 	  -o Vtb > $(BUILD)/unit_$*/build.log 2>&1 || (tail -40 $(BUILD)/unit_$*/build.log; exit 1)
 	$(BUILD)/unit_$*/Vtb $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
+	@! grep -A2 '%Warning-USER\(ERROR\|FATAL\)' $(BUILD)/unit_$*/build.log
 
 # The window and placer testbenches hold large model classes that take many
 # minutes to compile at -O1 and run for seconds, so they build at -O0, as
@@ -150,6 +153,10 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	scripts/synth.sh $(BUILD)/synth
+
+# Gate-level run of the fast FIR and a small LMS engine in Icarus (outside CI)
+gatesim:
+	JOBS=$(JOBS) scripts/gatesim.sh $(BUILD)/gatesim
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,8 @@
 # gatesim.sh : gate-level runs of the fast FIR and the LMS engine on ASAP7
 # =============================================================================
 # Usage: gatesim.sh OUTDIR [synth|vectors|sim]...
+# The netlists start from unknown flop values. The vectors come from the unit
+# testbenches, which check the RTL against their models while they write them.
 set -euo pipefail
 out=${1:-build/gatesim}
 shift || true
@@ -17,6 +19,23 @@ units=(
   "ffir apd_ffir -G KIND=0 -G NUM_TAPS=32"
   "lms  apd_lms_engine -G ECHO_TAPS=16 -G NEXT_TAPS=16 -G REGR_BLOCKS=64"
 )
+
+# sources of the vector runs, and the ports each replay drives and checks
+ffir_sources="rtl/pkg/apd_pkg.sv rtl/canc/apd_ffir.sv dv/unit/ffir/apd_ffir_model.sv
+  dv/unit/ffir/apd_ffir_check.sv dv/gate/ffir_vectors.sv"
+lms_sources="rtl/pkg/apd_pkg.sv rtl/lms/apd_lfsr.sv rtl/lms/apd_lms_lane.sv rtl/lms/apd_lms_win.sv
+  rtl/lms/apd_lms_fext.sv rtl/lms/apd_lms_access.sv rtl/lms/apd_lms_engine.sv
+  dv/unit/lms/lms_model_pkg.sv dv/unit/lms/lms_env.sv dv/gate/lms_vectors.sv"
+ffir_stimulus=i_rst_n,i_en,i_x,i_lms_rd_index,i_lms_wr_index,i_lms_wr_en,i_lms_wr_coef
+ffir_checked=o_y,o_lms_rd_coef
+lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_step_cfg,i_res_err
+lms_stimulus+=,i_canc_err,i_canc_err_valid,i_tent_err,i_tent_err_valid,i_hist_regr,i_ffe_regr
+lms_stimulus+=,i_dfe_regr,i_echo_rd_coef,i_next_rd_coef,i_ffe_rd_coef,i_dfe_rd_coef,i_win_rd_coef
+lms_stimulus+=,i_win_slot,i_win_rd_index,i_win_err_par,i_win_regr_block,i_win_upd_en,i_win_shadow
+lms_stimulus+=,i_win_force,i_win_force_data,i_shadow_err,i_acc_req,i_acc_addr,i_acc_we,i_acc_wdata
+lms_checked=o_echo_wr_en,o_echo_wr_coef,o_next_wr_en,o_next_wr_coef,o_ffe_wr_en,o_ffe_wr_coef
+lms_checked+=,o_dfe_wr_en,o_dfe_wr_coef,o_win_wr_en,o_win_wr_coef,o_canc_wr_phase
+lms_checked+=,o_tent_wr_phase,o_acc_done,o_acc_err,o_acc_rdata,o_sat_event
 
 # ------------------------------------------------------------------------------
 # Slow-corner liberty, unpacked once
@@ -45,4 +64,52 @@ if [[ $steps == *" synth "* ]]; then
     ) &
   done
   wait
+fi
+
+# ------------------------------------------------------------------------------
+# Vectors from the unit testbenches, checked against their models on the RTL
+# ------------------------------------------------------------------------------
+if [[ $steps == *" vectors "* ]]; then
+  for entry in "${units[@]}"; do
+    read -r unit _ <<< "$entry"
+    sources=${unit}_sources
+    dir=$out/$unit/vec
+    mkdir -p "$dir"
+    # shellcheck disable=SC2086
+    verilator --binary --timing --assert -j "$JOBS" -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+      -Wno-UNUSEDPARAM -O1 -CFLAGS -O0 --top-module tb -Mdir "$dir" ${!sources} -o Vtb \
+      > "$dir/build.log" 2>&1 || { tail -20 "$dir/build.log"; exit 1; }
+    (cd "$out/$unit" && vec/Vtb +verilator+rand+reset+2 +verilator+seed+1 > vec/run.log 2>&1)
+    grep -q '^PASS' "$dir/run.log" || { tail -20 "$dir/run.log"; exit 1; }
+    echo "vectors $unit $(wc -l < "$out/$unit/${unit}_vectors.txt") lines"
+  done
+fi
+
+# ------------------------------------------------------------------------------
+# Icarus replay on the netlists with the ASAP7 cell models
+# ------------------------------------------------------------------------------
+if [[ $steps == *" sim "* ]]; then
+  for entry in "${units[@]}"; do
+    read -r unit module _ <<< "$entry"
+    stimulus=${unit}_stimulus
+    checked=${unit}_checked
+    (
+      cd "$out/$unit"
+      python3 "$OLDPWD/scripts/gate_flops.py" netlist.v flops.svh
+      python3 "$OLDPWD/scripts/gate_tb.py" netlist.v "$module" "$unit" "${unit}_vectors.txt" gate_tb.v \
+        --stimulus "${!stimulus}" --checked "${!checked}"
+      start=$(date +%s)
+      iverilog -g2012 -I . -o gate.vvp -s "apd_gate_$unit" gate_tb.v netlist.v "$cells"/*RVT*.v \
+        "$cells/empty.v" 2>&1 | grep -v 'ifnone with an edge-sensitive path' || true
+      vvp -n gate.vvp > gate.log 2>&1 || true
+      echo "sim $unit $(( $(date +%s) - start )) s: $(grep -v '^  unknown flop' gate.log | tr '\n' ' ')"
+    ) &
+  done
+  wait
+  failed=0
+  for entry in "${units[@]}"; do
+    read -r unit _ <<< "$entry"
+    grep -q "^PASS gate $unit" "$out/$unit/gate.log" || { echo "gatesim: $unit did not pass"; failed=1; }
+  done
+  exit $failed
 fi

@@ -9,7 +9,9 @@ module apd_ffir_check
     parameter int KIND     = KIND_ECHO,
     parameter int NUM_TAPS = 32,
     parameter int SALT     = 1,
-    parameter int RUN_LEN  = 1000
+    parameter int RUN_LEN  = 1000,
+    // gate-level vectors: inputs before every edge and every checked output
+    parameter string VECTOR_FILE = ""
 ) (
     input  logic i_clk,
     output logic o_done
@@ -123,13 +125,36 @@ module apd_ffir_check
   endfunction
 
   // ===========================================================================
+  // Gate-level vectors
+  // ===========================================================================
+  // Each line holds a time in ns, the packed inputs, the expected outputs and
+  // the mask of the checked output bits. An I line gives the inputs 0.1 ns
+  // before a rising edge, a C line the outputs checked at its time.
+  localparam int IN_BITS = $bits({rst_n, en, x, rd_index, wr_index, wr_en, wr_coef});
+  localparam int OUT_BITS = $bits({y, rd_coef});
+
+  int vector_fd = 0;
+
+  function automatic void vector_line(input string kind, input real at,
+                                      input logic [OUT_BITS-1:0] want,
+                                      input logic [OUT_BITS-1:0] mask);
+    if (vector_fd == 0) return;
+    $fdisplay(vector_fd, "%s %0.3f %h %h %h", kind, at,
+              {rst_n, en, x, rd_index, wr_index, wr_en, wr_coef}, want, mask);
+  endfunction
+
+  always @(posedge i_clk) vector_line("I", $realtime - 0.1, '0, '0);
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
   // every lane reads at its own index
   task automatic check_reads();
-    longint got;
-    longint want;
-    int     phase;
+    longint                  got;
+    longint                  want;
+    int                      phase;
+    lms_coef_t [NUM_BLOCKS-1:0][1:0] want_all;
+    want_all = '0;
     for (int block = 0; block < NUM_BLOCKS; block++) begin
       for (int par = 0; par < 2; par++) begin
         phase = int'(rd_index[block][par]);
@@ -147,9 +172,12 @@ module apd_ffir_check
               16 * block + 2 * phase + par,
               want
           );
+        want_all[block][par] = lms_coef_t'(want);
         reads++;
       end
     end
+    vector_line("C", $realtime, {(2 * FFIR_OUT_W)'(0), want_all},
+                {(2 * FFIR_OUT_W)'(0), {OUT_BITS - 2 * FFIR_OUT_W{1'b1}}});
   endtask
 
   // every phase of every lane, within the low half of one clock
@@ -166,6 +194,8 @@ module apd_ffir_check
     longint direct;
     longint got;
     model.expected(want[0], want[1]);
+    vector_line("C", $realtime, {FFIR_OUT_W'(want[1]), FFIR_OUT_W'(want[0]), (OUT_BITS - 2 * FFIR_OUT_W)'(0)},
+                {{2 * FFIR_OUT_W{1'b1}}, (OUT_BITS - 2 * FFIR_OUT_W)'(0)});
     for (int lane = 0; lane < 2; lane++) begin
       got = longint'($signed(y[lane]));
       if (got !== want[lane])
@@ -318,6 +348,7 @@ module apd_ffir_check
   initial begin
     o_done        = 1'b0;
     rng           = new(64'($urandom()) ^ (64'(SALT) << 32) ^ 64'(NUM_TAPS));
+    vector_fd     = (VECTOR_FILE == "") ? 0 : $fopen(VECTOR_FILE, "w");
     model         = new(KIND, NUM_TAPS);
     checked       = 0;
     writes        = 0;
@@ -372,6 +403,7 @@ module apd_ffir_check
     $display("%s: %0d outputs, %0d writes, %0d reads checked", name(), checked, writes, reads);
     $display("%s: lane 1 differs from the direct sum in %0d of %0d settled outputs, by at most %0d",
              name(), lane1_off, settled, lane1_max_off);
+    if (vector_fd != 0) $fclose(vector_fd);
     o_done = 1'b1;
   end
 

@@ -7,7 +7,10 @@ module lms_env #(
     parameter int NEXT_TAPS   = 96,
     parameter int EN_MODE     = 0,     // 0 every cycle, 1 every second, 2 every fourth, 3 random
     parameter int ENV_ID      = 0,
-    parameter int SOAK_CYCLES = 20000
+    parameter int SOAK_CYCLES = 20000,
+    // gate-level vectors of the first VECTOR_CYCLES clocks, one line per clock
+    parameter string VECTOR_FILE   = "",
+    parameter int    VECTOR_CYCLES = 0
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -679,6 +682,13 @@ module lms_env #(
     sat_now = '0;
     byte_seen = '{default: '0};
 
+    vector_clear();
+    want_sat  = sat_expect;
+    want_done = (cycle == done_cycle);
+    want_err  = done_error;
+    if (rdata_check) want_rdata = lms_coef_t'(rdata_expect);
+    vector_status(1'b1, cycle == done_cycle, cycle == done_cycle && rdata_check);
+
     // saturation pulse and access completion registered in the last clock
     if (sat_event !== sat_expect) begin
       fail($sformatf("sat_event %b, expected %b", sat_event, sat_expect));
@@ -702,6 +712,8 @@ module lms_env #(
       int     tap;
       exp_wr = write_slot && stage2[n].wr;
       got_wr = dut_wr_en(n);
+      vector_lane(n, exp_wr, stage2[n].value, stage2[n].phase);
+      vector_mask_lane(n, exp_wr);
       if (got_wr !== exp_wr) begin
         fail($sformatf(
              "lane %0d (class %0d unit %0d block %0d par %0d) wr_en %b, expected %b",
@@ -940,6 +952,159 @@ module lms_env #(
   endfunction
 
   // ===========================================================================
+  // Gate-level vectors
+  // ===========================================================================
+  // Each line holds the time of the check in ns, the packed inputs, the
+  // expected outputs of the check and the mask of the bits it compares.
+  // Inputs change only after the falling edge, so the line's inputs are
+  // those that the next rising edge samples.
+  logic      [            3:0][EB-1:0][1:0] want_echo_en;
+  lms_coef_t [            3:0][EB-1:0][1:0] want_echo;
+  logic      [           11:0][NB-1:0][1:0] want_next_en;
+  lms_coef_t [           11:0][NB-1:0][1:0] want_next;
+  logic      [            3:0][   1:0][1:0] want_ffe_en;
+  lms_coef_t [            3:0][   1:0][1:0] want_ffe;
+  logic      [            3:0][   1:0]      want_dfe_en;
+  lms_coef_t [            3:0][   1:0]      want_dfe;
+  logic      [            3:0][   4:0][1:0][1:0] want_win_en;
+  lms_coef_t [            3:0][   4:0][1:0][1:0] want_win;
+  logic      [    PHASE_W-1:0]              want_canc_phase;
+  logic      [    PHASE_W-1:0]              want_tent_phase;
+  logic                                     want_done;
+  logic                                     want_err;
+  lms_coef_t                                want_rdata;
+  logic      [NUM_CLASSES-1:0]              want_sat;
+
+  localparam int VEC_OUT_BITS = $bits({want_echo_en, want_echo, want_next_en, want_next, want_ffe_en,
+                                       want_ffe, want_dfe_en, want_dfe, want_win_en, want_win,
+                                       want_canc_phase, want_tent_phase, want_done, want_err,
+                                       want_rdata, want_sat});
+
+  int                       vector_fd = 0;
+  int                       vector_lines = 0;
+  logic [VEC_OUT_BITS-1:0]  vector_want;
+  logic [VEC_OUT_BITS-1:0]  vector_mask;
+
+  function automatic void vector_clear();
+    {want_echo_en, want_echo, want_next_en, want_next, want_ffe_en, want_ffe, want_dfe_en, want_dfe,
+     want_win_en, want_win, want_canc_phase, want_tent_phase, want_done, want_err, want_rdata,
+     want_sat} = '0;
+    vector_mask = '0;
+  endfunction
+
+  // the expected write of lane n, and the mask of its fields
+  function automatic void vector_lane(int n, bit wr, longint value, int phase);
+    lane_t l;
+    l = lanes[n];
+    case (l.cls)
+      ECHO: begin
+        want_echo_en[l.unit][l.block][l.par] = wr;
+        if (wr) want_echo[l.unit][l.block][l.par] = lms_coef_t'(value);
+      end
+      NEXT: begin
+        want_next_en[l.unit][l.block][l.par] = wr;
+        if (wr) want_next[l.unit][l.block][l.par] = lms_coef_t'(value);
+      end
+      FFE: begin
+        want_ffe_en[l.unit][l.block][l.par] = wr;
+        if (wr) want_ffe[l.unit][l.block][l.par] = lms_coef_t'(value);
+      end
+      WIN: begin
+        want_win_en[l.pair][l.unit%WIN_ENGINES][l.block][l.par] = wr;
+        if (wr) want_win[l.pair][l.unit%WIN_ENGINES][l.block][l.par] = lms_coef_t'(value);
+      end
+      default: begin
+        want_dfe_en[l.unit][l.par] = wr;
+        if (wr) want_dfe[l.unit][l.par] = lms_coef_t'(value);
+      end
+    endcase
+    if (wr && (l.cls <= NEXT || l.cls == WIN)) want_canc_phase = PHASE_W'(phase);
+    else if (wr) want_tent_phase = PHASE_W'(phase);
+  endfunction
+
+  // the mask repeats the packing of the expected outputs with all-ones fields
+  function automatic void vector_mask_lane(int n, bit wr);
+    logic      [            3:0][EB-1:0][1:0] echo_en;
+    lms_coef_t [            3:0][EB-1:0][1:0] echo;
+    logic      [           11:0][NB-1:0][1:0] next_en;
+    lms_coef_t [           11:0][NB-1:0][1:0] next;
+    logic      [            3:0][   1:0][1:0] ffe_en;
+    lms_coef_t [            3:0][   1:0][1:0] ffe;
+    logic      [            3:0][   1:0]      dfe_en;
+    lms_coef_t [            3:0][   1:0]      dfe;
+    logic      [            3:0][   4:0][1:0][1:0] win_en;
+    lms_coef_t [            3:0][   4:0][1:0][1:0] win;
+    logic      [    PHASE_W-1:0]              canc_phase;
+    logic      [    PHASE_W-1:0]              tent_phase;
+    logic                                     done;
+    logic                                     err;
+    lms_coef_t                                rdata;
+    logic      [NUM_CLASSES-1:0]              sat;
+    lane_t l;
+    l = lanes[n];
+    {echo_en, echo, next_en, next, ffe_en, ffe, dfe_en, dfe, win_en, win, canc_phase, tent_phase, done,
+     err, rdata, sat} = vector_mask;
+    case (l.cls)
+      ECHO: begin
+        echo_en[l.unit][l.block][l.par] = 1'b1;
+        if (wr) echo[l.unit][l.block][l.par] = '1;
+      end
+      NEXT: begin
+        next_en[l.unit][l.block][l.par] = 1'b1;
+        if (wr) next[l.unit][l.block][l.par] = '1;
+      end
+      FFE: begin
+        ffe_en[l.unit][l.block][l.par] = 1'b1;
+        if (wr) ffe[l.unit][l.block][l.par] = '1;
+      end
+      WIN: begin
+        win_en[l.pair][l.unit%WIN_ENGINES][l.block][l.par] = 1'b1;
+        if (wr) win[l.pair][l.unit%WIN_ENGINES][l.block][l.par] = '1;
+      end
+      default: begin
+        dfe_en[l.unit][l.par] = 1'b1;
+        if (wr) dfe[l.unit][l.par] = '1;
+      end
+    endcase
+    if (wr && (l.cls <= NEXT || l.cls == WIN)) canc_phase = '1;
+    else if (wr) tent_phase = '1;
+    vector_mask = {echo_en, echo, next_en, next, ffe_en, ffe, dfe_en, dfe, win_en, win, canc_phase,
+                   tent_phase, done, err, rdata, sat};
+  endfunction
+
+  function automatic void vector_status(bit done_check, bit err_check, bit rdata_checked);
+    logic [VEC_OUT_BITS-NUM_CLASSES-LMS_COEF_W-3:0] rest;
+    logic done;
+    logic err;
+    lms_coef_t rdata;
+    logic [NUM_CLASSES-1:0] sat;
+    {rest, done, err, rdata, sat} = vector_mask;
+    done  = done_check;
+    err   = err_check;
+    rdata = rdata_checked ? '1 : '0;
+    sat   = '1;
+    vector_mask = {rest, done, err, rdata, sat};
+  endfunction
+
+  function automatic void vector_write();
+    if (vector_fd == 0) return;
+    vector_want = {want_echo_en, want_echo, want_next_en, want_next, want_ffe_en, want_ffe, want_dfe_en,
+                   want_dfe, want_win_en, want_win, want_canc_phase, want_tent_phase, want_done,
+                   want_err, want_rdata, want_sat};
+    $fdisplay(vector_fd, "C %0.3f %h %h %h", $realtime,
+              {rst_n, en, phi, run, state, freeze, clip, step_cfg, res_err, canc_err, canc_valid,
+               tent_err, tent_valid, hist_regr, ffe_regr, dfe_regr, echo_rd, next_rd, ffe_rd, dfe_rd,
+               win_rd, win_slot_in, win_index, win_par, win_block, win_upd_in, win_shadow_in,
+               win_force, win_force_data, shadow_err, acc_req, acc_addr, acc_we, acc_wdata},
+              vector_want, vector_mask);
+    vector_lines++;
+    if (vector_lines == VECTOR_CYCLES) begin
+      $fclose(vector_fd);
+      vector_fd = 0;
+    end
+  endfunction
+
+  // ===========================================================================
   // Clock framing: inputs after the falling edge, checks just after
   // ===========================================================================
   int en_count;
@@ -986,6 +1151,7 @@ module lms_env #(
   function automatic void finish_cycle();
     if (en && rst_n) en_count++;
     check_cycle();
+    vector_write();
     if (rf_state == RF_WAIT && acc_done) rf_state = RF_DROP;
   endfunction
 
@@ -1536,6 +1702,7 @@ module lms_env #(
     o_done = 1'b0;
     o_errors = 0;
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (longint'($urandom()) << 20) ^ longint'(ENV_ID + 1);
+    if (VECTOR_FILE != "" && VECTOR_CYCLES > 0) vector_fd = $fopen(VECTOR_FILE, "w");
     build_lanes();
     cycle = 0;
     errors = 0;
