@@ -33,6 +33,12 @@ UNIT_TEST = {
     "top": "top_cold_start_short top_window_meet",
 }
 
+# files whose logic another unit test checks as well
+FILE_TEST = {
+    # the LMS unit test gives the FEXT lanes a zero error, the FEXT test checks them
+    "rtl/lms/apd_lms_fext.sv": "unit_lms unit_fext",
+}
+
 # fixed operator list: (pattern, replacement), first match wins
 OPERATORS = [
     (r"==", "!="),
@@ -135,7 +141,8 @@ def main():
     next_id = max((int(line.split("\t")[0][1:]) for line in rows[1:]), default=0) + 1
     for key in chosen:
         folder, path, number, old, new, kind = pool[int(key)]
-        lines.append("\t".join([f"M{next_id:02d}", path, str(number), kind, UNIT_TEST[folder],
+        lines.append("\t".join([f"M{next_id:02d}", path, str(number), kind,
+                                FILE_TEST.get(path, UNIT_TEST[folder]),
                                 old.strip(), new.strip()]))
         next_id += 1
     table.write_text("\n".join(lines) + "\n")

@@ -50,6 +50,7 @@ module tb;
   localparam bit [11:0] A_MARGIN = 12'h344;
   localparam bit [11:0] A_DESKEW = 12'h078;
   localparam bit [11:0] A_LANE_MAP = 12'h07C;
+  localparam bit [11:0] A_TIM_STEP = 12'h388;
 
   localparam bit [31:0] GO = 32'h8000_0000;
 
@@ -185,6 +186,9 @@ module tb;
   logic                                               mon_apply_dir;
   logic         [            3:0][         4:0]       mon_apply_deskew;
   logic         [            3:0][         1:0]       mon_apply_lane_map;
+  logic                                               tim_step_up;
+  logic                                               tim_step_down;
+  logic                                               tim_step_taken;
 
   // window pair stand-in: random pulses ORed with directed ones
   logic         [            3:0][         4:0]       manual_taken_rand;
@@ -379,7 +383,10 @@ module tb;
       .i_hdr_apply          (1'b0),
       .i_hdr_pi_code        ('0),
       .i_hdr_deskew         ('0),
-      .i_hdr_lane_map       ('0)
+      .i_hdr_lane_map       ('0),
+      .o_tim_step_up        (tim_step_up),
+      .o_tim_step_down      (tim_step_down),
+      .i_tim_step_taken     (tim_step_taken)
   );
 
   // ===========================================================================
@@ -1630,6 +1637,39 @@ module tb;
   // ===========================================================================
   // Link monitor registers
   // ===========================================================================
+  // TIM_STEP reads the pending request until it is taken, and a write with
+  // both or neither of UP and DOWN withdraws it
+  task automatic expect_step(input bit up, input bit down);
+    rd_expect(A_TIM_STEP, {30'd0, down, up}, 32'h3);
+    if (tim_step_up !== up || tim_step_down !== down)
+      fail($sformatf("TIM_STEP request up %b down %b, expected %b %b", tim_step_up, tim_step_down,
+                     up, down));
+  endtask
+
+  task automatic test_timing_step();
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h1);
+    expect_step(1, 0);
+    wr(A_TIM_STEP, 32'h0);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h2);
+    expect_step(0, 1);
+    wr(A_TIM_STEP, 32'h3);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h2);
+    expect_step(0, 1);
+    wr(A_TIM_STEP, 32'h0);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h1);
+    @(posedge clk);
+    #1;
+    tim_step_taken = 1;
+    @(posedge clk);
+    #1;
+    tim_step_taken = 0;
+    expect_step(0, 0);
+  endtask
+
   task automatic test_monitor();
     int restarts;
     live_random = 0;
@@ -2035,6 +2075,7 @@ module tb;
     cmd_err_dir       = '0;
     move_done_dir     = '0;
     move_cancel_dir   = '0;
+    tim_step_taken    = 0;
     rst_n             = 0;
     psel              = 0;
     penable           = 0;
@@ -2059,6 +2100,7 @@ module tb;
     test_commands();
     test_windows();
     test_monitor();
+    test_timing_step();
     soak();
     idle(50);
 
