@@ -786,7 +786,8 @@ Formal Proofs
 =============
 
 The formal proofs run SymbiYosys on the coefficient access channel, the save
-store and the register file at reduced sizes. Each proof has a harness in
+store, the register file, the final slicer's fold, the sequencer's state-6
+entry, the window pair and the timing unit at reduced sizes. Each proof has a harness in
 dv/formal that instantiates the modules, constrains their inputs to what the
 rest of the block can present, and states the properties as immediate
 assertions. The formal flow takes no concurrent assertion, so the modules are
@@ -804,6 +805,15 @@ store harness writes only STORE_CMD and STORE_STATUS. The assumptions on the
 access request describe the register file, which the two register file
 proofs include, and those on the restore start restate concurrent assertions
 of the save store.
+
+The fold harness holds the slicer pair in data mode with no deskew, no FEXT
+term and SOFT_SCALE at 64, because a free scale factor kept the solvers from
+finishing, so the slicer input y reaches the fold as u'. The retrain harness
+connects the sequencer to the store registers and leaves the bus, the dwell
+and schedule settings and the store events free. The window pair and the
+timing unit are read with their datapath children as black boxes (the fast
+FIR filters, the shadow error, the detector and the interpolator table),
+whose outputs become free inputs.
 
 Every proof is unbounded (PDR of ABC), so no depth applies. The proofs, what
 each leaves out, and the times measured by ``make formal`` with two proofs at

@@ -91,6 +91,7 @@ lines += [
     '      fields = $fscanf(fd, "%s %f %h %h %h\\n", kind, at, stimulus, want, mask);',
     f'      if (fields != 5) $fatal(1, "FAIL gate {args.name}: unparsed vector line %0d", lines + 1);',
     "      lines = lines + 1;",
+    f'      if (lines % 1000 == 0) begin $display("gate {args.name}: line %0d", lines); $fflush; end',
     "      if (at > $realtime) #(at - $realtime);",
     f"      {{{', '.join(stimulus)}}} = stimulus;",
     "      if (!i_rst_n) was_reset = 1'b1;",

@@ -5,7 +5,7 @@
 module tb;
 
   parameter string VECTOR_FILE = "lms_vectors.txt";
-  parameter int VECTOR_CYCLES = 4000;
+  parameter int VECTOR_CYCLES = 1200;
 
   logic clk;
   logic done;

@@ -51,6 +51,8 @@ module tb;
   localparam bit [11:0] A_DESKEW = 12'h078;
   localparam bit [11:0] A_LANE_MAP = 12'h07C;
   localparam bit [11:0] A_TIM_STEP = 12'h388;
+  localparam bit [11:0] A_TIM_BASE = 12'h380;
+  localparam bit [11:0] A_TIM_END = 12'h3A0;
 
   localparam bit [31:0] GO = 32'h8000_0000;
 
@@ -1646,7 +1648,11 @@ module tb;
                      up, down));
   endtask
 
+  // The register model holds no TIM register, so the per-cycle comparison is
+  // off while this test checks TIM_STEP by itself.
   task automatic test_timing_step();
+    idle(2);
+    check_en = 0;
     expect_step(0, 0);
     wr(A_TIM_STEP, 32'h1);
     expect_step(1, 0);
@@ -1668,6 +1674,8 @@ module tb;
     #1;
     tim_step_taken = 0;
     expect_step(0, 0);
+    idle(4);
+    check_en = 1;
   endtask
 
   task automatic test_monitor();
@@ -2032,6 +2040,8 @@ module tb;
         if ($urandom % 4 == 0) addr[1:0] = 2'($urandom);
         if (addr == A_CTRL || addr == A_CMD || addr == A_SCHED_CTRL) addr = A_ID;
         if (addr >= A_DWELL && addr < A_DWELL + 12'h18) addr = A_ID;
+        // the register model holds no TIM register
+        if (addr >= A_TIM_BASE && addr < A_TIM_END) addr = A_ID;
         apb(1'($urandom), addr, $urandom, 4'($urandom), data, err);
       end else if (pick < 99) begin
         idle($urandom % 24);
