@@ -205,7 +205,7 @@ package apd_pkg;
   // ===========================================================================
   // filter coefficients: LSB 2^-16 ADC code per DAC code
   localparam int CANC_COEF_FRAC = 16;
-  // Booth rows are rounded to even at this column (product LSB 2^-16 -> 2^-8)
+  // every tap product is rounded once, to even, at this column (2^-16 -> 2^-8)
   localparam int CANC_TRUNC     = 8;
   localparam int CANC_FRAC      = CANC_COEF_FRAC - CANC_TRUNC;
   // fast-FIR output: exact sum, rounded and saturated only at the replica sum
@@ -254,8 +254,30 @@ package apd_pkg;
   // read to write-back delay of a lane: read in cycle E, written at the end of E+2
   localparam int LMS_WR_LAT     = 2;
 
+  // update fraction below the stored LSB, and the fixed leak shift
+  localparam int LMS_FRAC       = 12;
+  localparam int LMS_LEAK_SHIFT = 12;
+  // a LEAK field of 31 spreads the leak over 2^19 visits, so the enabled-cycle
+  // count needs the frame phase and 19 bits of frame count
+  localparam int LMS_SPREAD_W   = 2 ** SHIFT_W - 1 - LMS_LEAK_SHIFT;
+  localparam int LMS_CYCLE_W    = PHASE_W + LMS_SPREAD_W;
+  // step-scaled error e_m and its multiples up to 7 e_m
+  localparam int LMS_ERR_W      = ERRQ_W + LMS_FRAC;
+  localparam int LMS_TERM_W     = LMS_ERR_W + 3;
+  localparam int LMS_MULTIPLES  = 4;
+
   typedef logic signed [ERRQ_W-1:0] errq_t;
   typedef logic signed [REGQ_W-1:0] regq_t;
+  typedef logic signed [LMS_TERM_W-1:0] lms_term_t;
+  // e_m, 3 e_m, 5 e_m and 7 e_m, broadcast to the lanes of one error
+  typedef lms_term_t [LMS_MULTIPLES-1:0] lms_step_t;
+
+  // regressor codes a lane accepts
+  typedef enum logic [1:0] {
+    LMS_REGR_ODD  = 2'd0,
+    LMS_REGR_SIGN = 2'd1,
+    LMS_REGR_ANY  = 2'd2
+  } lms_regr_e;
 
   typedef enum logic [2:0] {
     CLASS_ECHO   = 3'd0,
@@ -369,19 +391,23 @@ package apd_pkg;
     return bits;
   endfunction
 
-  // bound of one truncated tap product in units of 2^CANC_TRUNC
+  // largest magnitude of one tap product rne8(c x), in units of 2^CANC_TRUNC
   //   sub 0 and 1: coefficient width w, 10-bit input
-  //   sub 2: coefficient width w + 1, 11-bit input (H0+H1 times X0+X1)
+  //   sub 2: H0+H1 of width w + 1 (-2^w to 2^w - 2), input X0+X1 (-1024 to 1022)
+  // The largest |c x| is the product of the two most negative operands, and
+  // rounding to even is monotonic and odd, so its rounded value bounds |P|.
   function automatic longint canc_prod_bound(input int coef_w, input int sub);
     longint mag;
     if (sub == 2) mag = (64'sd1 <<< coef_w) * (64'sd1 <<< DAC_W);
     else          mag = (64'sd1 <<< (coef_w - 1)) * (64'sd1 <<< (DAC_W - 1));
-    return (mag >>> CANC_TRUNC) + 64'sd8;
+    return (mag + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((mag >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
   endfunction
 
   // width of the transposed partial sum leaving sub-filter tap index idx
   // (idx counts sub-filter taps, 0 at the head; polyphase tap 2*idx+sub)
   // for the filter kind given
+  // The register holds the partial sum less the rounding increment of its own
+  // tap, which is passed on as a separate bit, so it spans -total - 1 to total.
   function automatic int canc_psum_w(input int kind, input int num_taps, input int sub,
                                      input int idx);
     longint total;
