@@ -6,7 +6,8 @@
 
 The stimulus ports take the packed input field of each vector line in the
 order given, every other input is tied to zero, and the checked outputs form
-the packed output field. Every flop of the netlist is checked for an unknown
+the packed output field. Every input is zero, the reset asserted, from time
+zero until the first line, as in the unit testbenches. Every flop of the netlist is checked for an unknown
 state in the first cycle after the first reset, at every check until none is
 unknown, at the first check of the leading output port, and at the end.
 """
@@ -80,7 +81,7 @@ lines += [
     "  initial begin",
 ]
 for name in ports:
-    if ports[name][0] == "input" and name != clock and name not in stimulus:
+    if ports[name][0] == "input" and name != clock:
         lines.append(f"    {name} = 0;")
 lines += [
     f'    fd = $fopen("{args.vectors}", "r");',
