@@ -895,6 +895,36 @@ regfile_no_effect  apd_regfile,            A write that ends with PSLVERR change
                    apd_lms_access          configuration register and raises no request               PI_CODE, DESKEW and LANE_MAP in a
                                            (CMD.GO, SCHED_CTRL.ARMED, SAVE_GO, TIM_STEP,              clock in which the monitor or a
                                            WIN_CMD.GO or a manual placement).                         restore loads them
+fold               apd_slicer_pair,        In data mode the hard index and the soft symbol of  prove  training mode, deskew, the FEXT      34
+                   apd_dfe_slicer          every input value u' are those of v, u' wrapped to         term and a SOFT_SCALE other than 64
+                                           13 bits, four enabled cycles after the pair takes
+                                           the symbol. Every u' with abs(u') < 16 units
+                                           leaves the fold unchanged, and two symbols of
+                                           opposite value off the decision thresholds get
+                                           mirrored indices (i and 15 - i).
+retrain_empty      apd_sequencer,          A state-6 command at a running frame boundary       prove  a schedule for state 6 at a          10
+                   apd_regs_save           outside a save is taken. When state 6 is taken and         boundary that drops a command for
+                                           the bank of RETRAIN_CTRL.MODE (3 acting as 2.5G)           state 7, and the save store itself
+                                           is empty, EMPTY_ERR is raised, no restore starts,
+                                           the state is silent in the next clock and
+                                           STORE_STATUS.EMPTY_ERR reads as set until it is
+                                           cleared. With a valid bank the restore of that
+                                           bank starts and the state is 6. EMPTY_ERR is
+                                           raised in no other case.
+window_hold        apd_window_pair,        At a frame boundary with i_acc_pending set, no      prove  the pending flag of apd_top          14
+                   ECHO_TAPS 32            command, manual placement, placer placement or             (SAVE_GO, the transfers and class-4
+                                           move is taken, and in the next clock the shadow            accesses), the filters and the
+                                           index is unchanged, no move completes and no               shadow error
+                                           engine starts to settle, so no swap, copy or clear
+                                           starts.
+pi_code_step       apd_timing,             The code changes only in the clock after the        prove  the detector, the interpolator       20
+                   apd_timing_loop,        enabled cycle of frame phase 4 (8F + 12), by one           table, and the direction and size
+                   apd_phase_track         code either way modulo 128, or in the clock after          of the loop's step
+                                           a load. A PI_CODE write is a load to the written
+                                           value and a restore a load to the saved code (the
+                                           restore wins in one clock), and a load clock takes
+                                           no step, so the code moves by one at most per
+                                           frame apart from loads.
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times in the table are from a run of 64 s with FORMAL_JOBS = 2, its
@@ -905,15 +935,48 @@ yosys-smtbmc or yosys-abc).
 
 The concurrent assertions that restate the proofs are listed below.
 
-==============  ===================================================================
-Module          Assertions
-==============  ===================================================================
-apd_lms_access  a_acc_progress, a_acc_write_once, a_acc_write_made, a_acc_read_data
-apd_save_store  a_save_word_order, a_save_done_full, a_save_start_free,
-                a_ram_idle_stopped
-apd_regs_save   a_valid_set_by_save, a_valid_clear_at_start, a_save_abort_recorded
-apd_regfile     a_no_wait_state, a_error_cases, a_coef_refused, a_error_no_write
-==============  ===================================================================
+===============  ===================================================================
+Module           Assertions
+===============  ===================================================================
+apd_lms_access   a_acc_progress, a_acc_write_once, a_acc_write_made, a_acc_read_data
+apd_save_store   a_save_word_order, a_save_done_full, a_save_start_free,
+                 a_ram_idle_stopped
+apd_regs_save    a_valid_set_by_save, a_valid_clear_at_start, a_save_abort_recorded,
+                 a_empty_err_recorded
+apd_regfile      a_no_wait_state, a_error_cases, a_coef_refused, a_error_no_write
+apd_slicer_pair  a_fold_decision, a_fold_soft
+apd_sequencer    a_empty_no_restore, a_empty_goes_silent
+apd_window_pair  a_hold_when_pending, a_no_start_when_pending
+apd_timing       a_code_hold, a_code_one_step, a_code_write, a_code_restore
+===============  ===================================================================
+
+Gate-Level Run
+==============
+
+``make gatesim`` maps two units to ASAP7 with syn/synth_module.tcl, as
+``make synth`` does, and simulates the netlists in Icarus Verilog 13 with the
+ASAP7 RVT cell models. The flops of the cell library have no reset pin, so
+every flop starts unknown and only the synchronous reset of the RTL brings
+it to a known value. The units are the dense echo fast FIR at 32 taps
+(apd_ffir, KIND 0, NUM_TAPS 32) and the LMS engine at ECHO_TAPS 16,
+NEXT_TAPS 16 and REGR_BLOCKS 64, which holds one lane group of every class.
+The netlists are written to build/gatesim and are not kept in the
+repository.
+
+The vectors come from the unit testbenches. The fast-FIR check of the 32-tap
+echo filter and the LMS environment at 16 and 16 taps with every cycle
+enabled run on the RTL in Verilator, check it against their unit models as
+usual, and write the inputs of every clock with the model's expected outputs
+and the mask of the bits they check. The LMS vectors cover the first 1,200
+clocks: the reset, the flush and the start of the random soak. The replay
+holds every input at zero with the reset asserted until the first vector
+line, applies the inputs of each line at its time and compares the checked
+bits, an unknown bit counting as a mismatch. It counts the flops with an
+unknown state in the first cycle after the first reset, at every check until
+none is left, and at the end. A unit passes with no mismatch and no unknown
+flop at the end. The results are listed below.
+
+GATE_TABLE
 
 Running
 =======
