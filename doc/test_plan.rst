@@ -852,7 +852,13 @@ timing unit are read with their datapath children as black boxes (the fast
 FIR filters, the shadow error, the detector and the interpolator table),
 whose outputs become free inputs.
 
-Every proof is unbounded (PDR of ABC), so no depth applies. The proofs, what
+Every proof but lane_sat is unbounded (PDR of ABC), so no depth applies.
+PDR did not finish lane_sat in 15 minutes, and k-induction fails on it while
+the symbol enable stays low, so lane_sat is a bounded check of 5 steps from
+reset with Bitwuzla. The lane keeps no state from one update to the next
+apart from its pipeline, and the 5 steps hold the read, the update and the
+write of a first update with any stored value, scaled error, regressor code,
+dither and leak flag. The proofs, what
 each leaves out, and the times measured by ``make formal`` with two proofs at
 a time are listed below.
 
@@ -925,13 +931,20 @@ pi_code_step       apd_timing,             The code changes only in the clock af
                                            restore wins in one clock), and a load clock takes
                                            no step, so the code moves by one at most per
                                            frame apart from loads.
+lane_sat           apd_lms_lane, COEF_W    An update written in E + 2 equals sat_Ws(C + ((t -  bmc    forced writes (FORCE 0), error       LS
+                   12                      k + 16 d + 8) >>> 12)) for the C read in E and the         multiples other than those of e_m,
+                                           scaled error, odd regressor code, dither and leak          and writes after step 5
+                                           flag of E + 1, and o_sat is set exactly when the
+                                           clamp changes the value. Every write of the lane
+                                           lies inside the stored width. Checked to a depth
+                                           of 5 steps from reset.
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times in the table are from a run of 64 s with FORMAL_JOBS = 2, its
 default, and a later run took 32 s. While other builds loaded the machine,
 the target took up to 3 min 21 s. A proof that fails, is undecided or runs
 past 600 s fails the target, as does a missing tool (sby, yosys,
-yosys-smtbmc or yosys-abc).
+yosys-smtbmc, yosys-abc or bitwuzla).
 
 The concurrent assertions that restate the proofs are listed below.
 
@@ -948,6 +961,7 @@ apd_slicer_pair  a_fold_decision, a_fold_soft
 apd_sequencer    a_empty_no_restore, a_empty_goes_silent
 apd_window_pair  a_hold_when_pending, a_no_start_when_pending
 apd_timing       a_code_hold, a_code_one_step, a_code_write, a_code_restore
+apd_lms_lane     a_saturates
 ===============  ===================================================================
 
 Gate-Level Run
