@@ -131,7 +131,7 @@ widths:
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs at small sizes, one line per proof
 # -----------------------------------------------------------------------------
-FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc bitwuzla
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc
 FORMAL_JOBS  ?= 2
 
 formal:

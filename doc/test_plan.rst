@@ -852,13 +852,12 @@ timing unit are read with their datapath children as black boxes (the fast
 FIR filters, the shadow error, the detector and the interpolator table),
 whose outputs become free inputs.
 
-Every proof but lane_sat is unbounded (PDR of ABC), so no depth applies.
-PDR did not finish lane_sat in 15 minutes, and k-induction fails on it while
-the symbol enable stays low, so lane_sat is a bounded check of 5 steps from
-reset with Bitwuzla. The lane keeps no state from one update to the next
-apart from its pipeline, and the 5 steps hold the read, the update and the
-write of a first update with any stored value, scaled error, regressor code,
-dither and leak flag. The proofs, what
+Every proof is unbounded (PDR of ABC), so no depth applies. The lane
+saturation proof does not compare the written value with the exact update,
+on which PDR did not finish in 15 minutes and a bounded check of 5 steps ran
+past 600 s, but bounds the step, which a wrap at the stored width would
+exceed. The lane's own assertion a_saturates
+checks the exact value in simulation. The proofs, what
 each leaves out, and the times measured by ``make formal`` with two proofs at
 a time are listed below.
 
@@ -931,20 +930,19 @@ pi_code_step       apd_timing,             The code changes only in the clock af
                                            restore wins in one clock), and a load clock takes
                                            no step, so the code moves by one at most per
                                            frame apart from loads.
-lane_sat           apd_lms_lane, COEF_W    An update written in E + 2 equals sat_Ws(C + ((t -  bmc    forced writes (FORCE 0), error       LS
-                   12                      k + 16 d + 8) >>> 12)) for the C read in E and the         multiples other than those of e_m,
-                                           scaled error, odd regressor code, dither and leak          and writes after step 5
-                                           flag of E + 1, and o_sat is set exactly when the
-                                           clamp changes the value. Every write of the lane
-                                           lies inside the stored width. Checked to a depth
-                                           of 5 steps from reset.
+lane_sat           apd_lms_lane, COEF_W    Every write of the lane lies inside the stored      prove  forced writes (FORCE 0), the exact   188
+                   12                      width. An update written in E + 2 moves the C read         value of the update, error
+                                           in E by at most 898 LSB, the largest step of the           multiples other than those of e_m
+                                           update formula with |x_q| <= 7 and |e_m| <= 2^19,
+                                           so it never wraps, and an update that sets o_sat
+                                           writes a limit.
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times in the table are from a run of 64 s with FORMAL_JOBS = 2, its
 default, and a later run took 32 s. While other builds loaded the machine,
 the target took up to 3 min 21 s. A proof that fails, is undecided or runs
 past 600 s fails the target, as does a missing tool (sby, yosys,
-yosys-smtbmc, yosys-abc or bitwuzla).
+yosys-smtbmc or yosys-abc).
 
 The concurrent assertions that restate the proofs are listed below.
 

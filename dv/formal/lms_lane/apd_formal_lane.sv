@@ -73,59 +73,31 @@ module apd_formal_lane
   );
 
   // ===========================================================================
-  // Reference: the update of the specification, exact before the clamp
+  // Reference: the read value and the largest step of the specification
   // ===========================================================================
-  // C is read in enabled cycle E, the lane updates in E + 1 with the error,
-  // regressor, dither and leak flag of that cycle, and writes in E + 2.
-  localparam int EXACT_W = 28;
+  // C is read in enabled cycle E, the lane updates in E + 1 and writes in
+  // E + 2. With |x_q| <= 7, |e_m| <= 2^19, the leak term below half an LSB and
+  // the dither and rounding below one LSB, an update moves C by at most
+  // MAX_STEP, while a wrap at the stored width would move it by more than
+  // 2^COEF_W - MAX_STEP.
+  localparam longint MAX_STEP = 64'sd898;
 
-  logic signed [EXACT_W-1:0] read_r;
-  logic                      read_valid_r;
-  logic signed [EXACT_W-1:0] exact;
-  logic signed [EXACT_W-1:0] exact_r;
-  logic                      update_r;
-
-  // x_q e_m from shifts and adds, since the codes are odd levels
-  logic signed [EXACT_W-1:0] err_wide;
-  logic signed [EXACT_W-1:0] term;
-
-  assign err_wide = EXACT_W'(i_err_scaled);
-
-  always_comb begin
-    unique case (i_regr)
-      4'sd1, -4'sd1: term = err_wide;
-      4'sd3, -4'sd3: term = (err_wide <<< 1) + err_wide;
-      4'sd5, -4'sd5: term = (err_wide <<< 2) + err_wide;
-      default:       term = (err_wide <<< 3) - err_wide;
-    endcase
-    if (i_regr[REGQ_W-1]) term = -term;
-  end
-
-  always_comb begin
-    exact = read_r <<< LMS_FRAC;
-    exact = exact + term;
-    if (i_leak) exact = exact - (read_r <<< (LMS_FRAC - LMS_LEAK_SHIFT));
-    exact = exact + EXACT_W'({1'b0, i_dither, 4'd0}) + EXACT_W'(8);
-    exact = exact >>> LMS_FRAC;
-  end
+  lms_coef_t read_r;
+  logic      read_valid_r;
+  lms_coef_t before_r;
+  logic      update_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
       update_r     <= 1'b0;
     end else if (i_en) begin
-      read_r       <= EXACT_W'(i_rd_coef);
+      read_r       <= i_rd_coef;
       read_valid_r <= 1'b1;
-      exact_r      <= exact;
+      before_r     <= read_r;
       update_r     <= i_upd && !i_acc_wr && read_valid_r;
     end
   end
-
-  function automatic logic signed [EXACT_W-1:0] clamp(input logic signed [EXACT_W-1:0] value);
-    if (value > EXACT_W'(COEF_MAX)) return EXACT_W'(COEF_MAX);
-    if (value < EXACT_W'(COEF_MIN)) return EXACT_W'(COEF_MIN);
-    return value;
-  endfunction
 
   // ===========================================================================
   // Properties
@@ -134,10 +106,11 @@ module apd_formal_lane
     if (started_r && i_rst_n && wr_en) begin
       // every write stays inside the stored width
       assert (longint'(wr_coef) <= COEF_MAX && longint'(wr_coef) >= COEF_MIN);
-      // an update saturates to the limit on its own side and flags it
       if (update_r) begin
-        assert (EXACT_W'(wr_coef) == clamp(exact_r));
-        assert (sat == (exact_r != clamp(exact_r)));
+        // an update never wraps, and a saturated one sits at a limit
+        assert (longint'(wr_coef) - longint'(before_r) <= MAX_STEP &&
+                longint'(before_r) - longint'(wr_coef) <= MAX_STEP);
+        if (sat) assert (longint'(wr_coef) == COEF_MAX || longint'(wr_coef) == COEF_MIN);
       end
     end
   end

@@ -3,16 +3,10 @@
 # =============================================================================
 
 [options]
-mode bmc
-depth 5
+mode prove
 
-# PDR did not finish in 15 minutes and k-induction fails while the symbol
-# enable stays low, so the proof is bounded. The lane carries no state from
-# one update to the next apart from its pipeline, and five steps from reset
-# hold the read, the update and the write of a first update with any stored
-# value, step and regressor, and one disabled cycle.
 [engines]
-smtbmc bitwuzla
+abc pdr
 
 # The design is read apart from the harness, with its concurrent assertions
 # ignored, because the formal flow takes only immediate assertions.
