@@ -900,14 +900,14 @@ regfile_no_effect  apd_regfile,            A write that ends with PSLVERR change
                    apd_lms_access          configuration register and raises no request               PI_CODE, DESKEW and LANE_MAP in a
                                            (CMD.GO, SCHED_CTRL.ARMED, SAVE_GO, TIM_STEP,              clock in which the monitor or a
                                            WIN_CMD.GO or a manual placement).                         restore loads them
-fold               apd_slicer_pair,        In data mode the hard index and the soft symbol of  prove  training mode, deskew, the FEXT      34
+fold               apd_slicer_pair,        In data mode the hard index and the soft symbol of  prove  training mode, deskew, the FEXT      42
                    apd_dfe_slicer          every input value u' are those of v, u' wrapped to         term and a SOFT_SCALE other than 64
                                            13 bits, four enabled cycles after the pair takes
                                            the symbol. Every u' with abs(u') < 16 units
                                            leaves the fold unchanged, and two symbols of
                                            opposite value off the decision thresholds get
                                            mirrored indices (i and 15 - i).
-retrain_empty      apd_sequencer,          A state-6 command at a running frame boundary       prove  a schedule for state 6 at a          10
+retrain_empty      apd_sequencer,          A state-6 command at a running frame boundary       prove  a schedule for state 6 at a          16
                    apd_regs_save           outside a save is taken. When state 6 is taken and         boundary that drops a command for
                                            the bank of RETRAIN_CTRL.MODE (3 acting as 2.5G)           state 7, and the save store itself
                                            is empty, EMPTY_ERR is raised, no restore starts,
@@ -916,13 +916,13 @@ retrain_empty      apd_sequencer,          A state-6 command at a running frame 
                                            cleared. With a valid bank the restore of that
                                            bank starts and the state is 6. EMPTY_ERR is
                                            raised in no other case.
-window_hold        apd_window_pair,        At a frame boundary with i_acc_pending set, no      prove  the pending flag of apd_top          14
+window_hold        apd_window_pair,        At a frame boundary with i_acc_pending set, no      prove  the pending flag of apd_top          12
                    ECHO_TAPS 32            command, manual placement, placer placement or             (SAVE_GO, the transfers and class-4
                                            move is taken, and in the next clock the shadow            accesses), the filters and the
                                            index is unchanged, no move completes and no               shadow error
                                            engine starts to settle, so no swap, copy or clear
                                            starts.
-pi_code_step       apd_timing,             The code changes only in the clock after the        prove  the detector, the interpolator       20
+pi_code_step       apd_timing,             The code changes only in the clock after the        prove  the detector, the interpolator       23
                    apd_timing_loop,        enabled cycle of frame phase 4 (8F + 12), by one           table, and the direction and size
                    apd_phase_track         code either way modulo 128, or in the clock after          of the loop's step
                                            a load. A PI_CODE write is a load to the written
@@ -938,9 +938,13 @@ lane_sat           apd_lms_lane, COEF_W    Every write of the lane lies inside t
                                            writes a limit.
 =================  ======================  ==================================================  =====  ===================================  ====
 
-The times in the table are from a run of 64 s with FORMAL_JOBS = 2, its
-default, and a later run took 32 s. While other builds loaded the machine,
-the target took up to 3 min 21 s. A proof that fails, is undecided or runs
+The times of the first six rows are from a run of 64 s with FORMAL_JOBS = 2,
+its default, and a later run took 32 s. While other builds loaded the
+machine, the target took up to 3 min 21 s. The times of the five rows from
+fold on were measured with the machine loaded by other builds (load average
+near 30 on 8 cores). In that run of ``make formal`` the first six proofs
+took 134 to 417 s and access_write ran past 600 s, and the time of lane_sat
+is from a run of its proof alone. A proof that fails, is undecided or runs
 past 600 s fails the target, as does a missing tool (sby, yosys,
 yosys-smtbmc or yosys-abc).
 
@@ -988,7 +992,18 @@ unknown state in the first cycle after the first reset, at every check until
 none is left, and at the end. A unit passes with no mismatch and no unknown
 flop at the end. The results are listed below.
 
-GATE_TABLE
+==========================  ==============  ============================  ==================================
+Unit, RTL                   Netlist         Replay                        Result
+==========================  ==============  ============================  ==================================
+apd_ffir echo 32, merged    1,984 flops,    23,055 vector lines,          FFIR_RESULT
+RTL with radix-8 rows       4,075 um2       14,409 checks
+apd_ffir echo 32, RTL       1,934 flops,    the same vectors of that RTL  FFIR_OLD
+before the merge            3,917 um2
+apd_lms_engine 16 and 16,   9,839 flops,    1,200 vector lines            not measured: the Icarus run was
+RTL before the merge        18,050 um2                                    stopped before its end while other
+                                                                          builds loaded the machine, and the
+                                                                          merged RTL was not synthesized
+==========================  ==============  ============================  ==================================
 
 Running
 =======
