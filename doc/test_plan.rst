@@ -995,10 +995,16 @@ flop at the end. The results are listed below.
 ==========================  ==============  ============================  ==================================
 Unit, RTL                   Netlist         Replay                        Result
 ==========================  ==============  ============================  ==================================
-apd_ffir echo 32, merged    1,984 flops,    23,055 vector lines,          FFIR_RESULT
-RTL with radix-8 rows       4,075 um2       14,409 checks
-apd_ffir echo 32, RTL       1,934 flops,    the same vectors of that RTL  FFIR_OLD
-before the merge            3,917 um2
+apd_ffir echo 32, RTL       1,934 flops,    23,055 vector lines,          pass: 0 mismatches, 924 flops
+before the merge            3,917 um2       14,409 checks                 unknown in the first cycle after
+                                                                          reset, every flop known from
+                                                                          220.5 ns (vector line 47), before
+                                                                          the first o_y check at 280 ns
+apd_ffir echo 32, merged    1,984 flops,    23,055 vector lines,          pass: 0 mismatches, 953 flops
+RTL with radix-8 rows       4,075 um2       14,409 checks                 unknown in the first cycle after
+                                                                          reset, every flop known from
+                                                                          230.5 ns (vector line 49), before
+                                                                          the first o_y check at 280 ns
 apd_lms_engine 16 and 16,   9,839 flops,    1,200 vector lines            not measured: the Icarus run was
 RTL before the merge        18,050 um2                                    stopped before its end while other
                                                                           builds loaded the machine, and the
