@@ -50,6 +50,9 @@ module tb;
   localparam bit [11:0] A_MARGIN = 12'h344;
   localparam bit [11:0] A_DESKEW = 12'h078;
   localparam bit [11:0] A_LANE_MAP = 12'h07C;
+  localparam bit [11:0] A_TIM_STEP = 12'h388;
+  localparam bit [11:0] A_TIM_BASE = 12'h380;
+  localparam bit [11:0] A_TIM_END = 12'h3A0;
 
   localparam bit [31:0] GO = 32'h8000_0000;
 
@@ -185,6 +188,9 @@ module tb;
   logic                                               mon_apply_dir;
   logic         [            3:0][         4:0]       mon_apply_deskew;
   logic         [            3:0][         1:0]       mon_apply_lane_map;
+  logic                                               tim_step_up;
+  logic                                               tim_step_down;
+  logic                                               tim_step_taken;
 
   // window pair stand-in: random pulses ORed with directed ones
   logic         [            3:0][         4:0]       manual_taken_rand;
@@ -379,7 +385,10 @@ module tb;
       .i_hdr_apply          (1'b0),
       .i_hdr_pi_code        ('0),
       .i_hdr_deskew         ('0),
-      .i_hdr_lane_map       ('0)
+      .i_hdr_lane_map       ('0),
+      .o_tim_step_up        (tim_step_up),
+      .o_tim_step_down      (tim_step_down),
+      .i_tim_step_taken     (tim_step_taken)
   );
 
   // ===========================================================================
@@ -1630,6 +1639,45 @@ module tb;
   // ===========================================================================
   // Link monitor registers
   // ===========================================================================
+  // TIM_STEP reads the pending request until it is taken, and a write with
+  // both or neither of UP and DOWN withdraws it
+  task automatic expect_step(input bit up, input bit down);
+    rd_expect(A_TIM_STEP, {30'd0, down, up}, 32'h3);
+    if (tim_step_up !== up || tim_step_down !== down)
+      fail($sformatf("TIM_STEP request up %b down %b, expected %b %b", tim_step_up, tim_step_down,
+                     up, down));
+  endtask
+
+  // The register model holds no TIM register, so the per-cycle comparison is
+  // off while this test checks TIM_STEP by itself.
+  task automatic test_timing_step();
+    idle(2);
+    check_en = 0;
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h1);
+    expect_step(1, 0);
+    wr(A_TIM_STEP, 32'h0);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h2);
+    expect_step(0, 1);
+    wr(A_TIM_STEP, 32'h3);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h2);
+    expect_step(0, 1);
+    wr(A_TIM_STEP, 32'h0);
+    expect_step(0, 0);
+    wr(A_TIM_STEP, 32'h1);
+    @(posedge clk);
+    #1;
+    tim_step_taken = 1;
+    @(posedge clk);
+    #1;
+    tim_step_taken = 0;
+    expect_step(0, 0);
+    idle(4);
+    check_en = 1;
+  endtask
+
   task automatic test_monitor();
     int restarts;
     live_random = 0;
@@ -1992,6 +2040,8 @@ module tb;
         if ($urandom % 4 == 0) addr[1:0] = 2'($urandom);
         if (addr == A_CTRL || addr == A_CMD || addr == A_SCHED_CTRL) addr = A_ID;
         if (addr >= A_DWELL && addr < A_DWELL + 12'h18) addr = A_ID;
+        // the register model holds no TIM register
+        if (addr >= A_TIM_BASE && addr < A_TIM_END) addr = A_ID;
         apb(1'($urandom), addr, $urandom, 4'($urandom), data, err);
       end else if (pick < 99) begin
         idle($urandom % 24);
@@ -2035,6 +2085,7 @@ module tb;
     cmd_err_dir       = '0;
     move_done_dir     = '0;
     move_cancel_dir   = '0;
+    tim_step_taken    = 0;
     rst_n             = 0;
     psel              = 0;
     penable           = 0;
@@ -2059,6 +2110,7 @@ module tb;
     test_commands();
     test_windows();
     test_monitor();
+    test_timing_step();
     soak();
     idle(50);
 
