@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth mutants clean coverage
+.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth pnr mutants clean coverage
 
 all: lint elab test
 
@@ -145,6 +145,18 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	scripts/synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Layout on ASAP7, unit by unit at reduced size (outside CI)
+# -----------------------------------------------------------------------------
+# The report reads every selected unit and fails on a flow that did not
+# finish, so the flow's own exit status is left to it.
+PNR_UNITS    ?=
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	-scripts/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+	set -o pipefail; scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/pnr.txt
 
 clean:
 	rm -rf $(BUILD)

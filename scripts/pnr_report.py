@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : slack, area and DRC per layout unit
+# =============================================================================
+"""Usage: pnr_report.py OUTDIR [UNIT...]
+
+Prints one row per unit from the flow's reports under OUTDIR/<unit>. Exits
+non-zero when a report is missing or a line cannot be read, and when a unit
+misses sign-off (negative slack, a DRC violation or an unrouted net).
+"""
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+SLACK_LINE = re.compile(r"^slack (\S+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)$")
+NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def unit_names(argv):
+    if argv:
+        return argv
+    names = []
+    for line in Path("syn/pnr/units.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            names.append(line.split()[0])
+    return names
+
+
+def read_json(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    try:
+        return json.loads(path.read_text())
+    except json.JSONDecodeError as error:
+        raise ReportError(f"unreadable {path}: {error}") from error
+
+
+def metric(data, key, path):
+    if key not in data:
+        raise ReportError(f"no {key} in {path}")
+    return data[key]
+
+
+def read_corners(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    slack = {}
+    nets = None
+    for line in path.read_text().splitlines():
+        if line.startswith("slack "):
+            match = SLACK_LINE.match(line.strip())
+            if not match or match.group(1) not in CORNERS or match.group(2) not in CHECKS:
+                raise ReportError(f"unparsed line in {path}: {line.strip()}")
+            slack[(match.group(1), match.group(2))] = float(match.group(3))
+        elif line.startswith("nets "):
+            match = NETS_LINE.match(line.strip())
+            if not match:
+                raise ReportError(f"unparsed line in {path}: {line.strip()}")
+            nets = (int(match.group(1)), int(match.group(2)))
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"no {corner} {check} slack in {path}")
+    if nets is None:
+        raise ReportError(f"no net count in {path}")
+    return slack, nets
+
+
+def read_unit(out, unit):
+    base = out / unit
+    status_file = base / "status.txt"
+    if not status_file.is_file():
+        raise ReportError(f"missing {status_file}")
+    status = status_file.read_text().strip()
+    if status != "0":
+        raise ReportError(f"flow exit {status}, see {base / 'flow.log'}")
+    logs = base / "logs" / "asap7" / unit / "base"
+    reports = base / "reports" / "asap7" / unit / "base"
+    final = read_json(logs / "6_report.json")
+    route = read_json(logs / "5_2_route.json")
+    slack, nets = read_corners(reports / "6_corners.rpt")
+    return {
+        "cells": int(metric(final, "finish__design__instance__count__stdcell", logs)),
+        "area": float(metric(final, "finish__design__instance__area", logs)),
+        "util": 100.0 * float(metric(final, "finish__design__instance__utilization", logs)),
+        "slack": slack,
+        "drc": int(metric(route, "detailedroute__route__drc_errors", logs)),
+        "nets": nets,
+        "time": int((base / "time.txt").read_text().strip()),
+    }
+
+
+def main():
+    if len(sys.argv) < 2:
+        print(__doc__)
+        return 2
+    out = Path(sys.argv[1])
+    units = unit_names(sys.argv[2:])
+    header = (f"{'unit':<12} {'cells':>7} {'area um2':>10} {'util %':>7} "
+              f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} "
+              f"{'DRC':>5} {'unrouted':>8} {'time s':>7}  result")
+    print(header)
+    failed = False
+    for unit in units:
+        try:
+            row = read_unit(out, unit)
+        except (ReportError, OSError, ValueError) as error:
+            print(f"{unit:<12} ERROR {error}")
+            failed = True
+            continue
+        slack = row["slack"]
+        met = (min(slack.values()) >= 0 and row["drc"] == 0 and row["nets"][1] == 0)
+        failed |= not met
+        print(f"{unit:<12} {row['cells']:>7} {row['area']:>10.1f} {row['util']:>7.1f} "
+              f"{slack[('WC', 'setup')]:>9.1f} {slack[('WC', 'hold')]:>8.1f} "
+              f"{slack[('BC', 'setup')]:>9.1f} {slack[('BC', 'hold')]:>8.1f} "
+              f"{row['drc']:>5} {row['nets'][1]:>8} {row['time']:>7}  "
+              f"{'met' if met else 'MISSED'}")
+    print("slack in ps after routing with extracted parasitics")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,58 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings of one layout unit
+# =============================================================================
+# The unit is chosen by make variables, which scripts/pnr.sh takes from
+# syn/pnr/units.txt: PNR_UNIT, PNR_TOP, PNR_PARAMS (KEY VALUE pairs),
+# PNR_MACROS, PNR_UTIL and PNR_FILES (extra sources under syn/pnr).
+
+PNR_ROOT   ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+PNR_UTIL   ?= 40
+PNR_MACROS ?=
+PNR_FILES  ?=
+
+# ------------------------------------------------------------------------------
+# Design
+# ------------------------------------------------------------------------------
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(PNR_TOP)
+export DESIGN_NICKNAME    = $(PNR_UNIT)
+export VERILOG_FILES      = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/apd.f)) \
+                            $(PNR_ROOT)/syn/fakeram7_64x256_bb.sv \
+                            $(PNR_ROOT)/syn/fakeram7_256x256_bb.sv \
+                            $(addprefix $(PNR_ROOT)/syn/pnr/,$(PNR_FILES))
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+export SDC_FILE           = $(PNR_ROOT)/syn/pnr/constraint.sdc
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ------------------------------------------------------------------------------
+# Corners and macros
+# ------------------------------------------------------------------------------
+export CORNER             = WC
+export CORNERS            = WC BC
+export ADDITIONAL_LEFS    = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO   = 2 2
+export GDS_ALLOW_EMPTY    = fake.*
+
+# ------------------------------------------------------------------------------
+# Floorplan and placement
+# ------------------------------------------------------------------------------
+export CORE_UTILIZATION   = $(PNR_UTIL)
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY      = 0.60
+
+# ------------------------------------------------------------------------------
+# Reports
+# ------------------------------------------------------------------------------
+# The per-corner slack and the unrouted net count are written after the
+# flow's own final report, from the extracted parasitics.
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl

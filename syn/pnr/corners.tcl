@@ -1,0 +1,57 @@
+# =============================================================================
+# corners.tcl : slack per corner and unrouted nets after routing
+# =============================================================================
+# Sourced by the flow's final report with the design, its SDC and the
+# extracted parasitics loaded. Writes 6_corners.rpt in the reports folder.
+
+set report $::env(REPORTS_DIR)/6_corners.rpt
+set file   [open $report w]
+
+# ------------------------------------------------------------------------------
+# Worst setup and hold slack per corner
+# ------------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    sta::redirect_string_begin
+    report_worst_slack -$delay -corner $corner -digits 1
+    set text [sta::redirect_string_end]
+    if {![regexp {worst slack\s+(\S+)} $text -> slack]} {
+      set slack unknown
+    }
+    puts $file [format "slack %-3s %-5s %s" $corner $check $slack]
+  }
+}
+
+# ------------------------------------------------------------------------------
+# Signal nets with two or more pins and no wire
+# ------------------------------------------------------------------------------
+set unrouted 0
+set signal   0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $file "nets signal $signal unrouted $unrouted"
+
+# ------------------------------------------------------------------------------
+# Worst path per corner and check
+# ------------------------------------------------------------------------------
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    sta::redirect_string_begin
+    report_checks -path_delay $delay -corner $corner -format full_clock_expanded \
+      -fields {fanout} -digits 1
+    puts $file "path $corner $delay"
+    puts $file [sta::redirect_string_end]
+  }
+}
+close $file
