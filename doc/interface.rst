@@ -71,6 +71,25 @@ A sampling phase that moves later by up to half a UI brings the front of the
 echo pulse ahead of canceller lag 0, where no tap reaches it, and the margin
 keeps it inside the dense echo span.
 
+Port Timing
+-----------
+
+Every port is synchronous to i_clk. The budget below is given as a fraction
+of the clock period T and applies to the top-level ports and to the ports of
+every unit that is laid out on its own. Input delays are measured from the
+clock edge at the driving register, output delays are the time the receiver
+needs after the port.
+
+==================  ========  ========
+Delay               Maximum   Minimum
+==================  ========  ========
+Input (i_*)         0.20 T    0.05 T
+Output (o_*)        0.20 T    0
+==================  ========  ========
+
+At 400 MHz this leaves 2.0 ns from an input to the first register and from
+the last register to an output.
+
 Registers
 =========
 
