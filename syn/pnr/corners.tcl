@@ -10,15 +10,11 @@ set file   [open $report w]
 # ------------------------------------------------------------------------------
 # Worst setup and hold slack per corner
 # ------------------------------------------------------------------------------
+# The scene query gives seconds, the report gives picoseconds.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    sta::redirect_string_begin
-    report_worst_slack -$delay -corner $corner -digits 1
-    set text [sta::redirect_string_end]
-    if {![regexp {worst slack\s+(\S+)} $text -> slack]} {
-      set slack unknown
-    }
-    puts $file [format "slack %-3s %-5s %s" $corner $check $slack]
+    set slack [sta::worst_slack_scene [sta::find_scene $corner] $delay]
+    puts $file [format "slack %-3s %-5s %.1f" $corner $check [expr {$slack * 1e12}]]
   }
 }
 
@@ -48,7 +44,7 @@ puts $file "nets signal $signal unrouted $unrouted"
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     sta::redirect_string_begin
-    report_checks -path_delay $delay -corner $corner -format full_clock_expanded \
+    report_checks -path_delay $delay -scenes $corner -format full_clock_expanded \
       -fields {fanout} -digits 1
     puts $file "path $corner $delay"
     puts $file [sta::redirect_string_end]
