@@ -6,7 +6,10 @@
 
 Prints one row per unit from the flow's reports under OUTDIR/<unit>. Exits
 non-zero when a report is missing or a line cannot be read, and when a unit
-misses sign-off (negative slack, a DRC violation or an unrouted net).
+misses sign-off (negative slack, a DRC violation or an unrouted net). A unit
+whose flow did not finish is listed with the last stage it reached and the
+worst slack over both corners at that stage, or the slack per corner after
+global routing where that report exists.
 """
 import json
 import re
@@ -14,6 +17,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+STAGES = (("5_1_grt", "globalroute"), ("4_1_cts", "cts"), ("3_5_place_dp", "detailedplace"),
+          ("3_3_place_gp", "globalplace"), ("2_1_floorplan", "floorplan"))
 CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"^slack (\S+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
@@ -48,7 +53,7 @@ def metric(data, key, path):
     return data[key]
 
 
-def read_corners(path):
+def read_corners(path, final=True):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     slack = {}
@@ -68,9 +73,29 @@ def read_corners(path):
         for check in CHECKS:
             if (corner, check) not in slack:
                 raise ReportError(f"no {corner} {check} slack in {path}")
-    if nets is None:
+    if final and nets is None:
         raise ReportError(f"no net count in {path}")
     return slack, nets
+
+
+def stage_reached(out, unit):
+    """Last stage with metrics, its worst setup and hold slack over the corners."""
+    logs = out / unit / "logs" / "asap7" / unit / "base"
+    reports = out / unit / "reports" / "asap7" / unit / "base"
+    for stem, prefix in STAGES:
+        path = logs / f"{stem}.json"
+        if not path.is_file():
+            continue
+        data = read_json(path)
+        corners = reports / "5_1_corners.rpt"
+        if stem == "5_1_grt" and corners.is_file():
+            slack, _ = read_corners(corners, final=False)
+            return stem, " ".join(f"{corner} {check} {slack[(corner, check)]:.1f}"
+                                  for corner in CORNERS for check in CHECKS)
+        setup = metric(data, f"{prefix}__timing__setup__ws", path)
+        hold = metric(data, f"{prefix}__timing__hold__ws", path)
+        return stem, f"worst of both corners setup {setup:.1f} hold {hold:.1f}"
+    return "none", "no metrics"
 
 
 def read_unit(out, unit):
@@ -113,6 +138,11 @@ def main():
             row = read_unit(out, unit)
         except (ReportError, OSError, ValueError) as error:
             print(f"{unit:<12} ERROR {error}")
+            try:
+                stem, figures = stage_reached(out, unit)
+                print(f"{'':<12} last stage {stem}, slack ps: {figures}")
+            except (ReportError, OSError, ValueError) as stage_error:
+                print(f"{'':<12} ERROR {stage_error}")
             failed = True
             continue
         slack = row["slack"]

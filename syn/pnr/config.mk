@@ -53,6 +53,7 @@ export PLACE_DENSITY      = 0.60
 # ------------------------------------------------------------------------------
 # Reports
 # ------------------------------------------------------------------------------
-# The per-corner slack and the unrouted net count are written after the
-# flow's own final report, from the extracted parasitics.
+# The slack per corner is written after global routing and again with the
+# unrouted net count after the flow's own final report.
+export POST_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/syn/pnr/corners.tcl

@@ -1,10 +1,12 @@
 # =============================================================================
-# corners.tcl : slack per corner and unrouted nets after routing
+# corners.tcl : slack per corner and unrouted nets
 # =============================================================================
-# Sourced by the flow's final report with the design, its SDC and the
-# extracted parasitics loaded. Writes 6_corners.rpt in the reports folder.
+# Sourced after global routing and again by the final report, with the
+# parasitics of that stage loaded. Writes 5_1_corners.rpt or 6_corners.rpt in
+# the reports folder. The final report writes 6_final.odb before it runs.
 
-set report $::env(REPORTS_DIR)/6_corners.rpt
+set final  [file exists $::env(RESULTS_DIR)/6_final.odb]
+set report $::env(REPORTS_DIR)/[expr {$final ? "6" : "5_1"}]_corners.rpt
 set file   [open $report w]
 
 # ------------------------------------------------------------------------------
@@ -19,11 +21,15 @@ foreach corner $::env(CORNERS) {
 }
 
 # ------------------------------------------------------------------------------
-# Signal nets with two or more pins and no wire
+# Signal nets with two or more pins and no wire, after detailed routing
 # ------------------------------------------------------------------------------
 set unrouted 0
 set signal   0
-foreach net [[ord::get_db_block] getNets] {
+set nets     {}
+if {$final} {
+  set nets [[ord::get_db_block] getNets]
+}
+foreach net $nets {
   if {[$net getSigType] in {POWER GROUND}} {
     continue
   }
@@ -36,7 +42,9 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-puts $file "nets signal $signal unrouted $unrouted"
+if {$final} {
+  puts $file "nets signal $signal unrouted $unrouted"
+}
 
 # ------------------------------------------------------------------------------
 # Worst path per corner and check
