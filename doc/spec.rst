@@ -79,6 +79,23 @@ starts from zero histories. Enabled cycle E = 0 is the first enabled cycle
 after the flush. STATE.FLUSH reads 1 during the flush. An APB coefficient
 access during a reset or a flush ends with PSLVERR.
 
+Timing After Layout
+-------------------
+
+The block is closed at 2.5 ns on ASAP7 at the slow corner (SS, 0.63 V,
+100 C) for setup and at the slow and fast corners (FF, 0.77 V, 25 C) for
+hold. The whole block does not fit one layout run on the project's machines,
+so the layout is made unit by unit at reduced sizes by ``make pnr``, with the
+port budget of the interface datasheet (Port Timing) on every unit port. A
+unit meets sign-off when every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner.
+
+The units and the paths that set their margin are listed below. Slack is in
+ps, with parasitics extracted after detailed routing where the unit was
+routed, and estimated from global routing otherwise.
+
+@@TABLE@@
+
 Number Formats
 ==============
 
