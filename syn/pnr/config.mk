@@ -30,6 +30,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# The interpolator table of the timing unit is a constant of 16,256 bits,
+# which is mapped to logic rather than refused as a RAM.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # ------------------------------------------------------------------------------
 # Corners and macros
 # ------------------------------------------------------------------------------
