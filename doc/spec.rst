@@ -94,7 +94,28 @@ The units and the paths that set their margin are listed below. Slack is in
 ps, with parasitics extracted after detailed routing where the unit was
 routed, and estimated from global routing otherwise.
 
-@@TABLE@@
+=============  ===============================  =======  ============  =======  =======  ==============================================
+Unit           Top and size                     Cells    Stage         Setup    Hold     Path that sets the margin
+=============  ===============================  =======  ============  =======  =======  ==============================================
+LMS lane       apd_lms_lane, COEF_W = 20        1,705    routed        463.3    50.8     setup: i_regr to the coefficient register (WC),
+                                                                                         hold: coefficient register to itself (BC)
+FEXT path      apd_fext_path                    21,024   global route  218.2    31.0     setup: i_age to the o_path_sum register (WC),
+                                                                                         hold: i_lms_wr_coef to a coefficient (WC)
+Slicer pair    apd_slicer_pair                  12,752   clock tree    172.6    1.6      setup: i_soft_scale through to o_soft,
+                                                                                         hold: i_y to the DFE input register
+History store  apd_hist_store, fakeram7_64x256  19,578   clock tree    1,066.5  0.6      setup: i_phi to the o_stream register (WC),
+                                                                                         hold: i_x to the SRAM macro (WC)
+=============  ===============================  =======  ============  =======  =======  ==============================================
+
+The LMS lane is one update lane of dense echo block 0, the widest, and a
+pair's dense echo holds 24 such lanes at full size. The cell counts of the
+routed unit are taken after routing, the others after synthesis. Slack at
+the clock tree and global route stages is the worst over both corners. The
+four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,
+the timing unit with the replica and the three fast-FIR filters have no
+layout figures yet. No unit shows a negative slack at the stage it reached,
+and only the LMS lane has been routed, with no DRC violation and every net
+routed.
 
 Number Formats
 ==============
