@@ -103,7 +103,7 @@ FEXT path      apd_fext_path                    21,024   global route  218.2    
                                                                                          hold: i_lms_wr_coef to a coefficient (WC)
 Slicer pair    apd_slicer_pair                  12,752   clock tree    172.6    1.6      setup: i_soft_scale through to o_soft,
                                                                                          hold: i_y to the DFE input register
-History store  apd_hist_store, fakeram7_64x256  19,578   clock tree    1,066.5  0.6      setup: i_phi to the o_stream register (WC),
+History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
                                                                                          hold: i_x to the SRAM macro (WC)
 =============  ===============================  =======  ============  =======  =======  ==============================================
 
