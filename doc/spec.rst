@@ -101,8 +101,8 @@ LMS lane       apd_lms_lane, COEF_W = 20        1,705    routed        463.3    
                                                                                          hold: coefficient register to itself (BC)
 FEXT path      apd_fext_path                    21,024   global route  218.2    31.0     setup: i_age to the o_path_sum register (WC),
                                                                                          hold: i_lms_wr_coef to a coefficient (WC)
-Slicer pair    apd_slicer_pair                  12,752   clock tree    172.6    1.6      setup: i_soft_scale through to o_soft,
-                                                                                         hold: i_y to the DFE input register
+Slicer pair    apd_slicer_pair                  12,752   global route  129.3    16.3     setup: i_soft_scale through to o_soft (WC),
+                                                                                         hold: i_y to the DFE input register (WC)
 History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
                                                                                          hold: i_x to the SRAM macro (WC)
 =============  ===============================  =======  ============  =======  =======  ==============================================
