@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth gatesim mutants clean coverage
+.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth gatesim pnr mutants clean coverage
 
 all: lint elab test
 
@@ -157,6 +157,18 @@ synth:
 # Gate-level run of the fast FIR and a small LMS engine in Icarus (outside CI)
 gatesim:
 	JOBS=$(JOBS) scripts/gatesim.sh $(BUILD)/gatesim
+
+# -----------------------------------------------------------------------------
+# Layout on ASAP7, unit by unit at reduced size (outside CI)
+# -----------------------------------------------------------------------------
+# The report reads every selected unit and fails on a flow that did not
+# finish, so the flow's own exit status is left to it.
+PNR_UNITS    ?=
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	-scripts/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+	set -o pipefail; scripts/pnr_report.py $(BUILD)/pnr $(PNR_UNITS) | tee $(BUILD)/pnr/pnr.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -79,6 +79,44 @@ starts from zero histories. Enabled cycle E = 0 is the first enabled cycle
 after the flush. STATE.FLUSH reads 1 during the flush. An APB coefficient
 access during a reset or a flush ends with PSLVERR.
 
+Timing After Layout
+-------------------
+
+The block is closed at 2.5 ns on ASAP7 at the slow corner (SS, 0.63 V,
+100 C) for setup and at the slow and fast corners (FF, 0.77 V, 25 C) for
+hold. The whole block does not fit one layout run on the project's machines,
+so the layout is made unit by unit at reduced sizes by ``make pnr``, with the
+port budget of the interface datasheet (Port Timing) on every unit port. A
+unit meets sign-off when every net is routed, the router leaves no DRC
+violation and no setup or hold slack is negative at either corner.
+
+The units and the paths that set their margin are listed below. Slack is in
+ps, with parasitics extracted after detailed routing where the unit was
+routed, and estimated from global routing otherwise.
+
+=============  ===============================  =======  ============  =======  =======  ==============================================
+Unit           Top and size                     Cells    Stage         Setup    Hold     Path that sets the margin
+=============  ===============================  =======  ============  =======  =======  ==============================================
+LMS lane       apd_lms_lane, COEF_W = 20        1,705    routed        463.3    50.8     setup: i_regr to the coefficient register (WC),
+                                                                                         hold: coefficient register to itself (BC)
+FEXT path      apd_fext_path                    21,024   global route  218.2    31.0     setup: i_age to the o_path_sum register (WC),
+                                                                                         hold: i_lms_wr_coef to a coefficient (WC)
+Slicer pair    apd_slicer_pair                  12,752   global route  129.3    16.3     setup: i_soft_scale through to o_soft (WC),
+                                                                                         hold: i_y to the DFE input register (WC)
+History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
+                                                                                         hold: i_x to the SRAM macro (WC)
+=============  ===============================  =======  ============  =======  =======  ==============================================
+
+The LMS lane is one update lane of dense echo block 0, the widest, and a
+pair's dense echo holds 24 such lanes at full size. The cell counts of the
+routed unit are taken after routing, the others after synthesis. Slack at
+the clock tree and global route stages is the worst over both corners. The
+four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,
+the timing unit with the replica and the three fast-FIR filters have no
+layout figures yet. No unit shows a negative slack at the stage it reached,
+and only the LMS lane has been routed, with no DRC violation and every net
+routed.
+
 Number Formats
 ==============
 
