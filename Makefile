@@ -151,8 +151,10 @@ formal:
 # -----------------------------------------------------------------------------
 # Synthesis on ASAP7 (outside CI)
 # -----------------------------------------------------------------------------
+SYN_UNITS    ?=
+
 synth:
-	scripts/synth.sh $(BUILD)/synth
+	scripts/synth.sh $(BUILD)/synth $(SYN_UNITS)
 
 # Gate-level run of the fast FIR and a small LMS engine in Icarus (outside CI)
 gatesim:

@@ -12,8 +12,9 @@ Apus-DSP Design Review
 Findings
 ========
 
-The plan was reviewed twice before the RTL was written, by reviewers who had
-no part in it and worked concrete cases through it. Every finding that held
+The plan was reviewed twice before the RTL was written and once more after
+the first full implementation, by reviewers who had no part in it and worked
+concrete cases through it. Every finding that held
 is listed below with its severity, the fix taken and the test or run that
 covers it. Where the unit is not built yet, the rule is in the functional
 specification and the case is in the test plan, and the status column says
@@ -270,3 +271,123 @@ for the plan and is listed below.
      - built; the four tests pass with zero symbol errors. The AFE model
        keeps the slave's buffer at 4 words by construction, so the runs show
        the rule as the testbench models it
+
+Third Review
+------------
+
+The first full implementation measured five faults of the plan itself, and
+a further reading of the amended plan found five more. They are listed
+below. Rows whose fix is not built yet say so in the status column, and the
+rule they need is in the plan but not yet in the functional specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - T1
+     - serious
+     - The canceller area is 2,178.9 NAND2-eq per tap against under 1,800,
+       with every Booth row rounded at its own column and LMS lanes of about
+       1,530 NAND2-eq, most of it in per-lane step and leak shifters
+     - the step is applied once per pair, class and parity to the broadcast
+       error, and leakage subtracts the coefficient at one fixed shift on one
+       visit in 2^n of a tap; the radix-8 recode with exact rows and one
+       rounding per tap was built and measured, and not taken because it is
+       larger; clock gates are not built
+     - ``make synth`` with SYN_UNITS lms_engine and lms_lane (engine 458,642
+       NAND2-eq over 368 lanes, a 16-bit lane 819.3 alone), and ffir_echo,
+       ffir_next and ffir_window for both tap products (specification, Area);
+       unit_lms checks the leak schedule and the mean leakage
+     - partly built; the lane alone meets 850 up to 17 bits, the engine is
+       1,246 per lane and the area target is missed (README)
+   * - T2
+     - serious
+     - Master at 100 m with the far-end phase near half a UI: cancellers
+       adapting on the slicer error with regressors delayed by the FFE main
+       tap drift with the phase held
+     - slicer error back-filtered through the time-reversed FFE per pair
+       before the canceller lanes
+     - tim_half_ui with the phase held and moving, default channel levels
+     - not built; tim_half_ui is a known failure
+   * - T3
+     - serious
+     - Every whole-code step of the reference walk moves a strong echo about
+       32 dB below itself until the cancellers relearn it
+     - reference with four sub-code bits, walked a sixteenth of a code per
+       step, interpolator coefficients interpolated between table phases
+     - one-code steps and a wrap ramp at default channel levels
+     - not built; tim_step and tim_wrap are known failures
+   * - T4
+     - serious
+     - Slave at 100 m: the loop and the adapting FFE drift together and the
+       code runs away
+     - FFE constrained so that it cannot take over the timing; reset gains
+       for both roles or per role
+     - slave at 100 m at +100, 0 and -100 ppm in data mode
+     - not built; listed in the README
+   * - T5
+     - serious
+     - With one training PRBS at both ends, the ends start at an arbitrary
+       relative time, so a far-end lane can fall inside a local lane's echo,
+       window or NEXT span and the cancellers learn the far-end training
+       signal as echo
+     - the master's lanes send PRBS_M and the slave's PRBS_S, a preferred
+       pair; the monitor correlates against the partner's polynomial chosen
+       by CTRL.MASTER; the testbench draws the relative start of the two
+       ends over the whole period on every seed
+     - t5_far_in_span and t5_master_in_span (start chosen so that one shared
+       polynomial would put far lanes on echo and NEXT lag 8), unit_mon and
+       unit_model (both roles, the other polynomial not found)
+     - built; the aliased taps stay 57.8 to 75.3 dB below the far cursor,
+       against 24.9 to 29.7 dB and 18,669 symbol errors with one shared
+       polynomial (+PRBS_SHARED); both tests still end data mode with
+       start-dependent symbol errors (README)
+   * - T6
+     - serious
+     - Interpolator coefficients switched at a frame boundary while a new PI
+       code reaches the ADC words mid-frame
+     - coefficients interpolated ahead of use; select, fraction and
+       coefficients switch on the first ADC word of a new code
+     - a one-code register step at every cycle offset in a frame
+     - not built
+   * - T7
+     - serious
+     - The saved set lacks the canceller reference, so a fast retrain on the
+       master restores a fraction about 21 codes off
+     - reference with its sub-code bits saved per mode; walk held during a
+       save or restore
+     - fast retrain with the reference far from zero
+     - not built
+   * - T8
+     - serious
+     - The shadow error leaves out the digital gain and the lag origin, so a
+       window move at a gain of 2 leaves the reflection after the swap
+     - the shadow's forward model is the whole main path, then the
+       back-filter
+     - window move onto a strong reflection at a gain of 2 or more, and on a
+       master with an origin not zero
+     - not built
+   * - T9
+     - moderate
+     - A clock-gated register gets no edge during a reset while its enable
+       is low, so a soft reset leaves old coefficients
+     - every gate enable includes the hard and the soft reset, asserted in
+       the clock-gate wrapper
+     - a soft reset in mid-traffic at 2.5G against the model
+     - the RTL has no clock gate, so every register takes its synchronous
+       clear on every edge and the case cannot arise; the check is to be
+       added with the gates
+   * - T10
+     - moderate
+     - The decimated regressor chain is short by the back-filter's delay, so
+       the top taps of a window at start lag 1,000 have no regressor
+     - chain length derived by formula; an assertion that every scheduled
+       index is inside the chain
+     - a window at start lag 1,000 adapting every tap
+     - not built

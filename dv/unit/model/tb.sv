@@ -322,6 +322,10 @@ module tb;
       if (c == 72) begin
         check("bad command dropped", model.state(), EQUALIZER_STATE);
         check("cmd_err", model.read_reg(REG_ADDR_STATUS), 32'h1_0000);
+      end
+      // a clear in the clock that sets the bit would keep it, so clear in a later clock
+      if (c == 73) begin
+        model.end_of_clock();
         model.write_reg(REG_ADDR_STATUS, 32'h1_0000);
         check("cmd_err cleared", model.read_reg(REG_ADDR_STATUS), 0);
       end
