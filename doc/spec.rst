@@ -108,7 +108,9 @@ History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    
 =============  ===============================  =======  ============  =======  =======  ==============================================
 
 The LMS lane is one update lane of dense echo block 0, the widest, and a
-pair's dense echo holds 24 such lanes at full size. The cell counts of the
+pair's dense echo holds 24 such lanes at full size. It was laid out in its
+form with per-lane step and leak shifters, before the step moved onto the
+broadcast error (Section 7.2). The cell counts of the
 routed unit are taken after routing, the others after synthesis. Slack at
 the clock tree and global route stages is the worst over both corners. The
 four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,

@@ -655,8 +655,10 @@ whenever the error, regressor or update probe is set, so a step shift above
 
 The probes below ran as the accuracy line of dv/tb/targets.txt (seed 1,
 100 m, 40,000 data cycles) with the plusarg added, on the build of
-``make tb_full`` with the tap product rounded once per tap and the step
-applied to the error. The loss is the real-valued model's SNR
+``make tb_full`` with the step applied to the error and, in place of the
+specified Booth-row product, a tap product rounded once per tap that was
+tried and not kept, and with the partner start fixed at 0. The loss is the
+real-valued model's SNR
 less the fixed-point model's, per pair. The baseline run was not made, and
 the real-valued model's own SNR moved by up to 0.19 dB between these runs
 (pair 0: 37.41 to 37.60 dB), which is the resolution of the table.

@@ -86,9 +86,9 @@ Built and tested:
 | `rtl/` | RTL, one module per file, with `apd.f` (synthesis) and `apd_sim.f` (simulation) file lists |
 | `dv/` | unit testbenches, reference models, top-level testbench, tests and the mutant table |
 | `doc/` | functional specification, interface datasheet, test plan, design review |
-| `syn/` | synthesis and elaboration scripts |
+| `syn/` | synthesis and elaboration scripts, and the layout config and SDC in `syn/pnr/` |
 | `sw/` | C register header |
-| `scripts/` | test runner, mutant and synthesis scripts |
+| `scripts/` | test runner, mutant, synthesis, layout report and gate-level scripts |
 
 ## Use
 
@@ -125,15 +125,19 @@ that produced it.
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
 | Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 181,638, 181,638 and 230,790 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.92 to 38.50 dB, real-valued model 37.43 to 38.94 dB, loss 0.20, 0.51, 0.93 and 0.43 dB on pairs 0 to 3, missed on pairs 0 and 2 (known issue) | `make targets` (accuracy) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.39 to 38.82 dB, real-valued model 36.16 to 38.49 dB, loss -0.33, -0.02, 0.16 and -0.24 dB on pairs 0 to 3 (seed 1, with the step on the error and the partner start drawn); met | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps, missed (known issue) | `make synth` |
+| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps with the LMS engine before the shifter-free lanes (last full run); with the engine measured below in place of its share (211 to 171.8 per tap) the sum comes to 2,139.7, derived and not from a full run; missed (known issue) | `make synth` |
+| LMS engine, full size | lane within 850 NAND2-eq | 458,642 NAND2-eq over 368 lanes, 1,246 per lane with the error scales and the engine's own logic (about 1,531 before); a 16-bit lane alone 819.3 (1,234.5 before), lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 695.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
+| Fast-FIR filters of their own, full size | none | 1,676.7 (dense echo), 1,572.2 (NEXT) and 1,844.2 (window) NAND2-eq per tap; a radix-8 recode with exact rows and one rounding per tap measured 5.1 to 5.8% larger and is not used (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
 | Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the window pair (266.4 ps), the replica with the interpolators (233.7 ps) and the LMS engine (329.0 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M51 left the table because the FEXT path was rewritten and its line is gone, and M53 and M54 were drawn for the new path | `make mutants` |
-| Formal proofs at small sizes | every proof passes | 6 of 6 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error) in 37 s with 3 jobs | `make formal` |
+| Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 2 to 67 s each with 2 jobs beside the CI builds | `make formal` |
+| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns; the small LMS engine was not finished (known issue) | `make gatesim` |
+| Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (COEF_W 20, before the shifter-free rewrite): routed, 1,705 cells, 168.6 um2 at 26.6% utilisation, setup 463.3 and hold 103.4 ps at WC, 1,308.6 and 50.8 ps at BC, 0 DRC; FEXT path, slicer pair and history store at global route with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 24 tests of the list | 90% of lines and branches, every cover point | lines 95.3% (2,871 of 3,014), branches 96.6% (1,788 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, with C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`; the other timing tests, the save and retrain tests, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,570 s (26.2 min) with the proofs added, 39 top-level tests passing and 9 known failures, 6 target runs passing and accuracy a known failure | `.ci/run` |
 
@@ -160,13 +164,13 @@ Failing tests in the list are reported by `make test` without failing it
 
 | Item | Reason |
 |---|---|
-| Accuracy target missed on two pairs, loss 0.20 to 0.93 dB at 100 m | each canceller row is now rounded to even at column 8, the fast-FIR outputs are exact at 2^-8 ADC code and the replica sum is rounded once, and the real-valued model runs the windows and FEXT lanes as the block does. This took the loss from 2.81 to 3.34 dB down to 0.20 to 0.93 dB, with pairs 0 (0.51 dB) and 2 (0.93 dB) above the target. The rest is not attributed; the dithered LMS rounding walk and the 8-bit error and 4-bit regressor codes are named as candidates but not measured |
-| window_cold_start depends on the partner start at reduced size | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 with 6, within the limit. During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
+| The accuracy margin rests on one seed | the block now meets the target on seed 1 (worst loss 0.16 dB), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.33 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
+| window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
 | fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.21 dB (aim 1 dB) and its worst path stays below its aim of 10 dB, fext_skew gains -0.11 dB and fext_deskew -0.01 dB (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
 | fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 317 symbol errors; it is one of the start-dependent failures below |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
-| Master phase steps leave symbol errors (tim_step, tim_wrap, tim_step_walk) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk makes 2 errors in 4.2 million symbols. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
+| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking |
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half with +FAR_OFFSET=0.1 stays bit-exact but ends with 68 errors in 78,124 symbols at 10G and 55 to 97 in 38,020 at 5G (seeds 70 and 80), while the loop moves the phase count only 6 or 7 codes and the echo residual stays 29.5 to 32 dB below the echo. Found by a probe run outside the test list; the cause is not analysed |
@@ -181,12 +185,13 @@ Failing tests in the list are reported by `make test` without failing it
 | Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
 | The window model clears WIN_STATUS bits set in the clock of their W1C write | the interface datasheet keeps such a bit set. The model now keeps STATUS bits set by hardware in the clock of their clear, which the first version of cover_clip showed the block doing (STATUS read 1 where the model gave 0 at cycle 1,082). With that change cover_clip ran 12 minutes on the instrumented build without a failure, which at the rate of the runs beside it is well past its clear tests (about cycle 2,500), but it did not finish its 66,000-conversion burst in the session. WIN_STATUS.CMD_ERR and MOVE_CANCEL are cleared as before (found by reading the model, no test meets it) |
+| cover_clip fails its own counter check | the block and the model agree, but the test reads CLIP_COUNT1 (64,764) before its 66,000-conversion burst has ended, because its waits add up to 64,664 cycles, and expects the saturated 65,535; so C11 and C12 stay open |
 | cover_tim does not move the phase count | with the master in the echo-only state, 560 TIM_STEP requests move the PI code by up to 140 codes but TIM_PHASE and TIM_SPLIT stay at 0, so the interpolator table is reached only by the timing tests. Moving the test to the equalizer state was not tried |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
-| Canceller area per tap is 2,178.9 NAND2-eq, above the 1,800 target | measured at full size with the save store and the rewritten FEXT path (`make synth`). The rounding of every canceller row at column 8, which took the accuracy loss from about 3 dB to under 1 dB, widened each row and partial sum, and the three fast-FIR filters now cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,200 of the architecture's estimate. Yosys and abc map no adder cells (the ASAP7 full adder is unused), so every carry-save stage is built from XOR and majority gates. No further area attempt was made on the filters |
+| Canceller area per tap is about 2,140 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9, and the shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap (measured on the engine alone; the full run was not repeated). The fast-FIR filters cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,100 of the plan's budget. The radix-8 recode against shared multiples x, 2x, 3x and 4x with exact rows and one rounding per tap measured 5.1 to 5.8% larger, because the exact low columns cost what the fewer rows save; a single 12-bit tap was 920 NAND2-eq with rounded radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows cut at column 8, so radix-8 rows each rounded to even is the next lever to measure. Clock gates in place of the enable multiplexers would save about 112 per filter tap and 63 per lane (estimates from the breakdown, not built). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
 | Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (145 errors), mon_skew_swap (3,579 on pair 0), tim_half (2), tim_half_5g (691), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
-| The gate-level run covers the fast-FIR filter only | `make gatesim` passed the 32-tap echo filter (0 mismatches, every flop known 230.5 ns after reset, before the first check). The small LMS engine (9,839 flops) was synthesized, but its replay in Icarus was stopped before it finished, and it was not run on the shifter-free lanes |
+| The gate-level run covers the fast-FIR filter only | `make gatesim` passed the 32-tap echo filter (0 mismatches in 14,409 checks, every flop known from 220.5 ns, before the first output check at 280 ns). The small LMS engine (9,839 flops) was synthesized, but its replay in Icarus was stopped before it finished, and it was not run on the shifter-free lanes |
