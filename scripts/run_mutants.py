@@ -27,7 +27,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "mutants"
-TIMEOUT = 600
+TIMEOUT = 1800
 TOP_TIMEOUT = 2400
 
 

@@ -124,22 +124,22 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 181,638, 181,638, 181,638 and 230,790 symbols, 0 symbol errors in 199,477 symbols per pair at 100 m | `make targets` (convergence_1m to convergence_100m) |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 238,982, 214,406, 218,502 and 267,654 symbols, 0 symbol errors in 199,477 symbols per pair at each length | `make targets` (convergence_1m to convergence_100m) |
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.39 to 38.82 dB, real-valued model 36.16 to 38.49 dB, loss -0.33, -0.02, 0.16 and -0.24 dB on pairs 0 to 3 (seed 1, with the step on the error and the partner start drawn); met | `make targets` (accuracy) |
-| Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 62,743 data symbols per pair | `make targets` (window_cold_start_full) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps with the LMS engine before the shifter-free lanes (last full run); with the engine measured below in place of its share (211 to 171.8 per tap) the sum comes to 2,139.7, derived and not from a full run; missed (known issue) | `make synth` |
 | LMS engine, full size | lane within 850 NAND2-eq | 458,642 NAND2-eq over 368 lanes, 1,246 per lane with the error scales and the engine's own logic (about 1,531 before); a 16-bit lane alone 819.3 (1,234.5 before), lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 695.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
 | Fast-FIR filters of their own, full size | none | 1,676.7 (dense echo), 1,572.2 (NEXT) and 1,844.2 (window) NAND2-eq per tap; a radix-8 recode with exact rows and one rounding per tap measured 5.1 to 5.8% larger and is not used (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
 | Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the window pair (266.4 ps), the replica with the interpolators (233.7 ps) and the LMS engine (329.0 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
-| Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,491 symbols per pair | `make test_top` (retrain_10g_5g) |
-| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 45 of 46 killed, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M51 left the table because the FEXT path was rewritten and its line is gone, and M53 and M54 were drawn for the new path | `make mutants` |
+| Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 64 of 67 killed in the CI rehearsal, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`), M13 and M32 stopped at the 600 s wall-clock limit of a unit test at -O0 beside the other CI jobs (the limit is now 1,800 s); rows were drawn for every RTL file that had none, M75 for the new LMS error scale, and M16, M17 and M23 keep their lines because the radix-8 filter was not taken | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 2 to 67 s each with 2 jobs beside the CI builds | `make formal` |
 | Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns; the small LMS engine was not finished (known issue) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (COEF_W 20, before the shifter-free rewrite): routed, 1,705 cells, 168.6 um2 at 26.6% utilisation, setup 463.3 and hold 103.4 ps at WC, 1,308.6 and 50.8 ps at BC, 0 DRC; FEXT path, slicer pair and history store at global route with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 24 tests of the list | 90% of lines and branches, every cover point | lines 95.3% (2,871 of 3,014), branches 96.6% (1,788 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, with C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`; the other timing tests, the save and retrain tests, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
-| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,570 s (26.2 min) with the proofs added, 39 top-level tests passing and 9 known failures, 6 target runs passing and accuracy a known failure | `.ci/run` |
+| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 3,634 s (60.6 min) for the rehearsal of this tree, which stopped on cover_clip (now a listed known failure) and on the two mutant time-outs; 39 top-level tests passing and 20 known failures, 7 of 7 target runs passing, 11 proofs passing; over the aim (known issue) | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
 at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
@@ -181,6 +181,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 99.0 ps of slack before placement (`make synth`, win_sum), so it is not pipelined; placement may take that margin |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Layout reached sign-off for one unit only | `make pnr` routed the LMS lane (COEF_W 20, the lane before the shifter-free rewrite, 1,705 cells, 26.6% utilisation) with setup and hold slack of 463.3 and 103.4 ps at WC and 1,308.6 and 50.8 ps at BC and no DRC error. The FEXT path, one slicer pair and the history store reached global routing with no negative slack (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing in the session. The save store, the timing unit with the replica and the three filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
+| CI takes about an hour, against the aim of half an hour | the rehearsal took 60.6 minutes. The full-size build finished about 25 minutes in, and the 67 mutants, built at -O0 four at a time beside the tests, ran from minute 19 to the end; the LMS unit test at -O0, which now also checks the leak schedule, takes about 10 minutes per mutant there, and the top-level mutant M73 builds its own reduced testbench. The full-size build now starts first, which was not timed |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
