@@ -166,8 +166,8 @@ Failing tests in the list are reported by `make test` without failing it
 |---|---|
 | The accuracy margin rests on one seed | the block now meets the target on seed 1 (worst loss 0.16 dB), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.33 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
 | window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
-| fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.21 dB (aim 1 dB) and its worst path stays below its aim of 10 dB, fext_skew gains -0.11 dB and fext_deskew -0.01 dB (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
-| fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 317 symbol errors; it is one of the start-dependent failures below |
+| fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.15 dB (aim 1 dB) and its worst path stays below its aim of 10 dB, fext_skew gains -0.11 dB and fext_deskew -0.01 dB (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
+| fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 324 symbol errors around the clip; it is one of the start-dependent failures below |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
@@ -191,7 +191,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is about 2,140 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9, and the shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap (measured on the engine alone; the full run was not repeated). The fast-FIR filters cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,100 of the plan's budget. The radix-8 recode against shared multiples x, 2x, 3x and 4x with exact rows and one rounding per tap measured 5.1 to 5.8% larger, because the exact low columns cost what the fewer rows save; a single 12-bit tap was 920 NAND2-eq with rounded radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows cut at column 8, so radix-8 rows each rounded to even is the next lever to measure. Clock gates in place of the enable multiplexers would save about 112 per filter tap and 63 per lane (estimates from the breakdown, not built). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
-| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (145 errors), mon_skew_swap (3,579 on pair 0), tim_half (2), tim_half_5g (691), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
+| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (142 errors), mon_skew_swap (3,980 on pair 0), tim_half (2), tim_half_5g (709), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
