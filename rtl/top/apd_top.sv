@@ -125,6 +125,7 @@ module apd_top
   logic          [           NUM_PAIRS-1:0] win_cmd_taken;
   logic          [           NUM_PAIRS-1:0] win_cmd_err;
   logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] win_lag;
+  logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_LAG_W-1:0] win_lag_held;
   logic          [NUM_PAIRS-1:0][WIN_IDX_W-1:0] win_shadow;
   logic          [NUM_PAIRS-1:0][WIN_IDX_W-1:0] win_victim;
   logic          [NUM_PAIRS-1:0][WIN_ENGINES-1:0] win_settling;
@@ -278,7 +279,7 @@ module apd_top
       .o_win_cmd_dst         (win_cmd_dst),
       .i_win_cmd_taken       (win_cmd_taken),
       .i_win_cmd_err         (win_cmd_err),
-      .i_win_lag             (win_lag),
+      .i_win_lag             (win_lag_held),
       .i_win_shadow          (win_shadow),
       .i_win_victim          (win_victim),
       .i_win_settling        (win_settling),
@@ -583,6 +584,7 @@ module apd_top
         .i_state          (state_dp),
         .i_stream         (hist_stream[pair][WIN_ENGINES-1:0]),
         .o_lag            (win_lag[pair]),
+        .o_lag_held       (win_lag_held[pair]),
         .o_y              (win_y[pair]),
         .i_ffe_coef       (ffe_coef[pair]),
         .i_gain           (gain[pair]),

@@ -15,6 +15,7 @@ module apd_window_pair
     input train_state_e i_state,
     input dac_t [WIN_ENGINES-1:0][LANES-1:0] i_stream,
     output logic [WIN_ENGINES-1:0][WIN_LAG_W-1:0] o_lag,
+    output logic [WIN_ENGINES-1:0][WIN_LAG_W-1:0] o_lag_held,
     output logic [LANES-1:0][FFIR_OUT_W-1:0] o_y,
     input logic [SHADOW_FFE_TAPS-1:0][FFE_COEF_W-1:0] i_ffe_coef,
     input gain_t i_gain,
@@ -217,6 +218,10 @@ module apd_window_pair
       o_lag[w]    = place_vec[w] ? place_lag[w] : lag_r[w];
     end
   end
+
+  // The stream takes a placement in its boundary cycle, but the register file
+  // reads the engine's lag, which changes only after the boundary.
+  assign o_lag_held = lag_r;
 
   assign shadow_adapt = busy_r && (i_state == ST_EQUALIZER || i_state == ST_DFE_EXPORT ||
       i_state == ST_DATA);
