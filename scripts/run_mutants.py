@@ -30,6 +30,10 @@ WORK = ROOT / "build" / "mutants"
 TIMEOUT = 1800
 TOP_TIMEOUT = 2400
 
+# Most tests build at -O0, because their runs are short. The LMS test runs
+# over four times as long at -O0 as at -O1, so its mutants build at -O1.
+COPT = {"unit_lms": "-O1"}
+
 
 def load_rows():
     lines = [line for line in (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
@@ -66,8 +70,9 @@ def apply(row, target):
 
 def run_test(directory, test):
     top = test.startswith("top_")
+    copt = COPT.get(test, "-O0")
     try:
-        result = subprocess.run(["make", "-s", test, "JOBS=2", "COPT=-O0"], cwd=directory, capture_output=True,
+        result = subprocess.run(["make", "-s", test, "JOBS=2", "COPT=" + copt], cwd=directory, capture_output=True,
                                 text=True, timeout=TOP_TIMEOUT if top else TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
