@@ -1542,7 +1542,9 @@ module lms_env #(
 
   task automatic do_reset(int how);
     init_how   = how;
-    flush_left = rnd(1, 20);
+    // one reset in four ends with a flush of one clock, which the slow
+    // cadences often leave without an enabled cycle
+    flush_left = chance(25) ? 1 : rnd(1, 20);
     reset_left = rnd(1, 4);
     while (reset_left > 0 || flush_left > 0) wait_cycles(1);
     wait_cycles(1);
