@@ -20,12 +20,7 @@ units=(
   "lms  apd_lms_engine -G ECHO_TAPS=16 -G NEXT_TAPS=16 -G REGR_BLOCKS=64"
 )
 
-# sources of the vector runs, and the ports each replay drives and checks
-ffir_sources="rtl/pkg/apd_pkg.sv rtl/canc/apd_ffir.sv dv/unit/ffir/apd_ffir_model.sv
-  dv/unit/ffir/apd_ffir_check.sv dv/gate/ffir_vectors.sv"
-lms_sources="rtl/pkg/apd_pkg.sv rtl/lms/apd_lfsr.sv rtl/lms/apd_lms_lane.sv rtl/lms/apd_lms_win.sv
-  rtl/lms/apd_lms_fext.sv rtl/lms/apd_lms_access.sv rtl/lms/apd_lms_engine.sv
-  dv/unit/lms/lms_model_pkg.sv dv/unit/lms/lms_env.sv dv/gate/lms_vectors.sv"
+# ports each replay drives and checks, in vector order
 ffir_stimulus=i_rst_n,i_en,i_x,i_lms_rd_index,i_lms_wr_index,i_lms_wr_en,i_lms_wr_coef
 ffir_checked=o_y,o_lms_rd_coef
 lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_step_cfg,i_res_err
@@ -72,12 +67,13 @@ fi
 if [[ $steps == *" vectors "* ]]; then
   for entry in "${units[@]}"; do
     read -r unit _ <<< "$entry"
-    sources=${unit}_sources
     dir=$out/$unit/vec
     mkdir -p "$dir"
-    # shellcheck disable=SC2086
+    # the unit test's sources with dv/gate/<unit>_vectors.sv as the top module
+    # shellcheck disable=SC2046
     verilator --binary --timing --assert -j "$JOBS" -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-      -Wno-UNUSEDPARAM -O1 -CFLAGS -O0 --top-module tb -Mdir "$dir" ${!sources} -o Vtb \
+      -Wno-UNUSEDPARAM -O1 -CFLAGS -O0 --top-module tb -Mdir "$dir" \
+      $(grep -v '/tb.sv$' "dv/unit/$unit/files.f") "dv/gate/${unit}_vectors.sv" -o Vtb \
       > "$dir/build.log" 2>&1 || { tail -20 "$dir/build.log"; exit 1; }
     (cd "$out/$unit" && vec/Vtb +verilator+rand+reset+2 +verilator+seed+1 > vec/run.log 2>&1)
     grep -q '^PASS' "$dir/run.log" || { tail -20 "$dir/run.log"; exit 1; }
