@@ -9,9 +9,15 @@ order given, every other input is tied to zero, and the checked outputs form
 the packed output field. Every input is zero, the reset asserted, from time
 zero until the first line, as in the unit testbenches. A check while the
 reset is asserted is counted apart: the unit testbenches compare outputs in
-the first reset cycles, where the netlist's flops may still be unknown. Every flop of the netlist is checked for an unknown
-state in the first cycle after the first reset, at every check until none is
-unknown, at the first check of the leading output port, and at the end.
+the first reset cycles, where the netlist's flops may still be unknown.
+
+Every flop of the netlist is checked for an unknown state in the first cycle
+after the first reset, at the first check of the leading output port and at
+every check. The count at the end of the vectors is reported with the time
+of its last change. The ports given with --tail are then asserted for one
+cycle, the other inputs holding the last line's values, and the flops are
+counted again two cycles later. Nothing is compared in the tail, which loads
+registers that the vectors never load.
 """
 import argparse
 import re
@@ -24,6 +30,7 @@ parser.add_argument("vectors")
 parser.add_argument("output")
 parser.add_argument("--stimulus", required=True, help="input ports in vector order")
 parser.add_argument("--checked", required=True, help="output ports in vector order")
+parser.add_argument("--tail", default="", help="tied inputs asserted for one cycle after the vectors")
 args = parser.parse_args()
 
 text = open(args.netlist).read()
@@ -35,7 +42,8 @@ for kind, msb, name in re.findall(r"^\s*(input|output)\s+(?:\[(\d+):0\]\s+)?(\w+
 
 stimulus = args.stimulus.split(",")
 checked = args.checked.split(",")
-for name in stimulus + checked:
+tail = args.tail.split(",") if args.tail else []
+for name in stimulus + checked + tail:
     if name not in ports:
         raise SystemExit(f"gate_tb: port {name} not in {args.module}")
 clock = "i_clk"
@@ -76,8 +84,8 @@ lines += [
     "  reg [OUT_BITS-1:0] want;",
     "  reg [OUT_BITS-1:0] mask;",
     "  reg [OUT_BITS-1:0] got;",
-    "  integer fd, fields, lines, checks, errors, reset_errors, unknown, released;",
-    "  real known_at;",
+    "  integer fd, fields, lines, checks, errors, reset_errors, unknown, released, settled;",
+    "  real known_at, settled_at;",
     "  reg was_reset, lead_checked;",
     "",
     "  initial begin",
@@ -88,7 +96,7 @@ for name in ports:
 lines += [
     f'    fd = $fopen("{args.vectors}", "r");',
     "    lines = 0; checks = 0; errors = 0; reset_errors = 0; released = -1;",
-    "    was_reset = 1'b0; lead_checked = 1'b0; known_at = -1.0;",
+    "    was_reset = 1'b0; lead_checked = 1'b0; known_at = -1.0; settled = -1; settled_at = 0.0;",
     f'    if (fd == 0) $fatal(1, "FAIL gate {args.name}: no vector file");',
     "    while (!$feof(fd)) begin",
     '      fields = $fscanf(fd, "%s %f %h %h %h\\n", kind, at, stimulus, want, mask);',
@@ -115,12 +123,14 @@ lines += [
     "          if (errors <= 10)",
     f'            $display("ERROR gate {args.name}: line %0d at %0.3f ns got %h expected %h mask %h", lines, at, got, want, mask);',
     "        end",
-    "        if (known_at < 0.0) begin",
-    "          count_unknown(unknown);",
-    "          if (unknown == 0) begin",
-    "            known_at = at;",
-    f'            $display("gate {args.name}: every flop known from %0.3f ns, vector line %0d", at, lines);',
-    "          end",
+    "        count_unknown(unknown);",
+    "        if (unknown != settled) begin",
+    "          settled = unknown;",
+    "          settled_at = at;",
+    "        end",
+    "        if (unknown == 0 && known_at < 0.0) begin",
+    "          known_at = at;",
+    f'          $display("gate {args.name}: every flop known from %0.3f ns, vector line %0d", at, lines);',
     "        end",
     "        if (!lead_checked && mask[OUT_BITS-1]) begin",
     "          lead_checked = 1'b1;",
@@ -131,8 +141,20 @@ lines += [
     "      end",
     "    end",
     "    count_unknown(unknown);",
-    f'    $display("gate {args.name}: %0d vector lines, %0d checks, %0d mismatches, %0d in reset cycles, %0d flops unknown at the end", lines, checks, errors, reset_errors, unknown);',
+    f'    $display("gate {args.name}: %0d vector lines, %0d checks, %0d mismatches, %0d in reset cycles, %0d flops unknown at the end of the vectors, from %0.3f ns", lines, checks, errors, reset_errors, unknown, settled_at);',
     "    list_unknown(5);",
+]
+if tail:
+    lines += [
+        f"    {{{', '.join(tail)}}} = '1;",
+        "    #10;",
+        f"    {{{', '.join(tail)}}} = '0;",
+        "    #20;",
+        "    count_unknown(unknown);",
+        f'    $display("gate {args.name}: %0d flops unknown after one cycle of {" and ".join(tail)}", unknown);',
+        "    list_unknown(5);",
+    ]
+lines += [
     f'    if (errors == 0 && unknown == 0 && checks > 0) $display("PASS gate {args.name}");',
     f'    else $display("FAIL gate {args.name}");',
     "    $finish;",
