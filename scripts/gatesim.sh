@@ -5,6 +5,17 @@
 # Usage: gatesim.sh OUTDIR [synth|vectors|sim]...
 # The netlists start from unknown flop values. The vectors come from the unit
 # testbenches, which check the RTL against their models while they write them.
+# The fast FIR replays the whole 32-tap echo check. The LMS engine, at the
+# smallest size that elaborates, replays the first 2,100 clocks of its
+# environment with every cycle enabled (reset, flush, 251 frames of updates
+# and accesses, the second reset, flush and 6 frames). The rest of the soak
+# and the directed scenarios are not replayed, and the FEXT, save and restore
+# inputs stay at zero as in the unit test. The save registers are loaded by
+# one save capture after the vectors, and nothing is compared there.
+# The last run took 17 minutes with 2 jobs. The fast FIR gave 0 mismatches in
+# 14,409 checks with every flop known from 220.5 ns. The LMS engine gave 0
+# mismatches in 2,100 checks with every flop known from 301.0 ns except the
+# 2,325 save registers, which were known after the capture.
 set -euo pipefail
 out=${1:-build/gatesim}
 shift || true
@@ -20,7 +31,7 @@ units=(
   "lms  apd_lms_engine -G ECHO_TAPS=16 -G NEXT_TAPS=16 -G REGR_BLOCKS=64"
 )
 
-# ports each replay drives and checks, in vector order
+# ports each replay drives and checks in vector order, and the tail's inputs
 ffir_stimulus=i_rst_n,i_en,i_x,i_lms_rd_index,i_lms_wr_index,i_lms_wr_en,i_lms_wr_coef
 ffir_checked=o_y,o_lms_rd_coef
 lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_step_cfg,i_res_err
@@ -31,6 +42,8 @@ lms_stimulus+=,i_win_force,i_win_force_data,i_shadow_err,i_acc_req,i_acc_addr,i_
 lms_checked=o_echo_wr_en,o_echo_wr_coef,o_next_wr_en,o_next_wr_coef,o_ffe_wr_en,o_ffe_wr_coef
 lms_checked+=,o_dfe_wr_en,o_dfe_wr_coef,o_win_wr_en,o_win_wr_coef,o_canc_wr_phase
 lms_checked+=,o_tent_wr_phase,o_acc_done,o_acc_err,o_acc_rdata,o_sat_event
+ffir_tail=
+lms_tail=i_save_capture
 
 # ------------------------------------------------------------------------------
 # Slow-corner liberty, unpacked once
@@ -89,16 +102,17 @@ if [[ $steps == *" sim "* ]]; then
     read -r unit module _ <<< "$entry"
     stimulus=${unit}_stimulus
     checked=${unit}_checked
+    tail=${unit}_tail
     (
       cd "$out/$unit"
       python3 "$OLDPWD/scripts/gate_flops.py" netlist.v flops.svh
       python3 "$OLDPWD/scripts/gate_tb.py" netlist.v "$module" "$unit" "${unit}_vectors.txt" gate_tb.v \
-        --stimulus "${!stimulus}" --checked "${!checked}"
+        --stimulus "${!stimulus}" --checked "${!checked}" --tail "${!tail}"
       start=$(date +%s)
       iverilog -g2012 -I . -o gate.vvp -s "apd_gate_$unit" gate_tb.v netlist.v "$cells"/*RVT*.v \
         "$cells/empty.v" 2>&1 | grep -v 'ifnone with an edge-sensitive path' || true
       vvp -n gate.vvp > gate.log 2>&1 || true
-      echo "sim $unit $(( $(date +%s) - start )) s: $(grep -v '^  unknown flop' gate.log | tr '\n' ' ')"
+      echo "sim $unit $(( $(date +%s) - start )) s: $(grep -v '^  unknown flop\|: line ' gate.log | tr '\n' ' ')"
     ) &
   done
   wait

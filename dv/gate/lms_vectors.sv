@@ -5,7 +5,9 @@
 module tb;
 
   parameter string VECTOR_FILE = "lms_vectors.txt";
-  parameter int VECTOR_CYCLES = 1200;
+  // With seed 1, 2,100 clocks hold the reset, the flush, 251 frames of updates
+  // and accesses, the soak's second reset, its flush and 6 more frames.
+  parameter int VECTOR_CYCLES = 2100;
 
   logic clk;
   logic done;
