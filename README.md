@@ -136,7 +136,7 @@ that produced it.
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 64 of 67 killed in the CI rehearsal, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`), M13 and M32 stopped at the 600 s wall-clock limit of a unit test at -O0 beside the other CI jobs (the limit is now 1,800 s); rows were drawn for every RTL file that had none, M75 for the new LMS error scale, and M16, M17 and M23 keep their lines because the radix-8 filter was not taken | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 2 to 67 s each with 2 jobs beside the CI builds | `make formal` |
-| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns; the small LMS engine was not finished (known issue) | `make gatesim` |
+| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops), whole unit check: 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps (10,526 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks (158 completed accesses, 84 of them with read data), 2,482 flops unknown in the first cycle after reset and every flop known from 301.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 17 minutes for both units with 2 jobs on the loaded machine | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (COEF_W 20, before the shifter-free rewrite): routed, 1,705 cells, 168.6 um2 at 26.6% utilisation, setup 463.3 and hold 103.4 ps at WC, 1,308.6 and 50.8 ps at BC, 0 DRC; FEXT path, slicer pair and history store at global route with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 24 tests of the list | 90% of lines and branches, every cover point | lines 95.3% (2,871 of 3,014), branches 96.6% (1,788 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, with C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`; the other timing tests, the save and retrain tests, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 3,634 s (60.6 min) for the rehearsal of this tree, which stopped on cover_clip (now a listed known failure) and on the two mutant time-outs; 39 top-level tests passing and 20 known failures, 7 of 7 target runs passing, 11 proofs passing; over the aim (known issue) | `.ci/run` |
@@ -195,4 +195,4 @@ Failing tests in the list are reported by `make test` without failing it
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
-| The gate-level run covers the fast-FIR filter only | `make gatesim` passed the 32-tap echo filter (0 mismatches in 14,409 checks, every flop known from 220.5 ns, before the first output check at 280 ns). The small LMS engine (9,839 flops) was synthesized, but its replay in Icarus was stopped before it finished, and it was not run on the shifter-free lanes |
+| The gate-level LMS run covers the start of the soak only | `make gatesim` replays on the LMS engine at 16 and 16 taps the first 2,100 clocks of its unit environment with every cycle enabled, which hold the reset, the flush, 251 frames of updates and accesses, the second reset and 6 more frames. The rest of the soak, the directed scenarios, the other enable modes and the full-size engine are not run at gate level, and the FEXT, save and restore inputs stay at zero as in the unit test. The 2,325 save registers (o_save_word and the captured window and FEXT values) have no reset and stay unknown until the first save capture, although o_save_word is an output. It is qualified by o_save_valid, which is reset. The replay asserts one capture after the vectors to show that they become known, and their values are not compared |
