@@ -12,6 +12,8 @@ class apd_afe;
   // A code first shown in strobe s reaches the words of strobe s + 3, the
   // cycle whose replica takes the split of that step.
   localparam int  PI_DELAY      = 2;
+  // symbols of loop latency beyond L_AFE unless +AFE_EXTRA names others
+  localparam int  MASTER_MARGIN = 2;
 
   rand int offset_mcodes [NUM_PAIRS];
   constraint offset_c {foreach (offset_mcodes[p]) offset_mcodes[p] inside {[-3000 : 3000]};}
@@ -55,8 +57,10 @@ class apd_afe;
   function new(longint seed);
     srandom(apd_rng::seed_of(seed, 2));
     draw_rng = new(seed, 6);
-    // symbols by which the integration places the echo behind L_AFE
-    if (!$value$plusargs("AFE_EXTRA=%d", extra_latency)) extra_latency = 0;
+    // The echo onset sits MASTER_MARGIN symbols behind L_AFE, as the
+    // interface datasheet asks of a master integration. The loop latency is
+    // fixed by the board, so the slave sees the same margin.
+    if (!$value$plusargs("AFE_EXTRA=%d", extra_latency)) extra_latency = MASTER_MARGIN;
     slave         = 1'b0;
     partner_ppm   = 0.0;
     far_offset    = 0.0;

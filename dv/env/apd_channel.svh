@@ -193,7 +193,7 @@ class apd_channel;
   int     reflection_count;     // negative takes the random count of each pair
   int     pair_source         [NUM_PAIRS];
   bit     invert              [NUM_PAIRS];     // polarity swap inside the pair
-  int     loop_latency;         // symbols from DAC word to the echo at canceller lag 0
+  int     loop_latency;         // symbols from DAC word to the echo onset
   int     prbs_start;           // partner's sequence index minus the local one
   bit     randomized;
   bit     built;
@@ -468,7 +468,7 @@ class apd_channel;
                           reflection_negative[p][r]);
     end
     foreach (placed_pair[i])
-      insert_reflection(placed_pair[i], placed_lag[i], placed_db[i], placed_negative[i]);
+      insert_reflection(placed_pair[i], placed_lag[i] - lag_offset(), placed_db[i], placed_negative[i]);
     foreach (far_row_built[i]) far_row_built[i] = 1'b0;
     foreach (code_built[c]) code_built[c] = 1'b0;
     built = 1'b1;
@@ -513,17 +513,37 @@ class apd_channel;
     foreach (code_built[c]) code_built[c] = 1'b0;
   endfunction
 
-  // Reflection with its peak at a lag (canceller lag, symbols) and a level in
-  // dB below ECHO_REF. Before build() it joins the built channel, later it
-  // takes effect from the next symbol on.
+  // canceller lag of channel lag 0, the loop latency beyond L_AFE
+  function int lag_offset();
+    return loop_latency - L_AFE_SYMBOLS;
+  endfunction
+
+  // Reflection with its peak at a canceller lag (symbols) and a level in dB
+  // below ECHO_REF. Before build() it joins the built channel, later it takes
+  // effect from the next symbol on. The response arrays hold channel lags,
+  // which sit lag_offset() below the canceller lags.
   function void add_reflection(int pair, int lag, real below_ref_db, bit negative = 1'b0);
-    if (lag < REFLECTION_PRE || lag + REFLECTION_TAPS - REFLECTION_PRE > HIST - loop_latency - LANES)
+    if (lag < REFLECTION_PRE + lag_offset() ||
+        lag + REFLECTION_TAPS - REFLECTION_PRE > HIST - L_AFE_SYMBOLS - LANES)
       $fatal(1, "FAIL channel: reflection lag %0d outside the history", lag);
     placed_pair.push_back(pair);
     placed_lag.push_back(lag);
     placed_db.push_back(below_ref_db);
     placed_negative.push_back(negative);
-    if (built) insert_reflection(pair, lag, below_ref_db, negative);
+    if (built) insert_reflection(pair, lag - lag_offset(), below_ref_db, negative);
+  endfunction
+
+  // echo and NEXT responses at a canceller lag, zero outside the channel
+  function real echo_at_lag(int p, int lag);
+    int j;
+    j = lag - lag_offset();
+    return (j >= 0 && j < echo_taps) ? echo_response[p][j] : 0.0;
+  endfunction
+
+  function real next_at_lag(int q, int p, int lag);
+    int j;
+    j = lag - lag_offset();
+    return (j >= 0 && j < next_taps) ? next_response[q][p][j] : 0.0;
   endfunction
 
   // every reflection off, random ones included, from the next symbol on

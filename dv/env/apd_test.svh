@@ -155,9 +155,9 @@ class apd_test;
 
   function real channel_tap(int p, int path, int k);
     int q;
-    if (path == 0) return (k < echo_taps) ? env.channel.echo_response[p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+    if (path == 0) return (k < echo_taps) ? env.channel.echo_at_lag(p, k) * real'(1 << CANC_COEF_FRAC) : 0.0;
     q = disturber(p, path - 1);
-    return (k < next_taps) ? env.channel.next_response[q][p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+    return (k < next_taps) ? env.channel.next_at_lag(q, p, k) * real'(1 << CANC_COEF_FRAC) : 0.0;
   endfunction
 
   function void walk_probe();
@@ -746,8 +746,8 @@ class apd_test;
     setup_channel(30.0);
 
     // channel echo beyond the representable range on two taps of pair 0
-    env.channel.echo_response[0][PUSH_TAP]     =  0.3;
-    env.channel.echo_response[0][PUSH_TAP + 1] = -0.3;
+    env.channel.echo_response[0][PUSH_TAP - env.channel.lag_offset()]     =  0.3;
+    env.channel.echo_response[0][PUSH_TAP - env.channel.lag_offset() + 1] = -0.3;
     wait_live();
     write_reg(REG_CTRL, CTRL_FREEZE);
 
@@ -1090,7 +1090,8 @@ class apd_test;
     real total;
     total = 0.0;
     foreach (env.channel.reflection_lag[p][i])
-      if (env.channel.reflection_lag[p][i] == lag) total += env.channel.reflection_amp[p][i];
+      if (env.channel.reflection_lag[p][i] + env.channel.lag_offset() == lag)
+        total += env.channel.reflection_amp[p][i];
     return total * real'(1 << CANC_COEF_FRAC);
   endfunction
 
@@ -2814,11 +2815,11 @@ class apd_test;
       real total;
       ahead = 0.0;
       total = 0.0;
-      for (int j = -1; j < env.channel.echo_taps; j++) begin
+      for (int j = -1 - (env.afe.phase_codes >>> 7); j < env.channel.echo_taps; j++) begin
         real value;
         value = env.channel.echo_at(p, env.afe.phase_codes, j);
         total += value * value;
-        if (j < 0) ahead += value * value;
+        if (j + env.channel.lag_offset() < 0) ahead += value * value;
       end
       line = {line, $sformatf(" %0.1f", (ahead > 0.0) ? 10.0 * $log10(total / ahead) : 99.0)};
     end
@@ -3401,8 +3402,8 @@ class apd_test;
       read_coef(CLASS_NEXT, S5_PAIR, S5_PATH, k, next_value, 0);
       echo_tap      = real'(echo_value) / real'(1 << COEF_XFRAC);
       next_tap      = real'(next_value) / real'(1 << COEF_XFRAC);
-      echo_expected = env.channel.echo_response[S5_PAIR][delay + k] * real'(1 << CANC_COEF_FRAC);
-      next_expected = env.channel.next_response[source][S5_PAIR][k] * real'(1 << CANC_COEF_FRAC);
+      echo_expected = env.channel.echo_at_lag(S5_PAIR, delay + k) * real'(1 << CANC_COEF_FRAC);
+      next_expected = env.channel.next_at_lag(source, S5_PAIR, k) * real'(1 << CANC_COEF_FRAC);
       path_power  += next_expected ** 2;
       split_power += (echo_tap - echo_expected) ** 2 + (next_tap - next_expected) ** 2;
       sum_power   += (echo_tap + next_tap - echo_expected - next_expected) ** 2;
@@ -3513,7 +3514,7 @@ class apd_test;
     found  = '{1, 1, 1, 1};
     set_channel_lanes(skew, source);
     setup_channel(100.0);
-    start = FAR_PRE - env.channel.loop_latency - T5_LAG + PRBS_NEAR_OFFSET;
+    start = FAR_PRE - L_AFE_SYMBOLS - T5_LAG + PRBS_NEAR_OFFSET;
     start = plusarg_int("PRBS_START", (start % PRBS_PERIOD + PRBS_PERIOD) % PRBS_PERIOD);
     env.channel.prbs_start = start;
     $display("T5 partner start %0d, one polynomial at both ends %0d", start, env.prbs_shared);
@@ -3536,10 +3537,10 @@ class apd_test;
     mon_check_lanes("far lanes in the spans", skew_word, lane_map);
 
     // no far-end training signal learned as echo or NEXT
-    t5_tap_check(0, CLASS_ECHO, 0, env.channel.echo_response[0][T5_LAG], "echo of pair 0");
-    t5_tap_check(3, CLASS_ECHO, 0, env.channel.echo_response[3][T5_LAG], "echo of pair 3");
-    t5_tap_check(1, CLASS_NEXT, 1, env.channel.next_response[2][1][T5_LAG], "NEXT from pair 2 into pair 1");
-    t5_tap_check(2, CLASS_NEXT, 1, env.channel.next_response[1][2][T5_LAG], "NEXT from pair 1 into pair 2");
+    t5_tap_check(0, CLASS_ECHO, 0, env.channel.echo_at_lag(0, T5_LAG), "echo of pair 0");
+    t5_tap_check(3, CLASS_ECHO, 0, env.channel.echo_at_lag(3, T5_LAG), "echo of pair 3");
+    t5_tap_check(1, CLASS_NEXT, 1, env.channel.next_at_lag(2, 1, T5_LAG), "NEXT from pair 2 into pair 1");
+    t5_tap_check(2, CLASS_NEXT, 1, env.channel.next_at_lag(1, 2, T5_LAG), "NEXT from pair 1 into pair 2");
 
     export_dfe();
     go_data();
