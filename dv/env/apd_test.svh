@@ -84,6 +84,9 @@ class apd_test;
       "retrain_loop":      test_retrain_loop();
       "s5_lane_delay":     test_s5_lane_delay();
       "t5_far_in_span":    test_t5_far_in_span();
+      "tim_step_frame":    test_tim_step_frame();
+      "tim_drift":         test_tim_drift();
+      "window_top":        test_window_top();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -1359,8 +1362,17 @@ class apd_test;
     real    snr_after;
     longint swap_cycle;
     longint errors_uncancelled;
+    int     origin_steps;
+    int     gain_init;
+
+    // +ORIGIN_STEPS makes the block a master whose lag origin the steps move,
+    // +GAIN_INIT a held digital gain (with +AGC_DWELL=0)
+    origin_steps = plusarg_int("ORIGIN_STEPS", 0);
+    gain_init    = plusarg_int("GAIN_INIT", -1);
+    if (origin_steps > 0) tim_setup(1'b1, 1'b1, 1'b1, 0, 0);
     setup_channel(100.0);
     wait_live();
+    if (gain_init >= 0) load_gain_init(gain_init, (origin_steps > 0) ? CTRL_MASTER : 0);
     program_training();
     program_windows(plusarg_int("MU_WIN_TRAIN", 0), plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK));
     if (plusarg_int("FEXT_DWELL", -1) >= 0) write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", 0), 4'hF, 0);
@@ -1371,6 +1383,8 @@ class apd_test;
     export_dfe();
     go_data();
     env.meter.clear();
+    if (origin_steps > 0) move_origin(origin_steps);
+    if (gain_init >= 0) check_gain(2 * GAIN_INIT_RESET);
     run(4 * 2048 + 64);
     base_windows = env.meter.window_mse[0].size();
 
@@ -1439,6 +1453,42 @@ class apd_test;
     if (snr_before - snr_after > 1.0)
       env.sb.fail(env.cycle, "SNR after the move", $sformatf("within 1 dB of %0.2f dB", snr_before),
                   $sformatf("%0.2f dB", snr_after));
+  endtask
+
+  // GAIN_INIT is taken at a flush, so a soft reset follows the write
+  localparam int GAIN_INIT_RESET = 32'h0800;
+
+  task load_gain_init(int gain, int unsigned ctrl);
+    write_reg(REG_GAIN_INIT, gain, 4'hF, 0);
+    write_reg(REG_CTRL, ctrl | CTRL_SOFT_RST, 4'hF, 0);
+    write_reg(REG_CTRL, ctrl, 4'hF, 0);
+    wait_live();
+  endtask
+
+  task check_gain(int minimum);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int unsigned data;
+      read_reg(REG_GAIN + 4 * p, data, 0);
+      $display("FIGURE gain pair %0d: %0d in data mode, minimum %0d", p, data, minimum);
+      if (int'(data) < minimum)
+        env.sb.fail(env.cycle, $sformatf("GAIN%0d in data mode", p), $sformatf(">= %0d", minimum),
+                    $sformatf("%0d", data));
+    end
+  endtask
+
+  // Master steps up to a lag origin away from zero with the walk stopped and
+  // the partner's delay held. The errors of the ramp are logged, not counted.
+  task move_origin(int steps);
+    int unsigned split;
+    env.afe.hold_far = 1'b1;
+    tim_ramp(steps, 1, 0);
+    run(TIM_SETTLE_CYCLES);
+    tim_report("origin moved");
+    read_reg(REG_TIM_SPLIT, split, 0);
+    $display("FIGURE lag origin %0d, fraction %0d", field(split, 0, 4), field(split, 8, 7));
+    if (field(split, 0, 4) == 0) env.sb.fail(env.cycle, "TIM_SPLIT.ORIGIN after the steps", "non-zero", "0");
+    report_symbols(1'b0);
+    env.meter.clear();
   endtask
 
   // ===========================================================================
@@ -3026,12 +3076,16 @@ class apd_test;
   // ===========================================================================
   // Master: equalizer state settles half a UI from the training phase
   // ===========================================================================
+  // +TIM_HOLD=1 freezes the loop, so the phase count stays at zero and the
+  // equalizer alone takes up the far-end phase
   task test_tim_half_ui();
     apd_ref_link ref_link;
     int unsigned phase;
     int          moved;
+    bit          hold;
+    hold     = plusarg_int("TIM_HOLD", 0) != 0;
     ref_link = tim_real_link();
-    tim_setup(1'b1, 1'b1, 1'b0, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
+    tim_setup(1'b1, 1'b1, hold, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
               plusarg_int("TIM_WALK_DATA", TIM_WALK_DATA));
     env.afe.far_offset = plusarg_real("FAR_OFFSET", TIM_HALF_UI_OFFSET);
     setup_channel(plusarg_real("LENGTH", 100.0));
@@ -3050,7 +3104,9 @@ class apd_test;
     read_reg(REG_TIM_PHASE, phase, 0);
     moved = field(phase, 0, 16);
     $display("FIGURE tim_half_ui phase count at the end of the equalizer state: %0d codes", moved);
-    if (moved < TIM_HALF_UI_MOVE && moved > -TIM_HALF_UI_MOVE)
+    if (hold && moved != 0)
+      env.sb.fail(env.cycle, "phase count with the loop frozen", "0", $sformatf("%0d codes", moved));
+    if (!hold && moved < TIM_HALF_UI_MOVE && moved > -TIM_HALF_UI_MOVE)
       env.sb.fail(env.cycle, "phase count moved in the equalizer state",
                   $sformatf("at least %0d codes", TIM_HALF_UI_MOVE), $sformatf("%0d codes", moved));
 
@@ -3368,6 +3424,7 @@ class apd_test;
   endtask
 
   `include "apd_test_save.svh"
+  `include "apd_test_phase.svh"
 
   // ===========================================================================
   // Training pattern with a short lane delay on the local transmitter

@@ -658,8 +658,14 @@
   // ===========================================================================
   // Fast retrain from 10G to 5G with a phase count and lag origin in the set
   // ===========================================================================
+  localparam int REF_FAR_CODES = 32;
+
+  // +REF_WALK walks the reference in the data state one code per that many
+  // frames (0, stopped), so the save takes a reference far from zero
   task test_retrain_loop();
     int          skew [NUM_PAIRS];
+    int          ref_walk;
+    int          walk_bound;
     int          start_pi;
     int          steps;
     int          moved_pi;
@@ -682,11 +688,12 @@
     env.follow_lanes = 1'b1;
     env.check_pi_on  = 1'b1;
     frames = transfer_frames();
+    ref_walk = plusarg_int("REF_WALK", 0);
 
-    // 5G link with skew, timing unit enabled and frozen, walk stopped
+    // 5G link with skew, timing unit enabled and frozen, walk as asked
     write_reg(REG_CTRL, CTRL_MASTER | (MODE_5G << CTRL_MODE_LSB), 4'hF, 0);
     write_reg(REG_TIM_CTRL, tim_ctrl_word(1'b1, 1'b1), 4'hF, 0);
-    write_reg(REG_TIM_WALK, 0, 4'hF, 0);
+    write_reg(REG_TIM_WALK, (ref_walk == 0) ? 0 : (ref_walk << 16) | TIM_WALK_TRAIN, 4'hF, 0);
     wait_live();
     program_skew(skew);
     read_reg(REG_DESKEW, saved_deskew, 0);
@@ -715,8 +722,13 @@
     read_reg(REG_TIM_PHASE, saved_phase, 0);
     read_reg(REG_TIM_SPLIT, saved_split, 0);
     expect_field("TIM_PHASE.P before the save", field(saved_phase, 0, 16), steps);
-    if (field(saved_split, 0, 4) == 0)
+    if (ref_walk == 0 && field(saved_split, 0, 4) == 0)
       env.sb.fail(env.cycle, "TIM_SPLIT.ORIGIN before the save", "non-zero", "0");
+    $display("FIGURE retrain_loop reference %0d codes, phase count %0d before the save",
+             field(saved_phase, 16, 16), field(saved_phase, 0, 16));
+    if (ref_walk != 0 && field(saved_phase, 16, 16) < REF_FAR_CODES)
+      env.sb.fail(env.cycle, "TIM_PHASE.P_REF before the save", $sformatf(">= %0d", REF_FAR_CODES),
+                  $sformatf("%0d", field(saved_phase, 16, 16)));
     save_bank(MODE_5G);
 
     // 10G on the same coefficients, the code back at the training phase
@@ -771,9 +783,20 @@
     read_reg(REG_TIM_CODE, data, 0);
     expect_field("TIM_CODE after the restore", data, saved_code);
     read_reg(REG_TIM_PHASE, data, 0);
-    expect_field("TIM_PHASE after the restore", data, saved_phase);
-    read_reg(REG_TIM_SPLIT, data, 0);
-    expect_field("TIM_SPLIT after the restore", data, saved_split);
+    if (ref_walk == 0) begin
+      expect_field("TIM_PHASE after the restore", data, saved_phase);
+      read_reg(REG_TIM_SPLIT, data, 0);
+      expect_field("TIM_SPLIT after the restore", data, saved_split);
+    end else begin
+      // the walk goes on from the saved reference through the restore and the dwell
+      walk_bound = field(saved_phase, 16, 16) + (frames + RETRAIN_DWELL) / ref_walk + 2;
+      if (walk_bound > steps) walk_bound = steps;
+      expect_field("TIM_PHASE.P after the restore", field(data, 0, 16), steps);
+      if (field(data, 16, 16) < field(saved_phase, 16, 16) || field(data, 16, 16) > walk_bound)
+        env.sb.fail(env.cycle, "TIM_PHASE.P_REF after the restore",
+                    $sformatf("%0d to %0d", field(saved_phase, 16, 16), walk_bound),
+                    $sformatf("%0d", field(data, 16, 16)));
+    end
     read_reg(REG_PI_CODE, data, 0);
     expect_field("PI_CODE after the restore", data, saved_code & 'h7F);
     read_reg(REG_DESKEW, data, 0);
