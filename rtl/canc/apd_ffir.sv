@@ -35,8 +35,9 @@ module apd_ffir
   localparam int COEF_MAX_W = canc_coef_w(KIND, 0);
   localparam int HSUM_MAX_W = COEF_MAX_W + 1;
 
-  // broadcast input: x, or x0+x1 for C
+  // broadcast input: x, or x0+x1 for C; 3x and 4x take two bits more
   localparam int IN_MAX_W = DAC_W + 1;
+  localparam int MULT_W = IN_MAX_W + 2;
 
   localparam int PSUM_MAX_W = canc_psum_w(KIND, NUM_TAPS, SUB_C, 0);
 
@@ -52,34 +53,46 @@ module apd_ffir
   endfunction
 
   // ===========================================================================
-  // Booth radix-4 recode
+  // Radix-8 recode
   // ===========================================================================
+  // multiples 1x to 4x of the broadcast input
+  localparam int NUM_MULTS = 4;
+
+  // rows below the rounding column, each rounded to even
+  localparam int ROUND_ROWS = (CANC_TRUNC + 2) / 3;
+
   typedef struct packed {
     logic neg;
     logic one;
     logic two;
-  } booth_t;
+    logic three;
+    logic four;
+  } digit_t;
 
-  // bits = {c[2j+1], c[2j], c[2j-1]}; a zero digit has one = two = 0
-  function automatic booth_t booth_recode(input logic [2:0] bits);
-    booth_t digit;
-    digit.neg = bits[2];
-    digit.one = bits[1] ^ bits[0];
-    digit.two = (bits[2] & ~bits[1] & ~bits[0]) | (~bits[2] & bits[1] & bits[0]);
+  // bits = {c[3j+2], c[3j+1], c[3j], c[3j-1]}, digit -4c[3j+2] + 2c[3j+1] + c[3j] + c[3j-1]
+  function automatic digit_t radix8_recode(input logic [3:0] bits);
+    digit_t       digit;
+    logic   [2:0] mag;
+    mag         = bits[2:0] ^ {3{bits[3]}};
+    digit.neg   = bits[3];
+    digit.one   = ~mag[2] & (mag[1] ^ mag[0]);
+    digit.two   = (~mag[2] & mag[1] & mag[0]) | (mag[2] & ~mag[1] & ~mag[0]);
+    digit.three = mag[2] & (mag[1] ^ mag[0]);
+    digit.four  = mag[2] & mag[1] & mag[0];
     return digit;
   endfunction
 
   // Sign extension of every compressor operand is replaced by an inverted MSB
   // and one constant per tap, which keeps the sign bits out of the compressor.
-  function automatic longint sign_bias(input int mult_w, input int digits, input int psum_in_w);
+  function automatic longint sign_bias(input int row_w, input int digits, input int psum_in_w);
     longint bias;
     int     drop;
     int     shift;
     bias = 0;
     for (int j = 0; j < digits; j++) begin
-      drop  = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
-      shift = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
-      bias += 64'sd1 <<< (shift + mult_w - drop - 1);
+      drop  = (3 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 3 * j;
+      shift = (3 * j >= CANC_TRUNC) ? 3 * j - CANC_TRUNC : 0;
+      bias += 64'sd1 <<< (shift + row_w - drop - 1);
     end
     if (psum_in_w > 0) bias += 64'sd1 <<< (psum_in_w - 1);
     return -bias;
@@ -153,34 +166,59 @@ module apd_ffir
   // ===========================================================================
   // Input multiples register
   // ===========================================================================
-  logic signed [IN_MAX_W-1:0] mult_pos[NUM_SUBS];
-  logic signed [  IN_MAX_W:0] mult_neg[NUM_SUBS];
+  // x and 3x are registered with the round-up flags of every multiple and
+  // rounded row; 2x and 4x are shifts of x
+  logic signed [ IN_MAX_W-1:0] mult_x1   [NUM_SUBS];
+  logic signed [   MULT_W-1:0] mult_x3   [NUM_SUBS];
+  logic        [NUM_MULTS-1:0] mult_round[NUM_SUBS] [ROUND_ROWS];
 
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_mult
     localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
+    localparam int ROW_W = IN_W + 2;
 
-    logic signed [IN_W-1:0] in_pos;
-    logic signed [  IN_W:0] in_neg;
-    logic signed [IN_W-1:0] pos_r;
-    logic signed [  IN_W:0] neg_r;
+    logic signed [     IN_W-1:0] in_pos;
+    logic signed [    ROW_W-1:0] in_mult  [ NUM_MULTS];
+    logic        [NUM_MULTS-1:0] round_nxt[ROUND_ROWS];
+    logic signed [     IN_W-1:0] x1_r;
+    logic signed [    ROW_W-1:0] x3_r;
+    logic        [NUM_MULTS-1:0] round_r  [ROUND_ROWS];
 
     if (sub == SUB_C) begin : g_sum
       assign in_pos = IN_W'(i_x[0]) + IN_W'(i_x[1]);
-      assign in_neg = -(IN_W + 1)'(i_x[0]) - (IN_W + 1)'(i_x[1]);
     end else begin : g_lane
       assign in_pos = i_x[sub];
-      assign in_neg = -(IN_W + 1)'(i_x[sub]);
+    end
+
+    assign in_mult[0] = ROW_W'(in_pos);
+    assign in_mult[1] = ROW_W'(in_pos) <<< 1;
+    assign in_mult[2] = ROW_W'(in_pos) + (ROW_W'(in_pos) <<< 1);
+    assign in_mult[3] = ROW_W'(in_pos) <<< 2;
+
+    // round half to even at the kept LSB of row j, for each multiple
+    for (genvar j = 0; j < ROUND_ROWS; j++) begin : g_round
+      localparam int DROP = CANC_TRUNC - 3 * j;
+
+      for (genvar mult = 0; mult < NUM_MULTS; mult++) begin : g_flag
+        if (DROP > 1) begin : g_sticky
+          assign round_nxt[j][mult] = in_mult[mult][DROP-1] &
+              (in_mult[mult][DROP] | (|in_mult[mult][DROP-2:0]));
+        end else begin : g_half
+          assign round_nxt[j][mult] = in_mult[mult][0] & in_mult[mult][1];
+        end
+      end
     end
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin
-        pos_r <= in_pos;
-        neg_r <= in_neg;
+        x1_r    <= in_pos;
+        x3_r    <= in_mult[2];
+        round_r <= round_nxt;
       end
     end
 
-    assign mult_pos[sub] = IN_MAX_W'(pos_r);
-    assign mult_neg[sub] = (IN_MAX_W + 1)'(neg_r);
+    assign mult_x1[sub]    = IN_MAX_W'(x1_r);
+    assign mult_x3[sub]    = MULT_W'(x3_r);
+    assign mult_round[sub] = round_r;
   end
 
   // ===========================================================================
@@ -191,54 +229,64 @@ module apd_ffir
 
   for (genvar sub = 0; sub < NUM_SUBS; sub++) begin : g_sub
     localparam int IN_W = (sub == SUB_C) ? DAC_W + 1 : DAC_W;
-    localparam int MULT_W = IN_W + 2;
+    localparam int ROW_W = IN_W + 2;
+
+    logic signed [ROW_W-1:0] mult[NUM_MULTS];
+
+    assign mult[0] = ROW_W'(mult_x1[sub]);
+    assign mult[1] = ROW_W'(mult_x1[sub]) <<< 1;
+    assign mult[2] = mult_x3[sub][ROW_W-1:0];
+    assign mult[3] = ROW_W'(mult_x1[sub]) <<< 2;
 
     assign psum[sub][SUB_TAPS] = '0;
 
     for (genvar idx = 0; idx < SUB_TAPS; idx++) begin : g_tap
       localparam int COEF_W = canc_coef_w(KIND, 2 * idx) + ((sub == SUB_C) ? 1 : 0);
-      localparam int DIGITS = (COEF_W + 1) / 2;
+      localparam int DIGITS = (COEF_W + 2) / 3;
       localparam int PSUM_W = canc_psum_w(KIND, NUM_TAPS, sub, idx);
       localparam int PSUM_IN_W = (idx == SUB_TAPS - 1) ? 0 : canc_psum_w(
           KIND, NUM_TAPS, sub, idx + 1
       );
-      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(MULT_W, DIGITS, PSUM_IN_W));
+      localparam logic [PSUM_W-1:0] BIAS = PSUM_W'(sign_bias(ROW_W, DIGITS, PSUM_IN_W));
 
       // coefficient sign-extended to whole digits, with c[-1] = 0
-      logic        [2*DIGITS:0] coef_bits;
+      logic        [3*DIGITS:0] coef_bits;
       logic        [PSUM_W-1:0] row_term     [DIGITS];
-      logic        [DIGITS-1:0] round_bit;
+      logic        [PSUM_W-1:0] inc_term     [DIGITS];
       logic        [PSUM_W-1:0] psum_in_term;
       logic        [PSUM_W-1:0] psum_nxt;
       logic signed [PSUM_W-1:0] psum_r;
 
-      assign coef_bits = {(2 * DIGITS)'($signed(sub_coef[sub][idx][COEF_W-1:0])), 1'b0};
+      assign coef_bits = {(3 * DIGITS)'($signed(sub_coef[sub][idx][COEF_W-1:0])), 1'b0};
 
       for (genvar j = 0; j < DIGITS; j++) begin : g_row
-        localparam int DROP = (2 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 2 * j;
-        localparam int SHIFT = (2 * j >= CANC_TRUNC) ? 2 * j - CANC_TRUNC : 0;
+        localparam int DROP = (3 * j >= CANC_TRUNC) ? 0 : CANC_TRUNC - 3 * j;
+        localparam int SHIFT = (3 * j >= CANC_TRUNC) ? 3 * j - CANC_TRUNC : 0;
+        localparam int KEEP_W = ROW_W - DROP;
 
-        booth_t                   digit;
-        logic signed [    IN_W:0] base;
-        logic signed [MULT_W-1:0] row;
+        digit_t              digit;
+        logic   [KEEP_W-1:0] kept;
+        logic   [KEEP_W-1:0] row;
 
-        assign digit = booth_recode(coef_bits[2*j+2-:3]);
-        assign base  = digit.neg ? (IN_W + 1)'(mult_neg[sub]) : (IN_W + 1)'(mult_pos[sub]);
+        assign digit = radix8_recode(coef_bits[3*j+3-:4]);
+        assign kept = ({KEEP_W{digit.one}} & mult[0][ROW_W-1:DROP]) |
+            ({KEEP_W{digit.two}} & mult[1][ROW_W-1:DROP]) |
+            ({KEEP_W{digit.three}} & mult[2][ROW_W-1:DROP]) |
+            ({KEEP_W{digit.four}} & mult[3][ROW_W-1:DROP]);
 
-        always_comb begin
-          if (digit.two) row = MULT_W'(base) <<< 1;
-          else if (digit.one) row = MULT_W'(base);
-          else row = '0;
-        end
+        // A negative digit adds the inverted kept row and one at its LSB. The
+        // rounding to even is symmetric, so a rounded row takes the inverted
+        // round-up flag of its magnitude as that one.
+        assign row = kept ^ {KEEP_W{digit.neg}};
+        assign row_term[j] = PSUM_W'({~row[KEEP_W-1], row[KEEP_W-2:0]}) << SHIFT;
 
-        // kept row with inverted sign
-        assign row_term[j] = PSUM_W'({~row[MULT_W-1], row[MULT_W-2:DROP]}) << SHIFT;
+        if (DROP > 0) begin : g_rounded
+          logic [NUM_MULTS-1:0] select;
 
-        // round to even at the kept LSB; DROP is even, so a rounded row drops at least two bits
-        if (DROP > 0) begin : g_round
-          assign round_bit[j] = row[DROP-1] & (row[DROP] | (|row[DROP-2:0]));
+          assign select = {digit.four, digit.three, digit.two, digit.one};
+          assign inc_term[j] = PSUM_W'(digit.neg ^ (|(select & mult_round[sub][j])));
         end else begin : g_exact
-          assign round_bit[j] = 1'b0;
+          assign inc_term[j] = PSUM_W'(digit.neg) << SHIFT;
         end
       end
 
@@ -254,7 +302,7 @@ module apd_ffir
       always_comb begin
         psum_nxt = BIAS + psum_in_term;
         for (int j = 0; j < DIGITS; j++) begin
-          psum_nxt = psum_nxt + row_term[j] + PSUM_W'(round_bit[j]);
+          psum_nxt = psum_nxt + row_term[j] + inc_term[j];
         end
       end
 
@@ -305,8 +353,8 @@ module apd_ffir
     else $fatal(1, "NUM_TAPS must be even, and a multiple of BLOCK_TAPS for echo and NEXT");
     assert (out_bound_w() <= FFIR_OUT_W)
     else $fatal(1, "fast-FIR output width too narrow for Y1");
-    assert (CANC_TRUNC % 2 == 0 && CANC_TRUNC > 0)
-    else $fatal(1, "row rounding needs an even, nonzero CANC_TRUNC");
+    assert (CANC_TRUNC > 0)
+    else $fatal(1, "row rounding needs a nonzero CANC_TRUNC");
   end
 
   // lane writes land in enabled cycles only
