@@ -209,31 +209,54 @@ hs_i = c(2i) + c(2i+1) of the two filter coefficients.
 Tap Product
 -----------
 
-Every tap product is formed from the radix-4 Booth digits of the coefficient.
-For a coefficient c of width W (sign-extended to an even width), digit
-t_j = -2 c[2j+1] + c[2j] + c[2j-1] with c[-1] = 0, so that c = sum t_j 4^j.
-The broadcast input multiples 0, +-x, +-2x are formed once per sub-filter.
-Row j is R_j = t_j x 4^j, in units of the coefficient LSB times one DAC code
-(2^-16 ADC code). Each row is rounded to the nearest multiple of 2^8, with
-ties to even, at column CANC_TRUNC = 8, so the product of one tap in units of
-2^-8 ADC code is
+Every tap product is formed from the radix-8 digits of the coefficient. For
+a coefficient c of width W, sign-extended to D = ceil(W/3) digits of three
+bits, digit j is
 
-   P(c, x) = sum_j rne8(R_j)
+   t_j = -4 c[3j+2] + 2 c[3j+1] + c[3j] + c[3j-1],   c[-1] = 0
+
+so that every t_j lies in -4 to 4 and c = sum t_j 8^j. A 16-bit coefficient
+has six digits, and coefficients of 10 to 12 bits have four (hs_i of the C
+sub-filter is one bit wider than its coefficients). Row j is R_j = t_j x 8^j,
+in units of the coefficient LSB times one DAC code (2^-16 ADC code). Rows
+with 3j >= 8 are exact. Rows j = 0, 1 and 2 are each rounded to the nearest
+multiple of 2^8, with ties to even, at column CANC_TRUNC = 8, so the product
+of one tap in units of 2^-8 ADC code is
+
+   P(c, x) = sum_{j<3} rne8(R_j) + sum_{j>=3} R_j / 2^8
    rne8(R) = (R + 2^7 - 1 + ((R >>> 8) AND 1)) >>> 8
 
-Rows with 2j >= 8 are exact, and a zero digit gives an exact zero. In
-hardware the kept part of row j is bits 8 - 2j and up of t_j x, and the
-increment into column 8 is
+A zero digit gives an exact zero, and R_j / 2^8 is an integer for j >= 3.
+At most three rows of a tap are rounded, each by at most half an LSB, so
+P(c, x) lies within 1.5 LSB of c x / 2^8 and its error is about 0.47 LSB rms
+for uniform inputs, against 0.53 LSB for radix-4 Booth rows rounded the same
+way.
 
-   g_j = b[7-2j] AND ( b[8-2j] OR (b[6-2j] OR ... OR b[0]) )
+The multiples x and 3x = x + 2x are formed once per sub-filter and
+registered in the multiples register, and 2x and 4x are shifts of x. Each
+row selects the magnitude m_j = |t_j| x from them. Rounding to even is
+symmetric about zero, so rne8(R_j) = sign(t_j) rne8(m_j 8^j). The kept part
+of a rounded row is bits 8 - 3j and up of m_j, and its increment into
+column 8 is
 
-where b is t_j x in two's complement. Ties are common because the low 2j bits
-of a row are zero, so rounding half up would add a bias that depends on the
-input statistics. A bias of that kind changes the replica DC between the PAM2
-training signal and data, while the offset loop is held in data mode.
-Rounding each row to even keeps every sub-filter free of bias. A constant per
-product would not survive the fast-FIR combination, because Y1 = C - A - B
-subtracts the constants of A and B.
+   g_j = m[7-3j] AND ( m[8-3j] OR m[6-3j] OR ... OR m[0] )
+
+where m is m_j in two's complement (for j = 2 the inner OR holds m[0] only).
+A row with a positive digit adds its kept part and g_j. A row with a
+negative digit adds the inverted kept part and 1 - g_j, which is
+-(kept part + g_j). An exact row with a negative digit adds the inverted
+m_j and a one at its LSB. The flags g_j of the four multiples for the three
+rounded rows are formed ahead of the multiples register and registered with
+it, so a tap selects its increments by digit and forms none of the columns
+below 2^8.
+
+Ties are common because the low 3j bits of a row are zero, so rounding half
+up would add a bias that depends on the input statistics. A bias of that
+kind changes the replica DC between the PAM2 training signal and data,
+while the offset loop is held in data mode. Rounding each row to even keeps
+every sub-filter free of bias. A constant per product would not survive the
+fast-FIR combination, because Y1 = C - A - B subtracts the constants of A
+and B.
 
 The sum of a sub-filter is the exact integer sum of its tap products, and
 every partial-sum register is wide enough that it never overflows (package
