@@ -60,7 +60,9 @@ localparam int AGC_TARGET       = 2048;
 localparam int CLIP_COUNT_MAX   = 65535;
 localparam int MAX_LMS_WRITES   = NUM_PAIRS * LANES_PER_PAIR + 1;
 localparam int MSE_WINDOW       = 1 << 14;
-localparam int BOOTH_LOW_BITS   = CANC_TRUNC;
+// radix-8 rows below column CANC_TRUNC are rounded, the bits they read
+localparam int BOOTH_ROUNDED    = (CANC_TRUNC + 2) / 3;
+localparam int BOOTH_LOW_BITS   = 3 * BOOTH_ROUNDED;
 localparam int BOOTH_LOW_SIZE   = 1 << BOOTH_LOW_BITS;
 localparam int BOOTH_X_SIZE     = 1 << (DAC_W + 1);
 localparam int BOOTH_X_OFFSET   = 1 << DAC_W;
@@ -162,9 +164,10 @@ endfunction
 // =============================================================================
 // Booth row rounding table
 // =============================================================================
-// The low four Booth digits of a coefficient depend only on its bits 7:0, and
-// the rows above column 8 are exact, so a tap product is x * high + a table
-// entry. The table is laid out by input so one broadcast input walks one row.
+// The three rounded radix-8 digits of a coefficient depend only on its bits
+// 8:0, and the rows from column 8 up are exact, so a tap product is
+// x * high + a table entry. The table is laid out by input so one broadcast
+// input walks one row.
 shortint booth_low_table [BOOTH_X_SIZE][BOOTH_LOW_SIZE];
 bit      booth_table_ready;
 
@@ -173,15 +176,19 @@ function automatic longint booth_row_round(input longint row);
   return (row + (64'sd1 <<< (CANC_TRUNC - 1)) - 1 + ((row >>> CANC_TRUNC) & 1)) >>> CANC_TRUNC;
 endfunction
 
+// rows first to last of the radix-8 digits, rounded below column 8
 function automatic int booth_row_sum(input int coef, input int x, input int first, input int last);
-  int sum;
-  int digit;
-  int bit_low;
+  int     sum;
+  int     digit;
+  int     bit_low;
+  longint row;
   sum = 0;
   for (int j = first; j <= last; j++) begin
-    bit_low = (j == 0) ? 0 : ((coef >>> (2 * j - 1)) & 1);
-    digit   = -2 * ((coef >>> (2 * j + 1)) & 1) + ((coef >>> (2 * j)) & 1) + bit_low;
-    sum    += int'(booth_row_round(longint'(digit) * x * (64'sd1 <<< (2 * j))));
+    bit_low = (j == 0) ? 0 : ((coef >>> (3 * j - 1)) & 1);
+    digit   = -4 * ((coef >>> (3 * j + 2)) & 1) + 2 * ((coef >>> (3 * j + 1)) & 1) +
+              ((coef >>> (3 * j)) & 1) + bit_low;
+    row     = longint'(digit) * x * (64'sd1 <<< (3 * j));
+    sum    += (j < BOOTH_ROUNDED) ? int'(booth_row_round(row)) : int'(row >>> CANC_TRUNC);
   end
   return sum;
 endfunction
@@ -191,13 +198,13 @@ function automatic void booth_table_init();
   for (int x = -BOOTH_X_OFFSET; x < BOOTH_X_OFFSET; x++)
     for (int low = 0; low < BOOTH_LOW_SIZE; low++)
       booth_low_table[x + BOOTH_X_OFFSET][low] =
-          shortint'(booth_row_sum(sign_extend(low, BOOTH_LOW_BITS), x, 0, BOOTH_LOW_BITS / 2 - 1));
+          shortint'(booth_row_sum(sign_extend(low, BOOTH_LOW_BITS), x, 0, BOOTH_ROUNDED - 1));
   booth_table_ready = 1;
 endfunction
 
-// exact coefficient above the low bits, in units of 2^CANC_TRUNC
+// exact coefficient above the rounded digits, in units of 2^CANC_TRUNC
 function automatic int booth_high(input int coef);
-  return (coef - sign_extend(coef, BOOTH_LOW_BITS)) >>> BOOTH_LOW_BITS;
+  return (coef - sign_extend(coef, BOOTH_LOW_BITS)) >>> CANC_TRUNC;
 endfunction
 
 // tap product P(c, x) through the table, LSB 2^-8 ADC code
@@ -208,9 +215,7 @@ endfunction
 
 // tap product P(c, x) digit by digit, for checks of the table path
 function automatic int booth_product_direct(input int coef, input int x, input int coef_w);
-  int width;
-  width = coef_w + (coef_w % 2);
-  return booth_row_sum(coef, x, 0, width / 2 - 1);
+  return booth_row_sum(coef, x, 0, (coef_w + 2) / 3 - 1);
 endfunction
 
 // tap product P(c, x) of the fast-FIR filters, LSB 2^-8 ADC code

@@ -41,8 +41,9 @@ package apd_ffir_model_pkg;
   // Filter model
   // ===========================================================================
   class apd_ffir_model;
-    localparam int XFRAC = 4;
-    localparam int DIGITS = 10;
+    localparam int XFRAC        = 4;
+    localparam int DIGITS       = 7;
+    localparam int ROUNDED_ROWS = 3;
 
     int     num_taps;
     int     sub_taps;
@@ -116,7 +117,8 @@ package apd_ffir_model_pkg;
       return (longint'(1) <<< (stored_w(tap) - 1)) - 1;
     endfunction
 
-    // P(c, x): radix-4 Booth rows of c, each rounded to even at 2^8
+    // P(c, x): radix-8 rows of c, rows 0 to 2 rounded to even at 2^8 and the
+    // rest exact
     static function longint tap_product(input longint c, input longint x);
       longint total;
       longint digit;
@@ -125,13 +127,18 @@ package apd_ffir_model_pkg;
       total = 0;
       check = 0;
       for (int j = 0; j < DIGITS; j++) begin
-        digit = -2 * ((c >>> (2 * j + 1)) & 1) + ((c >>> (2 * j)) & 1);
-        if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
-        check += digit * (longint'(1) <<< (2 * j));
-        row = digit * x * (longint'(1) <<< (2 * j));
-        total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
+        digit = -4 * ((c >>> (3 * j + 2)) & 1) + 2 * ((c >>> (3 * j + 1)) & 1) + ((c >>> (3 * j)) & 1);
+        if (j > 0) digit += (c >>> (3 * j - 1)) & 1;
+        check += digit * (longint'(1) <<< (3 * j));
+        row = digit * x * (longint'(1) <<< (3 * j));
+        if (j < ROUNDED_ROWS) begin
+          total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
+        end else begin
+          if ((row & 255) != 0) $fatal(1, "model: exact row %0d of %0d x %0d has low bits", j, c, x);
+          total += row >>> 8;
+        end
       end
-      if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
+      if (check != c) $fatal(1, "model: radix-8 digits of %0d do not sum to it", c);
       return total;
     endfunction
 
