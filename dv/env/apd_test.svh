@@ -84,6 +84,9 @@ class apd_test;
       "retrain_loop":      test_retrain_loop();
       "s5_lane_delay":     test_s5_lane_delay();
       "t5_far_in_span":    test_t5_far_in_span();
+      "tim_step_frame":    test_tim_step_frame();
+      "tim_drift":         test_tim_drift();
+      "window_top":        test_window_top();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -155,9 +158,9 @@ class apd_test;
 
   function real channel_tap(int p, int path, int k);
     int q;
-    if (path == 0) return (k < echo_taps) ? env.channel.echo_response[p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+    if (path == 0) return (k < echo_taps) ? env.channel.echo_at_lag(p, k) * real'(1 << CANC_COEF_FRAC) : 0.0;
     q = disturber(p, path - 1);
-    return (k < next_taps) ? env.channel.next_response[q][p][k] * real'(1 << CANC_COEF_FRAC) : 0.0;
+    return (k < next_taps) ? env.channel.next_at_lag(q, p, k) * real'(1 << CANC_COEF_FRAC) : 0.0;
   endfunction
 
   function void walk_probe();
@@ -746,8 +749,8 @@ class apd_test;
     setup_channel(30.0);
 
     // channel echo beyond the representable range on two taps of pair 0
-    env.channel.echo_response[0][PUSH_TAP]     =  0.3;
-    env.channel.echo_response[0][PUSH_TAP + 1] = -0.3;
+    env.channel.echo_response[0][PUSH_TAP - env.channel.lag_offset()]     =  0.3;
+    env.channel.echo_response[0][PUSH_TAP - env.channel.lag_offset() + 1] = -0.3;
     wait_live();
     write_reg(REG_CTRL, CTRL_FREEZE);
 
@@ -1090,7 +1093,8 @@ class apd_test;
     real total;
     total = 0.0;
     foreach (env.channel.reflection_lag[p][i])
-      if (env.channel.reflection_lag[p][i] == lag) total += env.channel.reflection_amp[p][i];
+      if (env.channel.reflection_lag[p][i] + env.channel.lag_offset() == lag)
+        total += env.channel.reflection_amp[p][i];
     return total * real'(1 << CANC_COEF_FRAC);
   endfunction
 
@@ -1358,8 +1362,17 @@ class apd_test;
     real    snr_after;
     longint swap_cycle;
     longint errors_uncancelled;
+    int     origin_steps;
+    int     gain_init;
+
+    // +ORIGIN_STEPS makes the block a master whose lag origin the steps move,
+    // +GAIN_INIT a held digital gain (with +AGC_DWELL=0)
+    origin_steps = plusarg_int("ORIGIN_STEPS", 0);
+    gain_init    = plusarg_int("GAIN_INIT", -1);
+    if (origin_steps > 0) tim_setup(1'b1, 1'b1, 1'b1, 0, 0);
     setup_channel(100.0);
     wait_live();
+    if (gain_init >= 0) load_gain_init(gain_init, (origin_steps > 0) ? CTRL_MASTER : 0);
     program_training();
     program_windows(plusarg_int("MU_WIN_TRAIN", 0), plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK));
     if (plusarg_int("FEXT_DWELL", -1) >= 0) write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", 0), 4'hF, 0);
@@ -1370,6 +1383,8 @@ class apd_test;
     export_dfe();
     go_data();
     env.meter.clear();
+    if (origin_steps > 0) move_origin(origin_steps);
+    if (gain_init >= 0) check_gain(2 * GAIN_INIT_RESET);
     run(4 * 2048 + 64);
     base_windows = env.meter.window_mse[0].size();
 
@@ -1438,6 +1453,42 @@ class apd_test;
     if (snr_before - snr_after > 1.0)
       env.sb.fail(env.cycle, "SNR after the move", $sformatf("within 1 dB of %0.2f dB", snr_before),
                   $sformatf("%0.2f dB", snr_after));
+  endtask
+
+  // GAIN_INIT is taken at a flush, so a soft reset follows the write
+  localparam int GAIN_INIT_RESET = 32'h0800;
+
+  task load_gain_init(int gain, int unsigned ctrl);
+    write_reg(REG_GAIN_INIT, gain, 4'hF, 0);
+    write_reg(REG_CTRL, ctrl | CTRL_SOFT_RST, 4'hF, 0);
+    write_reg(REG_CTRL, ctrl, 4'hF, 0);
+    wait_live();
+  endtask
+
+  task check_gain(int minimum);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int unsigned data;
+      read_reg(REG_GAIN + 4 * p, data, 0);
+      $display("FIGURE gain pair %0d: %0d in data mode, minimum %0d", p, data, minimum);
+      if (int'(data) < minimum)
+        env.sb.fail(env.cycle, $sformatf("GAIN%0d in data mode", p), $sformatf(">= %0d", minimum),
+                    $sformatf("%0d", data));
+    end
+  endtask
+
+  // Master steps up to a lag origin away from zero with the walk stopped and
+  // the partner's delay held. The errors of the ramp are logged, not counted.
+  task move_origin(int steps);
+    int unsigned split;
+    env.afe.hold_far = 1'b1;
+    tim_ramp(steps, 1, 0);
+    run(TIM_SETTLE_CYCLES);
+    tim_report("origin moved");
+    read_reg(REG_TIM_SPLIT, split, 0);
+    $display("FIGURE lag origin %0d, fraction %0d", field(split, 0, 4), field(split, 8, 7));
+    if (field(split, 0, 4) == 0) env.sb.fail(env.cycle, "TIM_SPLIT.ORIGIN after the steps", "non-zero", "0");
+    report_symbols(1'b0);
+    env.meter.clear();
   endtask
 
   // ===========================================================================
@@ -2814,11 +2865,11 @@ class apd_test;
       real total;
       ahead = 0.0;
       total = 0.0;
-      for (int j = -1; j < env.channel.echo_taps; j++) begin
+      for (int j = -1 - (env.afe.phase_codes >>> 7); j < env.channel.echo_taps; j++) begin
         real value;
         value = env.channel.echo_at(p, env.afe.phase_codes, j);
         total += value * value;
-        if (j < 0) ahead += value * value;
+        if (j + env.channel.lag_offset() < 0) ahead += value * value;
       end
       line = {line, $sformatf(" %0.1f", (ahead > 0.0) ? 10.0 * $log10(total / ahead) : 99.0)};
     end
@@ -3025,12 +3076,16 @@ class apd_test;
   // ===========================================================================
   // Master: equalizer state settles half a UI from the training phase
   // ===========================================================================
+  // +TIM_HOLD=1 freezes the loop, so the phase count stays at zero and the
+  // equalizer alone takes up the far-end phase
   task test_tim_half_ui();
     apd_ref_link ref_link;
     int unsigned phase;
     int          moved;
+    bit          hold;
+    hold     = plusarg_int("TIM_HOLD", 0) != 0;
     ref_link = tim_real_link();
-    tim_setup(1'b1, 1'b1, 1'b0, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
+    tim_setup(1'b1, 1'b1, hold, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
               plusarg_int("TIM_WALK_DATA", TIM_WALK_DATA));
     env.afe.far_offset = plusarg_real("FAR_OFFSET", TIM_HALF_UI_OFFSET);
     setup_channel(plusarg_real("LENGTH", 100.0));
@@ -3049,7 +3104,9 @@ class apd_test;
     read_reg(REG_TIM_PHASE, phase, 0);
     moved = field(phase, 0, 16);
     $display("FIGURE tim_half_ui phase count at the end of the equalizer state: %0d codes", moved);
-    if (moved < TIM_HALF_UI_MOVE && moved > -TIM_HALF_UI_MOVE)
+    if (hold && moved != 0)
+      env.sb.fail(env.cycle, "phase count with the loop frozen", "0", $sformatf("%0d codes", moved));
+    if (!hold && moved < TIM_HALF_UI_MOVE && moved > -TIM_HALF_UI_MOVE)
       env.sb.fail(env.cycle, "phase count moved in the equalizer state",
                   $sformatf("at least %0d codes", TIM_HALF_UI_MOVE), $sformatf("%0d codes", moved));
 
@@ -3367,6 +3424,7 @@ class apd_test;
   endtask
 
   `include "apd_test_save.svh"
+  `include "apd_test_phase.svh"
 
   // ===========================================================================
   // Training pattern with a short lane delay on the local transmitter
@@ -3401,8 +3459,8 @@ class apd_test;
       read_coef(CLASS_NEXT, S5_PAIR, S5_PATH, k, next_value, 0);
       echo_tap      = real'(echo_value) / real'(1 << COEF_XFRAC);
       next_tap      = real'(next_value) / real'(1 << COEF_XFRAC);
-      echo_expected = env.channel.echo_response[S5_PAIR][delay + k] * real'(1 << CANC_COEF_FRAC);
-      next_expected = env.channel.next_response[source][S5_PAIR][k] * real'(1 << CANC_COEF_FRAC);
+      echo_expected = env.channel.echo_at_lag(S5_PAIR, delay + k) * real'(1 << CANC_COEF_FRAC);
+      next_expected = env.channel.next_at_lag(source, S5_PAIR, k) * real'(1 << CANC_COEF_FRAC);
       path_power  += next_expected ** 2;
       split_power += (echo_tap - echo_expected) ** 2 + (next_tap - next_expected) ** 2;
       sum_power   += (echo_tap + next_tap - echo_expected - next_expected) ** 2;
@@ -3513,7 +3571,7 @@ class apd_test;
     found  = '{1, 1, 1, 1};
     set_channel_lanes(skew, source);
     setup_channel(100.0);
-    start = FAR_PRE - env.channel.loop_latency - T5_LAG + PRBS_NEAR_OFFSET;
+    start = FAR_PRE - L_AFE_SYMBOLS - T5_LAG + PRBS_NEAR_OFFSET;
     start = plusarg_int("PRBS_START", (start % PRBS_PERIOD + PRBS_PERIOD) % PRBS_PERIOD);
     env.channel.prbs_start = start;
     $display("T5 partner start %0d, one polynomial at both ends %0d", start, env.prbs_shared);
@@ -3536,10 +3594,10 @@ class apd_test;
     mon_check_lanes("far lanes in the spans", skew_word, lane_map);
 
     // no far-end training signal learned as echo or NEXT
-    t5_tap_check(0, CLASS_ECHO, 0, env.channel.echo_response[0][T5_LAG], "echo of pair 0");
-    t5_tap_check(3, CLASS_ECHO, 0, env.channel.echo_response[3][T5_LAG], "echo of pair 3");
-    t5_tap_check(1, CLASS_NEXT, 1, env.channel.next_response[2][1][T5_LAG], "NEXT from pair 2 into pair 1");
-    t5_tap_check(2, CLASS_NEXT, 1, env.channel.next_response[1][2][T5_LAG], "NEXT from pair 1 into pair 2");
+    t5_tap_check(0, CLASS_ECHO, 0, env.channel.echo_at_lag(0, T5_LAG), "echo of pair 0");
+    t5_tap_check(3, CLASS_ECHO, 0, env.channel.echo_at_lag(3, T5_LAG), "echo of pair 3");
+    t5_tap_check(1, CLASS_NEXT, 1, env.channel.next_at_lag(2, 1, T5_LAG), "NEXT from pair 2 into pair 1");
+    t5_tap_check(2, CLASS_NEXT, 1, env.channel.next_at_lag(1, 2, T5_LAG), "NEXT from pair 1 into pair 2");
 
     export_dfe();
     go_data();
