@@ -234,7 +234,7 @@ way.
 
 The multiples x and 3x = x + 2x are formed once per sub-filter and
 registered in the multiples register, and 2x and 4x are shifts of x. Each
-row selects the magnitude m_j = |t_j| x from them. Rounding to even is
+row selects the magnitude m_j = abs(t_j) x from them. Rounding to even is
 symmetric about zero, so rne8(R_j) = sign(t_j) rne8(m_j 8^j). The kept part
 of a rounded row is bits 8 - 3j and up of m_j, and its increment into
 column 8 is
@@ -385,21 +385,23 @@ than the pipeline had before the timing unit.
 Area
 ----
 
-The area of the fast-FIR filters is measured by ``make synth``, whose script
-was run on three full-size filters of their own: the dense echo filter (unit
-ffir_echo, 192 taps), a NEXT path (ffir_next, 96 taps) and a window engine
-(ffir_window, 24 taps). The table gives the area in NAND2-eq per filter tap
-and the worst setup slack at 2.5 ns (slow corner, before placement), for the
-tap product of Section 5.2 and for a radix-8 variant with exact rows and one
-rounding per tap, which was built and measured and is not used.
+The area of the fast-FIR filters is measured by ``make synth`` on three
+full-size filters of their own, selected with SYN_UNITS: the dense echo
+filter (unit ffir_echo, 192 taps), a NEXT path (ffir_next, 96 taps) and a
+window engine (ffir_window, 24 taps). The table gives the area in NAND2-eq
+per filter tap for the tap product of Section 5.2 and for two recodes that
+were built and measured and are not used: radix-4 Booth rows rounded to even
+at column 8, and radix-8 rows kept exact with one rounding per tap. The
+slack is the worst setup slack of the filter in use at 2.5 ns (slow corner,
+before placement).
 
-===========  ====  ========================  =====================  ==================
-Filter       Taps  Radix-4, rows rounded     Radix-8, one rounding  Slack, radix-4 (ps)
-===========  ====  ========================  =====================  ==================
-Dense echo   192   1,676.7                   1,761.5                748.3
-NEXT path    96    1,572.2                   1,657.1                973.4
-Window       24    1,844.2                   1,952.0                986.5
-===========  ====  ========================  =====================  ==================
+===========  ====  ================  =======  ===================  ==========
+Filter       Taps  Radix-8 (in use)  Radix-4  Radix-8, exact rows  Slack (ps)
+===========  ====  ================  =======  ===================  ==========
+Dense echo   192   1,517.4           1,676.7  1,761.5              750.0
+NEXT path    96    1,412.9           1,572.2  1,657.1              754.0
+Window       24    1,734.2           1,844.2  1,952.0              989.7
+===========  ====  ================  =======  ===================  ==========
 
 The breakdown of the radix-4 filter follows. Flops are counted by register
 in the netlists, and every enabled flop is charged 2.25 NAND2-eq for its
@@ -424,16 +426,23 @@ Compressors, buffers and the rest                  586.7     540.9
 Total                                              1,676.7   1,572.2
 =================================================  ========  ========
 
-The radix-8 rows are a third fewer and feed a smaller compressor, but each
-row bit selects one of four multiples, and the columns below 2^8, which the
-rounded radix-4 rows drop, must be summed exactly for the carry into column
-8 and the rounding to even. Together these cost more than the compressor
-saves. A single 12-bit tap mapped alone came to 920 NAND2-eq with rounded
-radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows whose
-low columns are dropped, so the recode saves area only where the rows are
-cut short. The enable multiplexers of the coefficient, H0+H1 and partial-sum
-flops come to about 112 NAND2-eq per echo tap, which a clock gate per
-register group would remove.
+The radix-8 recode keeps the coefficient, H0+H1 and partial-sum registers
+of the radix-4 filter, so its saving of 159.3 NAND2-eq per tap in both the
+dense echo and the NEXT filter lies in the row selection, the recode and
+the compressors. Its rows are a third fewer, and each rounded row drops the
+columns below 2^8 in full, because the round-up flags depend only on the
+multiple and the row and are formed once per sub-filter. Each kept row bit
+selects one of four multiples and is then inverted for a negative digit. The
+exact radix-8 variant must sum the low columns for the carry into column 8
+and its single rounding, which costs more than its smaller compressor saves.
+
+The enable multiplexers of the coefficient, H0+H1 and partial-sum flops were
+bounded on a copy of the radix-8 filter whose registers take gated clocks
+instead of enables (an AND of the clock with the enable, hard reset
+included). That copy measured 1,407.2 NAND2-eq per tap for the dense echo
+filter and 1,309.4 for the NEXT path, 110.2 and 103.5 below the filters in
+use. One ASAP7 clock gate per coefficient register (ICGx1, 4.5 NAND2-eq)
+would return about 4.5 of that per tap.
 
 Transmit History Store
 ======================

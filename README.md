@@ -128,9 +128,9 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.39 to 38.82 dB, real-valued model 36.16 to 38.49 dB, loss -0.33, -0.02, 0.16 and -0.24 dB on pairs 0 to 3 (seed 1, with the step on the error and the partner start drawn); met | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps with the LMS engine before the shifter-free lanes (last full run); with the engine measured below in place of its share (211 to 171.8 per tap) the sum comes to 2,139.7, derived and not from a full run; missed (known issue) | `make synth` |
+| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps with the LMS engine before the shifter-free lanes and the radix-4 filters (last full run); with the engine measured below in place of its share (211 to 171.8 per tap) and the radix-8 filters in place of the radix-4 ones (1,596.2 to 1,452.5 per tap) the sum comes to 1,996.0, derived and not from a full run; missed (known issue) | `make synth` |
 | LMS engine, full size | lane within 850 NAND2-eq | 458,642 NAND2-eq over 368 lanes, 1,246 per lane with the error scales and the engine's own logic (about 1,531 before); a 16-bit lane alone 819.3 (1,234.5 before), lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 695.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
-| Fast-FIR filters of their own, full size | none | 1,676.7 (dense echo), 1,572.2 (NEXT) and 1,844.2 (window) NAND2-eq per tap; a radix-8 recode with exact rows and one rounding per tap measured 5.1 to 5.8% larger and is not used (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
+| Fast-FIR filters of their own, full size | none | 1,517.4 (dense echo), 1,412.9 (NEXT) and 1,734.2 (window) NAND2-eq per tap with radix-8 rows, the three below column 8 rounded to even, and 750.0, 754.0 and 989.7 ps of slack; the radix-4 rows before measured 1,676.7, 1,572.2 and 1,844.2, and radix-8 with exact rows and one rounding per tap 1,761.5, 1,657.1 and 1,952.0 (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
 | Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the window pair (266.4 ps), the replica with the interpolators (233.7 ps) and the LMS engine (329.0 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
@@ -151,10 +151,11 @@ most of it in the LMS engine (810 s) and the dense echo filter (409 s).
 The area per tap breaks down as follows, in NAND2-eq per counted tap from
 the same run: dense echo filters 516, NEXT filters 726, window engines 355,
 window pairs and placers 79, history stores 92, FEXT bank 142, the LMS
-engine's share 211 and the save store's share 58. The filters alone come to
-between 1,572 (NEXT) and 1,844 (window) per tap of their own, against the
-1,200 that the architecture's estimate allows for multiply-accumulate,
-coefficient, H0+H1 and multiplexer together.
+engine's share 211 and the save store's share 58. The radix-8 filters,
+measured alone since, take the three filter items to 467, 652 and 334. The
+filters alone come to between 1,413 (NEXT) and 1,734 (window) per tap of
+their own, against the 1,200 that the architecture's estimate allows for
+multiply-accumulate, coefficient, H0+H1 and multiplexer together.
 
 ## Known Issues
 
@@ -189,7 +190,7 @@ Failing tests in the list are reported by `make test` without failing it
 | cover_clip fails its own counter check | the block and the model agree, but the test reads CLIP_COUNT1 (64,764) before its 66,000-conversion burst has ended, because its waits add up to 64,664 cycles, and expects the saturated 65,535; so C11 and C12 stay open |
 | cover_tim does not move the phase count | with the master in the echo-only state, 560 TIM_STEP requests move the PI code by up to 140 codes but TIM_PHASE and TIM_SPLIT stay at 0, so the interpolator table is reached only by the timing tests. Moving the test to the equalizer state was not tried |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
-| Canceller area per tap is about 2,140 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9, and the shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap (measured on the engine alone; the full run was not repeated). The fast-FIR filters cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,100 of the plan's budget. The radix-8 recode against shared multiples x, 2x, 3x and 4x with exact rows and one rounding per tap measured 5.1 to 5.8% larger, because the exact low columns cost what the fewer rows save; a single 12-bit tap was 920 NAND2-eq with rounded radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows cut at column 8, so radix-8 rows each rounded to even is the next lever to measure. Clock gates in place of the enable multiplexers would save about 112 per filter tap and 63 per lane (estimates from the breakdown, not built). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
+| Canceller area per tap is about 1,996 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9. The shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap, and the radix-8 filters with the rows below column 8 rounded to even take the three filter items from 1,596.2 to 1,452.5 per tap (each measured alone; the full run was not repeated). The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register; not built into the product), and about 63 per lane (estimate from the breakdown). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
 | Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (142 errors), mon_skew_swap (3,980 on pair 0), tim_half (2), tim_half_5g (709), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
