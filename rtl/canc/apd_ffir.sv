@@ -35,8 +35,10 @@ module apd_ffir
   localparam int COEF_MAX_W = canc_coef_w(KIND, 0);
   localparam int HSUM_MAX_W = COEF_MAX_W + 1;
 
-  // broadcast input: x, or x0+x1 for C; 3x and 4x take two bits more
+  // broadcast input: x, or x0+x1 for C
   localparam int IN_MAX_W = DAC_W + 1;
+
+  // multiples up to 4x
   localparam int MULT_W = IN_MAX_W + 2;
 
   localparam int PSUM_MAX_W = canc_psum_w(KIND, NUM_TAPS, SUB_C, 0);
@@ -166,8 +168,7 @@ module apd_ffir
   // ===========================================================================
   // Input multiples register
   // ===========================================================================
-  // x and 3x are registered with the round-up flags of every multiple and
-  // rounded row; 2x and 4x are shifts of x
+  // x, 3x and the round-up flags of each multiple per rounded row
   logic signed [ IN_MAX_W-1:0] mult_x1   [NUM_SUBS];
   logic signed [   MULT_W-1:0] mult_x3   [NUM_SUBS];
   logic        [NUM_MULTS-1:0] mult_round[NUM_SUBS] [ROUND_ROWS];
