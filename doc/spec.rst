@@ -228,9 +228,9 @@ of one tap in units of 2^-8 ADC code is
 
 A zero digit gives an exact zero, and R_j / 2^8 is an integer for j >= 3.
 At most three rows of a tap are rounded, each by at most half an LSB, so
-P(c, x) lies within 1.5 LSB of c x / 2^8 and its error is about 0.47 LSB rms
-for uniform inputs, against 0.53 LSB for radix-4 Booth rows rounded the same
-way.
+P(c, x) lies within 1.5 LSB of c x / 2^8. Its error is about 0.47 LSB rms
+for uniform coefficients and inputs, against 0.53 LSB for radix-4 Booth rows
+rounded the same way.
 
 The multiples x and 3x = x + 2x are formed once per sub-filter and
 registered in the multiples register, and 2x and 4x are shifts of x. Each
@@ -241,7 +241,8 @@ column 8 is
 
    g_j = m[7-3j] AND ( m[8-3j] OR m[6-3j] OR ... OR m[0] )
 
-where m is m_j in two's complement (for j = 2 the inner OR holds m[0] only).
+where m is m_j in two's complement (for j = 2 the bits from m[6-3j] down
+are m[0] alone).
 A row with a positive digit adds its kept part and g_j. A row with a
 negative digit adds the inverted kept part and 1 - g_j, which is
 -(kept part + g_j). An exact row with a negative digit adds the inverted
