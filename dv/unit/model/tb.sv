@@ -51,11 +51,11 @@ module tb;
   endfunction
 
   // ===========================================================================
-  // Booth tap product and fast-FIR lanes
+  // Radix-8 tap product and fast-FIR lanes
   // ===========================================================================
-  // c = 12345 has the radix-4 digits 1, -2, 0, 1, 0, 0, -1, 1 (j = 0 to 7).
-  // With x = -301 the rows rounded to even at column 8 are -1, 9, 0, -75, 0, 0,
-  // 4816, -19264.
+  // c = 12345 has the radix-8 digits 1, -1, 1, 0, 3 (j = 0 to 4). With
+  // x = -301 the rows below column 8, rounded to even, are -1, 9 and -75, and
+  // the exact rows 0 and -14,448.
   task automatic test_booth();
     apd_model model;
     int       x0;
@@ -63,11 +63,11 @@ module tb;
     int       base;
     check("booth row sum c=12345 x=-301", booth_product_direct(12345, -301, 16), -14515);
     check("booth table c=12345 x=-301", booth_product(12345, -301), -14515);
-    // c = -7000: digits 0, -2, -1, -1, 1, 1, -2, 0, and x = -250 gives the tie
-    // 62.5 in row 3
+    // c = -7000: digits 0, -3, 3, 2, -2, and x = -250 gives the tie -187.5
+    // in row 2
     check("booth c=-7000 x=413", booth_product(-7000, 413), -11293);
     check("booth c=-7000 x=163", booth_product(-7000, 163), -4457);
-    check("booth c=-7000 x=-250", booth_product(-7000, -250), 6836);
+    check("booth c=-7000 x=-250", booth_product(-7000, -250), 6835);
 
     // table against digit-by-digit rows over random operands
     for (int i = 0; i < 20000; i++) begin
@@ -527,8 +527,9 @@ module tb;
   endfunction
 
   // Engine 1 of pair 0 placed at lag 37 with tap 3 at c = -1000 (absolute lag
-  // 40). The Booth digits of -1000 are 0, -2, 2, 0, 0, -1, so P(c, 413) =
-  // -3 + 13 - 413 = -403 and P(c, -250) = 2 - 8 + 250 = 244. Tap 3 is odd, so
+  // 40). The radix-8 digits of -1000 are 0, 3, 0, -2, so P(c, 413) =
+  // 39 - 1,652 = -1,613 and P(c, -250) = -23 + 1,000 = 977, which the replica
+  // rounds to -403 and 244. Tap 3 is odd, so
   // lane 0 takes B of the previous cycle and lane 1 takes C - A - B.
   task automatic test_window_engine();
     apd_model model;

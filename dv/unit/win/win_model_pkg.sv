@@ -48,7 +48,7 @@ package win_model_pkg;
     return value;
   endfunction
 
-  // P(c, x): radix-4 Booth rows of c, each rounded to even at column 8
+  // P(c, x): radix-8 rows of c, those below column 8 rounded to even
   function automatic longint tap_product(input longint c, input longint x);
     longint total;
     longint digit;
@@ -56,14 +56,15 @@ package win_model_pkg;
     longint row;
     total = 0;
     check = 0;
-    for (int j = 0; j < 9; j++) begin
-      digit = -2 * ((c >>> (2 * j + 1)) & 1) + ((c >>> (2 * j)) & 1);
-      if (j > 0) digit += (c >>> (2 * j - 1)) & 1;
-      check += digit * (longint'(1) <<< (2 * j));
-      row = digit * x * (longint'(1) <<< (2 * j));
+    for (int j = 0; j < 8; j++) begin
+      digit = -4 * ((c >>> (3 * j + 2)) & 1) + 2 * ((c >>> (3 * j + 1)) & 1) + ((c >>> (3 * j)) & 1);
+      if (j > 0) digit += (c >>> (3 * j - 1)) & 1;
+      check += digit * (longint'(1) <<< (3 * j));
+      row = digit * x * (longint'(1) <<< (3 * j));
+      // a row at 3j >= 8 has no bits below column 8, so the rounding keeps it exact
       total += (row + 127 + ((row >>> 8) & 1)) >>> 8;
     end
-    if (check != c) $fatal(1, "model: Booth digits of %0d do not sum to it", c);
+    if (check != c) $fatal(1, "model: radix-8 digits of %0d do not sum to it", c);
     return total;
   endfunction
 
