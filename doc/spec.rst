@@ -638,10 +638,11 @@ An APB access to COEF_DATA goes through the lane of the addressed tap. It is
 served in the first enabled cycle E, at least two clock cycles after the APB
 access phase began, in which that lane reads that tap. A read returns the
 stored value held in E. A write stores the written value, saturated to the
-tap's stored range, at the end of E + 2 in place of that slot's update. The
-access completes (PREADY high) in cycle E + 3. An address outside the built
-taps, an access during a reset or flush, an access while the soft reset
-bit is set, and an access while a save or restore runs (Section 16.5) end
+tap's stored range, at the end of enabled cycle E + 2 in place of that slot's
+update. The access completes (PREADY high) in the clock cycle after E + 2,
+which at 5G and 2.5G comes before enabled cycle E + 3. An address outside
+the built taps, an access during a reset or flush, an access while the soft
+reset bit is set, and an access while a save or restore runs (Section 16.5) end
 with PSLVERR and no effect.
 
 FFE and AGC

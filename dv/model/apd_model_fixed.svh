@@ -7,7 +7,8 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  localparam int CANC_PATHS = 1 + OTHER_PAIRS;
+  localparam int CANC_PATHS          = 1 + OTHER_PAIRS;
+  localparam int ACCESS_SETUP_CLOCKS = 2;
 
   int num_echo_taps;
   int num_next_taps;
@@ -87,7 +88,7 @@ class apd_model extends apd_model_ctrl;
   int access_tap;
   int access_wdata;
   int access_rdata;
-  int access_first;
+  longint access_first;
   int access_finish;
   bit access_serving;
 
@@ -334,7 +335,8 @@ class apd_model extends apd_model_ctrl;
     access_tap     = int'(coef_addr_reg & 'h3FF);
     access_wdata   = wdata;
     access_rdata   = 0;
-    access_first   = cycle + 2;
+    // counted in clock cycles, not enabled cycles
+    access_first   = store.clock_index + ACCESS_SETUP_CLOCKS;
     access_finish  = -1;
     if (in_reset || flushing() || soft_reset_bit || store.busy() ||
         !coef_exists(access_class, access_pair, access_path, access_tap))
@@ -935,7 +937,7 @@ class apd_model extends apd_model_ctrl;
     tim.hold_split(cycle);
     tim.detect(detector_terms());
 
-    access_serving = access_busy && access_finish < 0 && cycle >= access_first &&
+    access_serving = access_busy && access_finish < 0 && store.clock_index >= access_first &&
                      access_reads_now();
     if (access_serving) access_finish = cycle + LMS_WR_LAT;
     store.begin_cycle();
