@@ -702,8 +702,8 @@ class apd_model_window;
     case (pair_register(addr, p, index))
       // a manual placement cancels a move of the pair at once
       0: begin
-        value = win_merge(manual_pending[p][index] ? manual_lag[p][index] :
-                                      lag[p][index], data, strb, 'h3FF);
+        if (strb[1:0] == 2'b00) return;
+        value = win_merge(lag[p][index], data, strb, 'h3FF);
         manual_pending[p][index] = 1;
         manual_lag[p][index]     = win_lag_clamp(int'(value));
         cancel_move(p);
