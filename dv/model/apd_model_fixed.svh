@@ -994,6 +994,7 @@ class apd_model extends apd_model_ctrl;
   // end of every clock cycle, enabled or not, after the writes of that clock
   function void end_of_clock();
     clear_status_set_now();
+    window.end_of_clock();
     mon.end_of_clock();
     tim.end_of_clock();
     store.end_of_clock();

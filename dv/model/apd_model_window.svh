@@ -104,6 +104,9 @@ class apd_model_window;
   int move_count      [NUM_PAIRS];
   bit cmd_err         [NUM_PAIRS];
   bit move_cancel     [NUM_PAIRS];
+  // A W1C write leaves a bit set that hardware sets in the same clock.
+  bit cmd_err_set_now     [NUM_PAIRS];
+  bit move_cancel_set_now [NUM_PAIRS];
   bit manual_pending  [NUM_PAIRS][WIN_ENGINES];
   int manual_lag      [NUM_PAIRS][WIN_ENGINES];
   bit direct_pending  [NUM_PAIRS][WIN_ENGINES];
@@ -140,6 +143,8 @@ class apd_model_window;
       move_count[p]     = 0;
       cmd_err[p]        = 0;
       move_cancel[p]    = 0;
+      cmd_err_set_now[p]     = 0;
+      move_cancel_set_now[p] = 0;
       move_pending[p]   = 0;
       pending_victim[p] = 0;
       pending_lag[p]    = 0;
@@ -545,7 +550,8 @@ class apd_model_window;
         end_move(p, dst);
         return;
       end
-      cmd_err[p] = 1;
+      cmd_err[p]         = 1;
+      cmd_err_set_now[p] = 1;
     end
 
     // swap of shadow and victim
@@ -587,7 +593,10 @@ class apd_model_window;
 
   // a move in flight or about to start ends without a swap
   function void cancel_move(input int p);
-    if (move_busy[p] || move_pending[p]) move_cancel[p] = 1;
+    if (move_busy[p] || move_pending[p]) begin
+      move_cancel[p]         = 1;
+      move_cancel_set_now[p] = 1;
+    end
     move_busy[p]    = 0;
     move_pending[p] = 0;
   endfunction
@@ -711,11 +720,19 @@ class apd_model_window;
       1: lock[p] = int'(win_merge(lock[p], data, strb, 'h1F));
       2: begin
         value = win_merge(0, data, strb, 'h3);
-        if (value[0]) cmd_err[p] = 0;
-        if (value[1]) move_cancel[p] = 0;
+        if (value[0] && !cmd_err_set_now[p]) cmd_err[p] = 0;
+        if (value[1] && !move_cancel_set_now[p]) move_cancel[p] = 0;
       end
       default: ;
     endcase
+  endfunction
+
+  // end of every clock, after the writes of that clock
+  function void end_of_clock();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      cmd_err_set_now[p]     = 0;
+      move_cancel_set_now[p] = 0;
+    end
   endfunction
 
 endclass
