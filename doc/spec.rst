@@ -76,7 +76,11 @@ which the ADC and DAC words are replaced by zero, nothing adapts, the LFSRs
 are held at their seeds and the sequencer is held in silent. At the end of
 the flush every delay line holds the response to zero input, so the model
 starts from zero histories. Enabled cycle E = 0 is the first enabled cycle
-after the flush. STATE.FLUSH reads 1 during the flush. An APB coefficient
+after the flush. STATE.FLUSH reads 1 from the first clock cycle out of reset
+to the end of the last flush cycle. That cycle is the first one with i_rst_n
+high after a hard reset, even when the first enabled cycle comes later, and
+the second clock cycle after the access that clears CTRL.SOFT_RST, so a read
+right after a reset does not show a live silent state. An APB coefficient
 access during a reset or a flush ends with PSLVERR.
 
 Timing After Layout
