@@ -206,6 +206,10 @@ Offset  Name            Access  Fields (reset value)
                                 completed transfer, in clock cycles
 ======  ==============  ======  ===========================================================
 
+CTRL.MODE selects 10G (0), 5G (1) or 2.5G (2), and 3 acts as 2.5G, as it
+does in RETRAIN_CTRL.MODE. CTRL reads back the written 3, while
+STATE.MODE_ACTIVE reads 2 and a save goes into bank 2.
+
 CTRL.MASTER selects the master role. It also selects the training
 polynomial that the link monitor detects, which is the partner's: PRBS_S
 when MASTER is 1 and PRBS_M when it is 0 (specification, Training Pattern).

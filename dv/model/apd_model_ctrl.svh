@@ -122,6 +122,11 @@ class apd_model_ctrl;
     return (value > DESKEW_LIMIT) ? DESKEW_LIMIT : value;
   endfunction
 
+  // CTRL.MODE 3 acts as 2.5G, as RETRAIN_CTRL.MODE does
+  function int mode_taken();
+    return (mode_select == 3) ? 2 : mode_select;
+  endfunction
+
   function int lane_map_of(input int lane_out);
     return int'((lane_map_word >> (2 * lane_out)) & 3);
   endfunction
@@ -486,13 +491,13 @@ class apd_model_ctrl;
     if (flushing()) begin
       flush_left--;
       for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
-      mode_active = mode_select;
+      mode_active = mode_taken();
       return;
     end
 
     if (frame_phase() == FRAME_CYCLES - 1) begin
       held_mode = mode_active;
-      if (train_state == SILENT_STATE) mode_active = mode_select;
+      if (train_state == SILENT_STATE) mode_active = mode_taken();
       for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
       count_held = train_state == RETRAIN_STATE && restore_running();
       if (!count_held && frames_in_state < 32'h7FFF_FFFF) frames_in_state++;
