@@ -50,6 +50,14 @@ module tb;
     for (int c = 0; c < FLUSH_CYCLES; c++) model.step(adc_words, dac_words);
   endfunction
 
+  // one enabled cycle per clock, as at 10G, since the access setup counts clocks
+  function automatic void serve_access(apd_model model, output int rdata, output bit error);
+    while (!model.coef_access_done(rdata, error)) begin
+      model.step(adc_words, dac_words);
+      model.end_of_clock();
+    end
+  endfunction
+
   // ===========================================================================
   // Booth tap product and fast-FIR lanes
   // ===========================================================================
@@ -365,7 +373,7 @@ module tb;
 
     // write echo tap 6 of pair 2: canceller phase 3 when (E - 20) mod 8 = 3, E = 15
     model.coef_access(1, 32'h0000_2006, 32'h0012_3456);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("access write cycle", model.cycle, 18);
     check_true("access write ok", !error);
     check("access write saturated", model.get_coef(ECHO_CLASS, 2, 0, 6), 32767 * 16 + 15);
@@ -373,7 +381,7 @@ module tb;
     // read FFE main tap 4 (phase 2), begun in cycle 19 and served in cycle 26
     model.step(adc_words, dac_words);
     model.coef_access(0, 32'h0002_0004, 0);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("access read cycle", model.cycle, 29);
     check("access read value", rdata, FFE_MAIN_STORED);
     model.coef_access(0, 32'h0003_0000, 0);
@@ -540,6 +548,10 @@ module tb;
     model.write_reg(win_lag_addr(0, 1), 37);
     model.write_reg(win_lag_addr(0, 4), 40);
     model.write_reg(win_lag_addr(1, 2), 1023);
+    // byte 1 from the lag in use (192), not from the pending 0x155
+    model.write_reg(win_lag_addr(1, 0), 32'h0000_0155);
+    model.write_reg(win_lag_addr(1, 0), 32'h0000_0077, 4'b0001);
+    model.write_reg(win_lag_addr(1, 1), 32'h0000_0300, 4'b1100);
     check("lag in use before the boundary", model.read_reg(win_lag_addr(0, 1)), 216);
     run_flush(model);
     set_words(0, 0);
@@ -549,6 +561,9 @@ module tb;
     check("manual placement taken", model.read_reg(win_lag_addr(0, 1)), 37);
     check("shadow placed with it", model.read_reg(win_lag_addr(0, 4)), 40);
     check("lag above 1000 clamped", model.read_reg(win_lag_addr(1, 2)), 1000);
+    check("partial write over a pending one", model.read_reg(win_lag_addr(1, 0)), 32'h077);
+    check("write without byte 0 or 1 ignored", model.read_reg(win_lag_addr(1, 1)), 216);
+    check("settling engines of pair 1", model.read_reg(win_reg_addr(1, WIN_OFFSET_CTRL)), 32'h0005_0400);
     check("settling engines", model.read_reg(win_reg_addr(0, WIN_OFFSET_CTRL)), 32'h0012_0400);
     run_to(model, 40);
     check("settle over", model.read_reg(win_reg_addr(0, WIN_OFFSET_CTRL)), 32'h0000_0400);
@@ -740,6 +755,10 @@ module tb;
     check("refused copy keeps the lag", model.read_reg(win_lag_addr(1, 3)), 264);
     check("refused copy clears GO", model.read_reg(REG_ADDR_WIN_CMD), 32'h0000_1103);
     model.write_reg(win_reg_addr(1, WIN_OFFSET_STATUS), 1);
+    check("CMD_ERR kept by a clear in the clock that sets it",
+          model.read_reg(win_reg_addr(1, WIN_OFFSET_STATUS)), 1);
+    model.end_of_clock();
+    model.write_reg(win_reg_addr(1, WIN_OFFSET_STATUS), 1);
     check("CMD_ERR cleared", model.read_reg(win_reg_addr(1, WIN_OFFSET_STATUS)), 0);
     model.write_reg(REG_ADDR_WIN_CMD, 32'h8000_3100);
     run_to(model, 40);
@@ -754,7 +773,7 @@ module tb;
 
     // engine 4 tap 5 at lag 192 is read in phase 2, (E - 20) mod 8 = 2: E = 62
     model.coef_access(0, 32'h0004_1085, 0);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("window access served in cycle 62", model.cycle, 65);
     check_true("window access ok", !error);
     check("window access value", rdata, 1605);
@@ -908,16 +927,16 @@ module tb;
     check("tracking shift from frame 2", model.mu_shift(FEXT_CLASS), 12);
 
     model.coef_access(1, 32'h0005_1809, 32'h7FFF_FFFF);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("class-5 write served in cycle 32", model.cycle, 35);
     check_true("class-5 write ok", !error);
     check("class-5 write saturated", model.get_coef(FEXT_CLASS, 1, 2, 9), 32767);
     model.coef_access(0, 32'h0005_1809, 0);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("class-5 read served in cycle 40", model.cycle, 43);
     check("class-5 read value", rdata, 32767);
     model.coef_access(1, 32'h0005_1809, -40000);
-    while (!model.coef_access_done(rdata, error)) model.step(adc_words, dac_words);
+    serve_access(model, rdata, error);
     check("class-5 write of the lower limit", model.get_coef(FEXT_CLASS, 1, 2, 9), -32768);
     model.coef_access(0, 32'h0005_1810, 0);
     check_true("class-5 tap 16 refused", model.coef_access_done(rdata, error) && error);
