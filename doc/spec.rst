@@ -76,7 +76,11 @@ which the ADC and DAC words are replaced by zero, nothing adapts, the LFSRs
 are held at their seeds and the sequencer is held in silent. At the end of
 the flush every delay line holds the response to zero input, so the model
 starts from zero histories. Enabled cycle E = 0 is the first enabled cycle
-after the flush. STATE.FLUSH reads 1 during the flush. An APB coefficient
+after the flush. STATE.FLUSH reads 1 from the first clock cycle out of reset
+to the end of the last flush cycle. That cycle is the first one with i_rst_n
+high after a hard reset, even when the first enabled cycle comes later, and
+the second clock cycle after the access that clears CTRL.SOFT_RST, so a read
+right after a reset does not show a live silent state. An APB coefficient
 access during a reset or a flush ends with PSLVERR.
 
 Timing After Layout
@@ -671,10 +675,11 @@ An APB access to COEF_DATA goes through the lane of the addressed tap. It is
 served in the first enabled cycle E, at least two clock cycles after the APB
 access phase began, in which that lane reads that tap. A read returns the
 stored value held in E. A write stores the written value, saturated to the
-tap's stored range, at the end of E + 2 in place of that slot's update. The
-access completes (PREADY high) in cycle E + 3. An address outside the built
-taps, an access during a reset or flush, an access while the soft reset
-bit is set, and an access while a save or restore runs (Section 16.5) end
+tap's stored range, at the end of enabled cycle E + 2 in place of that slot's
+update. The access completes (PREADY high) in the clock cycle after E + 2,
+which at 5G and 2.5G comes before enabled cycle E + 3. An address outside
+the built taps, an access during a reset or flush, an access while the soft
+reset bit is set, and an access while a save or restore runs (Section 16.5) end
 with PSLVERR and no effect.
 
 FFE and AGC
