@@ -78,6 +78,8 @@ class apd_test_random extends apd_test;
   localparam int REQUEST_LIMIT  = 4096;
   localparam int SAT_RUN_CYCLES = 600;
   localparam int CLIP_LONG      = 66000;
+  // cycles from the last rail conversion to its count in CLIP_COUNT
+  localparam int CLIP_SETTLE    = 200;
 
   // the 24 permutations of four lanes, lane 0 in bits 1:0
   localparam bit [7:0] PERMUTATIONS[24] = '{
@@ -618,6 +620,8 @@ class apd_test_random extends apd_test;
   task test_cover_clip();
     int unsigned data;
     int          pair;
+    longint      burst_cycles;
+    longint      start;
     setup_channel(30.0);
     wait_live();
     program_training();
@@ -648,13 +652,19 @@ class apd_test_random extends apd_test;
 
     // a burst long enough to saturate the counter of one pair, cleared on the way
     pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    burst_cycles = longint'(CLIP_LONG) * env.sb.model.strobe_period();
+    start = env.cycle;
     env.afe.clip_burst(pair, CLIP_LONG, 1);
     for (int i = 0; i < CLIP_LONG / 4096; i++) begin
       run(4000);
       write_reg(REG_STATUS, 1 << pair, 4'h1, 0);
       read_reg(REG_CLIP_COUNT + 4 * pair, data, 0);
     end
-    run(CLIP_LONG % 4096 + 200);
+    if (env.cycle - start < burst_cycles) run(burst_cycles - (env.cycle - start));
+    run(CLIP_SETTLE);
+    if (env.afe.clip_left[pair] != 0)
+      env.sb.fail(env.cycle, $sformatf("clip burst on pair %0d", pair), "ended",
+                  $sformatf("%0d conversions left", env.afe.clip_left[pair]));
     read_reg(REG_CLIP_COUNT + 4 * pair, data, 0);
     if (data != 32'h0000_FFFF)
       env.sb.fail(env.cycle, $sformatf("CLIP_COUNT%0d after %0d rail conversions", pair, CLIP_LONG),
