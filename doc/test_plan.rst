@@ -532,10 +532,12 @@ cover_sat            taps of one class at a time written to alternate limits wit
                      and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
                      crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
                      class's STATUS.SAT bit after 600 cycles, then the taps cleared
-cover_tim            master with the loop enabled and frozen and the walk stopped, in the
-                     echo-only state: 140 TIM_STEP ups, 280 downs and 140 ups, each taken
-                     before the next; the phase count stays at 0 there (its log), so
-                     the interpolator fractions are not traversed
+cover_tim            master with the loop enabled and frozen and the walk stopped: 8
+                     TIM_STEP ups and 8 downs in the echo-only state, where P must stay
+                     at 0, then in the equalizer state 140 ups, 280 downs and 140 ups,
+                     each taken before the next, with P at 140, -140 and 0 after the
+                     three ramps and TIM_SPLIT read after every step, which must show
+                     all 128 fractions and the origins -1, 0 and 1
 cover_clip           a short burst on every pair in the echo-only state, a single rail
                      conversion met by a STATUS clear ending 0 to 11 cycles later, and a
                      burst of 66,000 conversions on one pair with STATUS clears on the way,

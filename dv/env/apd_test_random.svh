@@ -676,20 +676,61 @@ class apd_test_random extends apd_test;
   // ===========================================================================
   // Timing cover test: the master's phase count through every fraction
   // ===========================================================================
-  // With the walk stopped the reference stays at zero, so the split of the
-  // phase count takes every fraction and the origins -2 to 1 on the way.
+  // The phase count is cleared in every cycle of the echo-only state, so the
+  // steps there move the code alone. In the equalizer state the walk is
+  // stopped and the reference stays at zero, so the split of the phase count
+  // takes every fraction and the origins -1 to 1 on the way.
+  localparam int TIM_COVER_SPAN = 140;
+  localparam int TIM_COVER_ECHO = 8;
+
+  bit tim_fraction_seen [128];
+  bit tim_origin_seen   [9];
+
+  task tim_cover_ramp(string label, int count, int direction, int phase_end);
+    int unsigned split;
+    int unsigned phase;
+    for (int i = 0; i < count; i++) begin
+      tim_step_once(direction);
+      run(2 * env.sb.model.strobe_period());
+      read_reg(REG_TIM_SPLIT, split, 0);
+      tim_fraction_seen[field(split, 8, 7)+64] = 1'b1;
+      tim_origin_seen[field(split, 0, 4)+4]    = 1'b1;
+    end
+    tim_report(label);
+    read_reg(REG_TIM_PHASE, phase, 0);
+    if (field(phase, 0, 16) != phase_end)
+      env.sb.fail(env.cycle, $sformatf("TIM_PHASE.P after the %s ramp", label),
+                  $sformatf("%0d", phase_end), $sformatf("%0d", field(phase, 0, 16)));
+  endtask
+
   task test_cover_tim();
-    localparam int SPAN = 140;
+    int missed;
     setup_channel(30.0);
     tim_setup(1'b1, 1'b1, 1'b1, 0, 0, 6, 16);
     wait_live();
+    foreach (tim_fraction_seen[f]) tim_fraction_seen[f] = 1'b0;
+    foreach (tim_origin_seen[k]) tim_origin_seen[k] = 1'b0;
+
+    // echo-only: the code moves, the phase count stays at 0
     command_state(ST_ECHO);
-    tim_ramp(SPAN, 1, 0);
-    tim_report("up");
-    tim_ramp(2 * SPAN, -1, 0);
-    tim_report("down");
-    tim_ramp(SPAN, 1, 0);
-    tim_report("back");
+    tim_cover_ramp("echo up", TIM_COVER_ECHO, 1, 0);
+    tim_cover_ramp("echo down", TIM_COVER_ECHO, -1, 0);
+
+    // equalizer: the phase count to +SPAN, -SPAN and back to 0
+    command_state(ST_EQUALIZER);
+    tim_cover_ramp("up", TIM_COVER_SPAN, 1, TIM_COVER_SPAN);
+    tim_cover_ramp("down", 2 * TIM_COVER_SPAN, -1, -TIM_COVER_SPAN);
+    tim_cover_ramp("back", TIM_COVER_SPAN, 1, 0);
     run(200);
+
+    missed = 0;
+    foreach (tim_fraction_seen[f]) if (!tim_fraction_seen[f]) missed++;
+    if (missed != 0)
+      env.sb.fail(env.cycle, "TIM_SPLIT fractions read after the steps", "all 128",
+                  $sformatf("%0d missing", missed));
+    for (int k = -1; k <= 1; k++)
+      if (!tim_origin_seen[k+4])
+        env.sb.fail(env.cycle, "TIM_SPLIT origins read after the steps", "-1, 0 and 1",
+                    $sformatf("origin %0d missing", k));
   endtask
 endclass

@@ -186,7 +186,6 @@ Failing tests in the list are reported by `make test` without failing it
 | Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
 | The window model clears WIN_STATUS bits set in the clock of their W1C write | the interface datasheet keeps such a bit set. The model now keeps STATUS bits set by hardware in the clock of their clear, which the first version of cover_clip showed the block doing (STATUS read 1 where the model gave 0 at cycle 1,082). With that change cover_clip ran 12 minutes on the instrumented build without a failure, which at the rate of the runs beside it is well past its clear tests (about cycle 2,500), but it did not finish its 66,000-conversion burst in the session. WIN_STATUS.CMD_ERR and MOVE_CANCEL are cleared as before (found by reading the model, no test meets it) |
-| cover_tim does not move the phase count | with the master in the echo-only state, 560 TIM_STEP requests move the PI code by up to 140 codes but TIM_PHASE and TIM_SPLIT stay at 0, so the interpolator table is reached only by the timing tests. Moving the test to the equalizer state was not tried |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is about 2,140 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9, and the shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap (measured on the engine alone; the full run was not repeated). The fast-FIR filters cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,100 of the plan's budget. The radix-8 recode against shared multiples x, 2x, 3x and 4x with exact rows and one rounding per tap measured 5.1 to 5.8% larger, because the exact low columns cost what the fewer rows save; a single 12-bit tap was 920 NAND2-eq with rounded radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows cut at column 8, so radix-8 rows each rounded to even is the next lever to measure. Clock gates in place of the enable multiplexers would save about 112 per filter tap and 63 per lane (estimates from the breakdown, not built). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
