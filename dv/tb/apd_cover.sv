@@ -219,11 +219,12 @@ module apd_cover
   assign entry_cmd = cmd_taken && !cmd_err && !empty_err;
   assign entry_sched = sched_taken && !cmd_err && !empty_err;
   assign entry_dwell = advance;
-  assign any_clip_at_max = |clip_event &&
-      (clip_count[0] == CLIP_COUNT_MAX ||
-       clip_count[1] == CLIP_COUNT_MAX ||
-       clip_count[2] == CLIP_COUNT_MAX ||
-       clip_count[3] == CLIP_COUNT_MAX);
+  always_comb begin
+    any_clip_at_max = 1'b0;
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      if (clip_event[pair] && clip_count[pair] == CLIP_COUNT_MAX) any_clip_at_max = 1'b1;
+    end
+  end
   assign clip_window_end = run && !soft_rst && |(clip_active_prev & ~clip_active);
   assign mode_write_outside_silent = write_ok && paddr == ADDR_CTRL && pstrb[0] &&
       pwdata[3:2] != mode_req && state != ST_SILENT;
