@@ -465,8 +465,9 @@ class apd_model_ctrl;
     return unit_state() <= XTALK_STATE;
   endfunction
 
+  // AGC dwell, held through every cycle of its frames
   function bit agc_active();
-    return unit_state() == EQUALIZER_STATE && frame_phase() == 0 && frames_in_state < agc_dwell;
+    return unit_state() == EQUALIZER_STATE && frames_in_state < agc_dwell;
   endfunction
 
   // ===========================================================================

@@ -51,6 +51,8 @@ class apd_model extends apd_model_ctrl;
   int          replica      [NUM_PAIRS][LANES][CYC_RING];
   int          offset       [NUM_PAIRS];
   int          gain         [NUM_PAIRS];
+  int          agc_sum      [NUM_PAIRS];
+  bit          agc_full     [NUM_PAIRS];
   logic [31:0] lfsr         [NUM_PAIRS];
 
   // ===========================================================================
@@ -209,8 +211,10 @@ class apd_model extends apd_model_ctrl;
         replica_exact[p][l][t] = 0;
       end
     offset[p] = 0;
-    gain[p]   = gain_init;
-    lfsr[p]   = LFSR_SEED[p];
+    gain[p]     = gain_init;
+    agc_sum[p]  = 0;
+    agc_full[p] = 0;
+    lfsr[p]     = LFSR_SEED[p];
     for (int l = 0; l < LANES; l++) begin
       pair_soft[p][l] = 0;
       pair_hard[p][l] = 1;
@@ -884,7 +888,9 @@ class apd_model extends apd_model_ctrl;
     int n;
     int sum;
     int z0;
+    int z1;
     int level;
+    bit agc_run;
     if (offset_on() && !freeze && !clip_open(p)) begin
       n   = 2 * (cycle - 2);
       sum = residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK];
@@ -893,10 +899,21 @@ class apd_model extends apd_model_ctrl;
       offset[p] = int'(sat_signed(longint'(offset[p]) + longint'(sum), OFFSET_W));
     end
 
-    if (agc_active() && !freeze && !clip_open(p)) begin
-      z0    = gained[p][(2 * (cycle - 3)) & SYM_MASK];
-      level = ((z0 < 0) ? -z0 : z0) - AGC_TARGET;
-      gain[p] = gain[p] - (level >>> agc_shift);
+    // level sum of the frame, taken only if the AGC runs in all its cycles
+    n     = 2 * (cycle - 3);
+    z0    = gained[p][n & SYM_MASK];
+    z1    = gained[p][(n + 1) & SYM_MASK];
+    level = ((z0 < 0) ? -z0 : z0) + ((z1 < 0) ? -z1 : z1);
+    agc_run = agc_active() && !freeze && !clip_open(p);
+    if (frame_phase() == 0) begin
+      agc_sum[p]  = level;
+      agc_full[p] = agc_run;
+    end else begin
+      agc_sum[p]  += level;
+      agc_full[p] &= agc_run;
+    end
+    if (frame_phase() == FRAME_CYCLES - 1 && agc_full[p]) begin
+      gain[p] = gain[p] - ((agc_sum[p] - AGC_TARGET) >>> agc_shift);
       if (gain[p] < 0) gain[p] = 0;
       if (gain[p] > GAIN_MAX) gain[p] = GAIN_MAX;
     end

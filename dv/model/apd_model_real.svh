@@ -51,6 +51,8 @@ class apd_real_model extends apd_model_ctrl;
   real replica     [NUM_PAIRS][LANES][CYC_RING];
   real offset      [NUM_PAIRS];
   real gain        [NUM_PAIRS];
+  real agc_sum     [NUM_PAIRS];
+  bit  agc_full    [NUM_PAIRS];
 
   real          pair_err [NUM_PAIRS][LANES];
   apd_model_timing tim_regs;
@@ -155,7 +157,9 @@ class apd_real_model extends apd_model_ctrl;
           replica[p][l][t]     = 0.0;
         end
       offset[p] = 0.0;
-      gain[p]   = gain_init;
+      gain[p]     = gain_init;
+      agc_sum[p]  = 0.0;
+      agc_full[p] = 0;
       for (int l = 0; l < LANES; l++) pair_err[p][l] = -PAM2_TARGET / real'(PAM16_STEP);
       meter[p].clear();
     end
@@ -785,6 +789,9 @@ class apd_real_model extends apd_model_ctrl;
   function void step_samples(input int adc[4][2], input real sample[4][2], input int dac[4][2]);
     int  n;
     real z0;
+    real z1;
+    real level;
+    bit  agc_run;
     if (in_reset) begin
       valid_out = 0;
       return;
@@ -831,10 +838,22 @@ class apd_real_model extends apd_model_ctrl;
         offset[p] += (residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK]) /
                      (2.0 ** offset_shift);
       end
-      if (agc_active() && !freeze && !clip_open(p)) begin
-        z0       = gained[p][(2 * (cycle - 3)) & SYM_MASK];
-        gain[p] -= (((z0 < 0.0) ? -z0 : z0) - AGC_TARGET) / (2.0 ** agc_shift);
+
+      n     = 2 * (cycle - 3);
+      z0    = gained[p][n & SYM_MASK];
+      z1    = gained[p][(n + 1) & SYM_MASK];
+      level = ((z0 < 0.0) ? -z0 : z0) + ((z1 < 0.0) ? -z1 : z1);
+      agc_run = agc_active() && !freeze && !clip_open(p);
+      if (frame_phase() == 0) begin
+        agc_sum[p]  = level;
+        agc_full[p] = agc_run;
+      end else begin
+        agc_sum[p]  += level;
+        agc_full[p] &= agc_run;
       end
+      if (frame_phase() == FRAME_CYCLES - 1 && agc_full[p])
+        gain[p] -= (agc_sum[p] - AGC_TARGET) / (2.0 ** agc_shift);
+
       n = 2 * (cycle - 1);
       clip_update(p, adc_code[p][n & SYM_MASK], adc_code[p][(n + 1) & SYM_MASK]);
     end

@@ -11,6 +11,8 @@ package rx_model_pkg;
   localparam int PRE = 4;
   localparam int MAIN_TAP_INIT = 1 << 18;
   localparam int GAIN_LIMIT = 16383;
+  localparam int AGC_TARGET = 32768;
+  localparam int FRAME_CYCLES = 8;
   localparam int ADC_RAIL_LO = -512;
   localparam int ADC_RAIL_HI = 511;
 
@@ -40,6 +42,10 @@ package rx_model_pkg;
     if (level > 7) level = 7;
     if (level < -7) level = -7;
     return level;
+  endfunction
+
+  function automatic int abs_value(input int value);
+    return (value < 0) ? -value : value;
   endfunction
 
   function automatic bit is_rail(input int a);
@@ -82,6 +88,8 @@ package rx_model_pkg;
 
     int offset;
     int gain;
+    int agc_sum;
+    bit agc_full;
     int clip_count;
 
     // coverage
@@ -108,6 +116,8 @@ package rx_model_pkg;
       record_coef();
       offset = 0;
       gain = gain_init;
+      agc_sum = 0;
+      agc_full = 0;
       clip_count = 0;
     endfunction
 
@@ -195,6 +205,8 @@ package rx_model_pkg;
       int next_offset;
       int next_gain;
       int next_count;
+      int mag;
+      bit agc_run;
 
       if (cycle + 1 >= max_cycles) $fatal(1, "model: out of cycles");
 
@@ -242,14 +254,19 @@ package rx_model_pkg;
         end
       end
 
-      // AGC in the first cycle of each frame
+      // AGC level sum over the frame, applied in its last cycle
       next_gain = gain;
-      if (in.agc_active && cycle % 8 == 0 && in.run && !in.freeze && clip_active() == 0) begin
-        int z0;
-        int mag;
-        z0 = z_reg(0);
-        mag = (z0 < 0) ? -z0 : z0;
-        value = longint'(gain) - ((longint'(mag) - 2048) >>> in.agc_shift);
+      mag = abs_value(z_reg(0)) + abs_value(z_reg(1));
+      agc_run = in.agc_active && in.run && !in.freeze && clip_active() == 0;
+      if (cycle % FRAME_CYCLES == 0) begin
+        agc_sum = mag;
+        agc_full = agc_run;
+      end else begin
+        agc_sum += mag;
+        agc_full &= agc_run;
+      end
+      if (cycle % FRAME_CYCLES == FRAME_CYCLES - 1 && agc_full) begin
+        value = longint'(gain) - ((longint'(agc_sum) - AGC_TARGET) >>> in.agc_shift);
         if (value == -1) cov_gain_edge_lo++;
         if (value == longint'(GAIN_LIMIT) + 1) cov_gain_edge_hi++;
         if (value < 0) begin
