@@ -307,6 +307,8 @@ class apd_test;
   localparam int MU_FFE_TRACK    = 3;
   localparam int MU_DFE_TRAIN    = 0;
   localparam int MU_DFE_TRACK    = 4;
+  localparam int STEP_TRAIN_RESET = 8;
+  localparam int STEP_TRACK_RESET = 12;
   localparam int AGC_SHIFT       = 5;
   localparam int AGC_DWELL       = 128;
 
@@ -328,9 +330,15 @@ class apd_test;
   localparam int DATA_CYCLES     = 8000;
   localparam int STATE_LIMIT     = 200000;
 
-  // the LEAK field is 0 (off) unless a test asks for it
-  function int unsigned step_word(int train, int track);
-    return (plusarg_int("LEAK", 0) << 16) | (track << 8) | train;
+  // The LEAK field is 0 (off) unless a test asks for it. +LEAK_CLASSES (hex,
+  // bit c for class c) keeps it off every class outside the mask.
+  function int unsigned step_word(int train, int track, int cls = -1);
+    int unsigned mask;
+    int          leak;
+    mask = '1;
+    void'($value$plusargs("LEAK_CLASSES=%h", mask));
+    leak = (cls < 0 || mask[cls]) ? plusarg_int("LEAK", 0) : 0;
+    return (leak << 16) | (track << 8) | train;
   endfunction
 
   // The LMS of one pair's cancellers is mean-square stable only while
@@ -349,15 +357,24 @@ class apd_test;
     int canc_dwell;
     canc_dwell = 1 << canc_train_shift();
     echo_mu = step_word(plusarg_int("MU_ECHO_TRAIN", canc_train_shift()),
-                        plusarg_int("MU_ECHO_TRACK", MU_ECHO_TRACK));
+                        plusarg_int("MU_ECHO_TRACK", MU_ECHO_TRACK), CLASS_ECHO);
     next_mu = step_word(plusarg_int("MU_NEXT_TRAIN", canc_train_shift()),
-                        plusarg_int("MU_NEXT_TRACK", MU_NEXT_TRACK));
-    ffe_mu  = step_word(plusarg_int("MU_FFE_TRAIN", MU_FFE_TRAIN), plusarg_int("MU_FFE_TRACK", MU_FFE_TRACK));
-    dfe_mu  = step_word(plusarg_int("MU_DFE_TRAIN", MU_DFE_TRAIN), plusarg_int("MU_DFE_TRACK", MU_DFE_TRACK));
+                        plusarg_int("MU_NEXT_TRACK", MU_NEXT_TRACK), CLASS_NEXT);
+    ffe_mu  = step_word(plusarg_int("MU_FFE_TRAIN", MU_FFE_TRAIN), plusarg_int("MU_FFE_TRACK", MU_FFE_TRACK),
+                        CLASS_FFE);
+    dfe_mu  = step_word(plusarg_int("MU_DFE_TRAIN", MU_DFE_TRAIN), plusarg_int("MU_DFE_TRACK", MU_DFE_TRACK),
+                        CLASS_DFE);
     write_reg(REG_STEP + 4 * CLASS_ECHO, echo_mu);
     write_reg(REG_STEP + 4 * CLASS_NEXT, next_mu);
     write_reg(REG_STEP + 4 * CLASS_FFE,  ffe_mu);
     write_reg(REG_STEP + 4 * CLASS_DFE,  dfe_mu);
+
+    // with a class mask the window and FEXT classes keep their reset steps
+    // and take the leak as well
+    if ($test$plusargs("LEAK_CLASSES")) begin
+      write_reg(REG_STEP + 4 * CLASS_WINDOW, step_word(STEP_TRAIN_RESET, STEP_TRACK_RESET, CLASS_WINDOW));
+      write_reg(REG_STEP + 4 * CLASS_FEXT,   step_word(STEP_TRAIN_RESET, STEP_TRACK_RESET, CLASS_FEXT));
+    end
     write_reg(REG_AGC_CTRL, (plusarg_int("AGC_DWELL", AGC_DWELL) << 16) | plusarg_int("AGC_SHIFT", AGC_SHIFT));
     write_reg(REG_DWELL + 4 * ST_ECHO,      plusarg_int("DWELL_ECHO", DWELL_ECHO * canc_dwell));
     write_reg(REG_DWELL + 4 * ST_XTALK,     plusarg_int("DWELL_XTALK", DWELL_XTALK * canc_dwell));
@@ -1056,7 +1073,7 @@ class apd_test;
   task program_windows(int train = -1, int track = -1);
     if (train < 0) train = plusarg_int("MU_WIN_TRAIN", win_train_shift());
     if (track < 0) track = plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK);
-    write_reg(REG_STEP + 4 * CLASS_WINDOW, step_word(train, track), 4'hF, 0);
+    write_reg(REG_STEP + 4 * CLASS_WINDOW, step_word(train, track, CLASS_WINDOW), 4'hF, 0);
   endtask
 
   task program_placer(int dwell, int sweep, int shadow_dwell, int thresh, int keep, int shift,
@@ -1711,7 +1728,7 @@ class apd_test;
 
   task program_fext();
     write_reg(REG_STEP + 4 * CLASS_FEXT, step_word(plusarg_int("MU_FEXT_TRAIN", MU_FEXT_TRAIN),
-                                                   plusarg_int("MU_FEXT_TRACK", MU_FEXT_TRACK)),
+                                                   plusarg_int("MU_FEXT_TRACK", MU_FEXT_TRACK), CLASS_FEXT),
               4'hF, 0);
     write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES), 4'hF, 0);
   endtask
