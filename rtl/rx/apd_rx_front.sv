@@ -40,13 +40,16 @@ module apd_rx_front (
   localparam int OFFSET_ACC_W = OFFSET_W + 16;
   localparam int GAIN_PROD_W = RES_W + GAIN_W + 1;
   localparam int GAIN_OUT_W = GAIN_PROD_W - GAIN_SHIFT;
-  localparam int LEVEL_W = EQ_W + 1;
-  localparam int GAIN_SUM_W = EQ_W + 1;
+  localparam int LEVEL_W = EQ_W + $clog2(LANES * FRAME_CYCLES) + 1;
+  localparam int GAIN_SUM_W = LEVEL_W + 1;
   localparam int ERR_SUM_W = RES_W + 1;
   localparam int ERR_SHIFT = 4;
 
-  // AGC target |z0| = 8 units
-  localparam int AGC_TARGET = 2048;
+  // AGC target, 16 magnitudes of 2048 (8 units) per frame
+  localparam int AGC_TARGET = LANES * FRAME_CYCLES * 2048;
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MIN = LEVEL_W'(-AGC_TARGET);
+  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX =
+      LEVEL_W'(LANES * FRAME_CYCLES * (2 ** (EQ_W - 1)) - AGC_TARGET);
 
   // residual register (e+2) to the canceller error port (e+20)
   localparam int RES_ERR_DELAY = CANC_ERR_LAT - 2;
@@ -185,22 +188,54 @@ module apd_rx_front (
   // ===========================================================================
   // AGC
   // ===========================================================================
-  logic                         agc_run;
-  logic                         z_negative;
-  logic signed [   LEVEL_W-1:0] level_error;
+  logic                         agc_cycle;
+  logic                         frame_first;
+  logic                         frame_last;
+  logic                         agc_update;
+  logic        [     LANES-1:0] z_negative;
+  logic signed [   LEVEL_W-1:0] level_term    [LANES];
+  logic        [   LEVEL_W-1:0] level_round;
+  logic signed [   LEVEL_W-1:0] level_base;
+  logic signed [   LEVEL_W-1:0] level_sum;
+  logic signed [   LEVEL_W-1:0] level_r;
+  logic                         level_ran_r;
+  logic                         level_ran_nxt;
   logic signed [   LEVEL_W-1:0] agc_step;
   logic signed [GAIN_SUM_W-1:0] gain_sum;
   gain_t                        gain_nxt;
 
-  assign agc_run = i_en && i_agc_active && (i_phi == '0) && i_run && !i_freeze && !clip_active;
+  assign agc_cycle   = i_en && i_agc_active && i_run && !i_freeze && !clip_active;
+  assign frame_first = (i_phi == '0);
+  assign frame_last  = (i_phi == '1);
+  assign agc_update  = agc_cycle && frame_last && level_ran_r;
 
-  // |z0| - 2048 in one add: a negative z0 is inverted and takes the +1 in the
-  // constant.
+  // The frame target is subtracted when the sum starts, so the phi = 7 sum
+  // is already the level error. A negative z is inverted and its +1 joins the
+  // same carry-save add.
   always_comb begin
-    z_negative = z_r[0][EQ_W-1];
-    level_error = $signed({1'b0, z_r[0] ^ {EQ_W{z_negative}}}) +
-        (z_negative ? LEVEL_W'(1 - AGC_TARGET) : LEVEL_W'(-AGC_TARGET));
-    agc_step = level_error >>> i_agc_shift;
+    for (int lane = 0; lane < LANES; lane++) begin
+      z_negative[lane] = z_r[lane][EQ_W-1];
+      level_term[lane] = $signed(LEVEL_W'({1'b0, z_r[lane] ^ {EQ_W{z_negative[lane]}}}));
+    end
+    level_round = LEVEL_W'(z_negative[0]) + LEVEL_W'(z_negative[1]);
+    level_base  = frame_first ? LEVEL_MIN : level_r;
+    level_sum   = level_base + level_term[0] + level_term[1] + $signed(level_round);
+  end
+
+  assign level_ran_nxt = agc_cycle && (frame_first || level_ran_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      level_r     <= '0;
+      level_ran_r <= 1'b0;
+    end else if (i_en) begin
+      level_ran_r <= level_ran_nxt;
+      if (agc_cycle) level_r <= level_sum;
+    end
+  end
+
+  always_comb begin
+    agc_step = level_sum >>> i_agc_shift;
     gain_sum = $signed({{(GAIN_SUM_W - GAIN_W) {1'b0}}, gain_r}) - GAIN_SUM_W'(agc_step);
     if (gain_sum < 0) gain_nxt = '0;
     else if (gain_sum > $signed({{(GAIN_SUM_W - GAIN_W) {1'b0}}, GAIN_MAX})) gain_nxt = GAIN_MAX;
@@ -210,7 +245,7 @@ module apd_rx_front (
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) gain_r <= i_gain_init;
     else if (i_load) gain_r <= i_load_gain;
-    else if (agc_run) gain_r <= gain_nxt;
+    else if (agc_update) gain_r <= gain_nxt;
   end
 
   // ===========================================================================
@@ -270,10 +305,32 @@ module apd_rx_front (
   else $error("offset moved while the loop was stopped");
 
   a_gain_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !agc_run && !i_flush && !i_load |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !agc_update && !i_flush && !i_load |=> $stable(
       gain_r
   ))
   else $error("gain moved outside an AGC update");
+
+  a_gain_update_frame_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) agc_update |-> i_en && i_phi == '1 && level_ran_r)
+  else $error("AGC update outside the last cycle of a complete frame");
+
+  a_level_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en && !i_flush |=> $stable(
+      {level_r, level_ran_r}
+  ))
+  else $error("level sum moved in a disabled cycle");
+
+  a_level_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> level_r == '0 && !level_ran_r)
+  else $error("level sum not cleared by the flush");
+
+  a_level_ran_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !level_ran_r && !(i_en && frame_first) |=> !level_ran_r)
+  else $error("level sum marked complete without a frame start");
+
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r >= LEVEL_MIN && level_r <= LEVEL_MAX)
+  else $error("level sum out of range");
 
   a_gain_init :
   assert property (@(posedge i_clk) i_flush |=> gain_r == $past(i_gain_init))
