@@ -680,12 +680,27 @@ not zero.
 Digital Gain and AGC
 --------------------
 
-z = sat16((s * G + 2^11) >>> 12). G is loaded from GAIN_INIT at reset and
-flush. During the first AGC_DWELL frames of the equalizer state, in each
-enabled cycle with phi = 0 in which neither FREEZE nor the pair's clip window
-stops it, G <- clamp(G - ((abs(z0) - 2048) >>> AGC_SHIFT), 0,
-16383), where z0 is lane 0 of the gained-sample register in that cycle. G is
-held otherwise.
+The gain stage forms z = sat16((s * G + 2^11) >>> 12) on both lanes. G is
+loaded from GAIN_INIT at reset and flush.
+
+During the first AGC_DWELL frames of the equalizer state the AGC sums the
+level of each frame. In the enabled cycle with phi = 0 the level sum A is
+loaded with abs(z_0) + abs(z_1) from the gained-sample register held in that
+cycle, and the two magnitudes of each later enabled cycle of the frame
+(phi = 1 to 7) are added to it. abs() is exact (abs(-32768) = 32768). In the
+enabled cycle with phi = 7 the frame's sum, which includes the magnitudes of
+that cycle, updates the gain at the end of that same cycle:
+
+   G <- clamp(G - ((A - 32768) >>> AGC_SHIFT), 0, 16383)
+
+The target 32768 is 16 magnitudes of 2048. The update is made only if the AGC
+ran in all eight enabled cycles of the frame. In each of them the dwell must
+have been active and the pair running, and neither FREEZE nor the pair's clip
+window may have stopped it. G is held in every other cycle.
+
+With the default AGC_SHIFT of 8 the gain error falls by about 1/16 per frame.
+The gain settles within about 50 frames of the 256-frame dwell, and its noise
+is that of a 256-sample mean.
 
 FFE
 ---
