@@ -191,8 +191,8 @@ Failing tests in the list are reported by `make test` without failing it
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is about 2,140 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9, and the shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap (measured on the engine alone; the full run was not repeated). The fast-FIR filters cost 1,572 to 1,844 NAND2-eq per tap of their own against the 1,100 of the plan's budget. The radix-8 recode against shared multiples x, 2x, 3x and 4x with exact rows and one rounding per tap measured 5.1 to 5.8% larger, because the exact low columns cost what the fewer rows save; a single 12-bit tap was 920 NAND2-eq with rounded radix-4 rows, 918 with exact radix-8 rows and 740 with radix-8 rows cut at column 8, so radix-8 rows each rounded to even is the next lever to measure. Clock gates in place of the enable multiplexers would save about 112 per filter tap and 63 per lane (estimates from the breakdown, not built). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
-| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (142 errors), mon_skew_swap (3,980 on pair 0), tim_half (2), tim_half_5g (709), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
-| Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. With LEAK 14 the 30 m link ends with 5,802 symbol errors in 61,908, and 2,126 of them remain with the leak on the canceller classes only, where the echo residual falls from 40.9 dB to 21.6 dB below the echo because the leak outweighs the canceller tracking step of the test. With the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error. With LEAK 12 the 5 m link ends with 42,774 errors |
+| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (1,382 errors), tim_half (2,213), tim_half_5g (258), tim_half_2g5 (765), t5_far_in_span (8,508), t5_master_in_span (1,033), window_move (no move started) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout, with the AGC averaged over every sample of a frame. With one polynomial at the same start cold_start_long failed too before that change, so the role polynomials are not the cause. The averaged AGC still leaves four alike pairs with gains of 1,789 to 3,149 at the end of its dwell (cold_start_long, at the AGC_SHIFT of 5 and AGC_DWELL of 128 that the tests program), the real-valued model within 12 of each, and the pair of lowest gain makes the errors with its FFE main tap still rising. mon_skew_swap now passes, while tim_half_2g5, which passed before, fails. A doubled equalizer dwell gave 0 errors on each case it was tried on before the change; an FFE main tap started from the gain is not built |
+| Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. With LEAK 14 the 30 m link ends with 5,802 symbol errors in 61,908, and with the leak on the canceller classes alone with 2,126, where the echo residual falls from 40.9 dB to 21.6 dB below the echo because the leak outweighs the canceller tracking step of the test. With the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error. With LEAK 12 the 5 m link ends with 42,774 errors |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
 | The gate-level run covers the fast-FIR filter only | `make gatesim` passed the 32-tap echo filter (0 mismatches in 14,409 checks, every flop known from 220.5 ns, before the first output check at 280 ns). The small LMS engine (9,839 flops) was synthesized, but its replay in Icarus was stopped before it finished, and it was not run on the shifter-free lanes |
