@@ -444,11 +444,25 @@ Regressor Chain
 ---------------
 
 The LMS regressors are one sample in every 16, at symbol phase 8. The store
-keeps them as 4-bit codes x_q = regq_code(x, 7) in a decimated chain of about
-68 entries per pair that shifts once per frame. During canceller LMS frame F
-(Section 7.1), output o_regr[b] of pair p holds
+keeps them as 4-bit codes x_q = regq_code(x, 7) in a decimated chain of
+REGR_CHAIN_LEN entries per pair that shifts once per frame. During canceller
+LMS frame F (Section 7.1), output o_regr[b] of pair p holds
 
-   regq_code(x_p[16(F - b - 2) + 8], 7)   for blocks b = 0 to 63.
+   regq_code(x_p[16(F - b - 2) + 8], 7)   for b = 0 to REGR_OUTPUTS - 1 = 66.
+
+The chain reaches from the newest regressor that a frame needs to the oldest
+one. With integer division,
+
+   REGR_CHAIN_LEN = (2 CANC_ERR_LAT + L_AFE + BF_DELAY + 16 + 1,023) / 16 + 1 = 71
+
+where CANC_ERR_LAT = 20 cycles is the canceller error latency including the
+deskew complement, L_AFE is 24 symbols, BF_DELAY = 32 symbols is the delay of
+the back-filter (Section 7.7), 16 symbols are the extra block taken at a
+negative lag origin (Section 15.6) and 1,023 is the last window tap. The
+first (2 CANC_ERR_LAT + L_AFE) / 16 = 4 entries lie ahead of output 0, so
+there are REGR_OUTPUTS = REGR_CHAIN_LEN - 4 outputs. The largest output that
+a lane or the placer selects is 63 + 3 = 66 (Section 7.7), and an assertion
+checks that every selected output lies inside the chain.
 
 Shared LMS Engine
 =================
@@ -465,7 +479,11 @@ of lane parity par, and updates tap 16b + 2p + par.
 
 The canceller errors reach the engine in cycle E for symbols
 n = 2(E - 20) + par, so the canceller LMS phase is p = (E - 20) mod 8 and
-canceller LMS frame F covers cycles 8F + 20 to 8F + 27. The FFE and DFE take
+canceller LMS frame F covers cycles 8F + 20 to 8F + 27. From the equalizer
+state on, the canceller lanes take these errors through the back-filter of
+Section 7.7, which delays them by exactly two frames, so the phase, the frame
+and the read schedule stay the same and the regressors move by two chain
+outputs. The FFE and DFE take
 the tentative error, which reaches the engine for symbols
 n = 2(E - 8) + par, so their phase is p = E mod 8 and frame F covers cycles
 8F + 8 to 8F + 15.
@@ -477,7 +495,10 @@ and a regressor delay per deskew value. The two errors are equal in
 training. In data mode they differ by the FEXT residual, which is
 uncorrelated with the pair's own regressors. FEXT keeps the aligned error.
 
-The regressors per class during frame F are as follows.
+The regressors per class during frame F are as follows, for the canceller
+classes in the echo-only and crosstalk states and with k = 0. Section 7.7
+gives the offset from the equalizer state on and Section 15.6 that of the
+origin.
 
 =========  ====================================================  =============
 Class      Regressor of tap l in block b                          Code
@@ -542,13 +563,13 @@ Errors and Regressor Codes
 The engine quantizes with errq_code(v, k) = sat8((v + 2^(k-1)) >>> k) and
 regq_code(v, k) = clamp(2 (v >>> k) + 1, -7, 7).
 
-================================  ===============  =================
+================================  ===============  ================================
 Error                             Source value     e_q
-================================  ===============  =================
+================================  ===============  ================================
 Canceller, echo-only, crosstalk   residual s       errq_code(s, 4)
-Canceller, equalizer and later    final error      errq_code(e, 2)
+Canceller, equalizer and later    final error      errq_code(e, 2), back-filtered
 FFE, DFE                          tentative error  errq_code(e, 2)
-================================  ===============  =================
+================================  ===============  ================================
 
 The residual of symbol n is delayed to reach the engine with the same latency
 as the final error. The final error of symbol n passes a complement delay of
@@ -578,7 +599,9 @@ taken from the first pass and every error stays valid. A decrease (d1 < d0)
 skips the d0 - d1 symbols k = 16 - d0 to 15 - d1, which never reach the final
 slicer, and exactly their canceller errors are not valid. The lanes with an
 invalid error skip their update as in Section 7.5. The echo, NEXT and window
-lanes all take this error. FEXT lanes take the final error on aligned timing
+lanes all take this error, from the equalizer state on through the
+back-filter, where a position that is not valid makes 24 filter outputs not
+valid (Section 7.7). FEXT lanes take the final error on aligned timing
 (Section 13.2), which passes no complement delay, so the rule does not apply
 to them.
 
@@ -643,6 +666,101 @@ access completes (PREADY high) in cycle E + 3. An address outside the built
 taps, an access during a reset or flush, an access while the soft reset
 bit is set, and an access while a save or restore runs (Section 16.5) end
 with PSLVERR and no effect.
+
+Back-Filtered Canceller Error
+-----------------------------
+
+From the equalizer state on, the cancellers sit ahead of the FFE and adapt on
+the slicer error. Paired with the regressor of the same symbol, that error
+converges only while the FFE phase stays within 90 degrees of the main-tap
+delay at every frequency, and a far-end phase near half a UI puts a 100 m FFE
+at that limit near Nyquist. Each pair therefore passes its canceller error
+through the time-reversed FFE before the dense echo, NEXT and window lanes
+and the placer take it, and the regressors are taken later by the filter's
+delay. The product is the gradient of the slicer MSE with respect to a
+canceller tap, weighted by abs(F)^2, which is never negative. The filter is
+off the receive path, so no latency of Section 4 changes. The FFE, DFE and
+FEXT lanes keep the plain error, and in the echo-only and crosstalk states the
+cancellers keep the residual, as Section 7.3 gives.
+
+The inputs are the sequences of the canceller error port of Section 15.6,
+indexed by the enabled cycle E in which the port carries them:
+
+=================  ===========================================================
+Sequence           Value on lane parity par of the port in cycle E
+=================  ===========================================================
+g[2E + par]        final error code errq_code(e, 2) after the origin select
+v[2E + par]        its validity, 0 in every cycle of a reset or flush
+h[2E + par]        shadow error e_s of Section 11.3 formed from it
+=================  ===========================================================
+
+Each pair rounds the filter values f_i (16 bits, LSB 2^-14, Section 8.4) of
+all 24 FFE taps to BF_COEF_W = 6 bits,
+
+   b_i = clamp( (f_i + 2^9) >>> 10, -32, 31 )       i = 0 to 23
+
+so that a main tap of 1.0 gives 16. The filter outputs of port position j are
+
+   t[j]   = sum_{i=0..23} b_i g[j + i - 4]
+   eb[j]  = errq_code(t[j], 4) = sat8( (t[j] + 8) >>> 4 )
+   vb[j]  = AND_{i=0..23} v[j + i - 4]
+   ebs[j] = errq_code( sum_{i=0..23} b_i h[j + i - 4], 4 )
+
+The products are exact (6 by 8 bits) and each sum is exact in 18 bits. Every
+b_i of one output j is rounded from the f_i held in enabled cycle
+floor(j/2) + 10. With the reset FFE (main tap 1.0, the others zero) eb[j] is
+g[j] exactly. The shadow filter uses the same b_i and the validity vb.
+
+Output eb[j] needs g[j + 19], which the port carries in cycle floor(j/2) + 10,
+and the products, the sum and the rounding take three cycles more. The delay
+is rounded up to BF_DELAY_FRAMES = 2 frames (16 enabled cycles, 32 symbols),
+so in enabled cycle E the lanes of parity par can take eb[2(E - 16) + par],
+vb[2(E - 16) + par] and ebs[2(E - 16) + par]. Because the delay is a whole
+number of frames, the canceller LMS phase and frame of Section 7.1 and the
+read schedule of every lane are unchanged.
+
+The error that a canceller lane takes in read cycle E depends on the training
+state held in E, as the table below gives.
+
+====================================  ==================  ==================  ========
+State in cycle E                      Echo, NEXT, active  Shadow lanes        Validity
+                                      windows, placer
+====================================  ==================  ==================  ========
+Echo-only, crosstalk                  residual of E       not used            --
+Equalizer, DFE-export, data, retrain  eb[2(E - 16)+par]   ebs[2(E - 16)+par]  vb
+====================================  ==================  ==================  ========
+
+Updates stop as Section 7.5 states, with FREEZE and the clip window taken in
+the read cycle E.
+
+An error taken from the filter was paired, at the port, with the regressors
+of cycle E - 16, which the chain holds two outputs further on in cycle E.
+Wherever Sections 7.1, 11.4 and 12.1 name chain output o_regr[b]
+(b = 0 to 63) for a canceller lane or the placer, the lane or the placer takes
+chain output b + s_E with
+
+   s_E = 2 + o_(E-16)    in the equalizer, DFE-export, data and retrain states
+   s_E = o_E             in every other state
+   o_E = 1 when k_E < 0, and 0 otherwise
+
+where k_E is the origin of Section 15.6 for cycle E (the split register held
+in cycle E - 22), which is 0 during a reset and the flush. The largest
+output taken is 63 + 3 = 66, which the chain of Section 6.3 holds.
+
+A deskew change (Section 7.3) reaches the lanes through the filter. An
+increase keeps every position valid. A decrease leaves the positions
+j = 2(c0 + 4) + k, 16 - d0 <= k <= 15 - d1, of the frame that starts in
+cycle c0 + 4 not valid, so vb[j] is 0 for
+2(c0 + 4) - 3 - d0 <= j <= 2(c0 + 4) + 19 - d1, and the lanes skip those
+outputs in cycles floor(j/2) + 16. In the same way every output whose sum
+holds a position that is not valid is itself not valid, for example the
+outputs up to four positions after the slicer turns on.
+
+The lag origin, the window start lags and the shadow moves act on the
+sequences at the port, so every rule that Sections 11 and 15.6 give for the
+error of a cycle applies to g and h, and the filter follows them 16 cycles
+later. The shadow difference of Section 11.3 still leaves out the origin
+select and the interpolator.
 
 FFE and AGC
 ===========
@@ -918,9 +1036,10 @@ symbol n, at the fast-FIR output LSB of 2^-8 ADC code. The FFE coefficients f_k 
 those held in enabled cycle floor(n/2) + 4. The copy covers the FFE taps 0 to
 7 (four precursors, the main tap and three postcursors) at 8 bits, because
 the far postcursors change the shadow error by less than its quantization.
-e_s reaches the engine with e_q in cycle floor(n/2) + 20. In the echo-only
-and crosstalk states the placer places directly and the shadow does not
-update.
+e_s reaches the engine with e_q in cycle floor(n/2) + 20 and passes the
+shadow back-filter of Section 7.7 (ebs) before the shadow lanes take it. In
+the echo-only and crosstalk states the placer places directly and the shadow
+does not update.
 
 Window LMS Lanes
 ----------------
@@ -934,16 +1053,18 @@ canceller LMS phase p of Section 7.1, in every enabled cycle the lane
 * reads tap j = (p - h - (tp AND r)) mod 8 (a block-1 lane with j > 3 has no
   tap in that slot and does nothing),
 * takes the regressor o_regr[B] of its own pair's chain with
-  B = floor((L_w + k) / 16).
+  B = floor((L_w + k) / 16), moved to chain output B + s_E as Section 7.7
+  gives.
 
 This is the schedule of Section 7.1 at absolute lag L_w + k, so a start lag
 only rotates the lane's tap order. The read, write-back delay, update, step
 and dither follow Section 7.2. The step shift is the window class's training
 shift for the shadow and for active engines in the echo-only and crosstalk
 states, and its tracking shift for active engines from the equalizer state
-on. Active engines take e_q and the shadow takes e_s. Window lanes adapt in
-the echo-only, crosstalk, equalizer, DFE-export and data states, and stop as
-Section 7.5 states for the canceller classes. The dither lane numbers are
+on. Active engines take the canceller error and the shadow the shadow error,
+both back-filtered from the equalizer state on (Section 7.7). Window lanes
+adapt in the echo-only, crosstalk, equalizer, DFE-export and data states, and
+stop as Section 7.5 states for the canceller classes. The dither lane numbers are
 LANE_BASE_WIN + 4w + 2b + tp, from 66 to 85.
 
 A COEF_DATA access of class 4 addresses tap k of engine w as TAP = 32w + k
@@ -966,7 +1087,8 @@ phase p and the two errors e_q[par] that the canceller lanes take,
 
    acc[b][2p + par] += e_q[par] * o_regr[b]     for both bins b of the pair
 
-using the error validity of the window lanes (an invalid error or a clip
+where o_regr[b] is chain output b + s_E of Section 7.7, using the error and
+the error validity of the window lanes (an invalid error or a clip
 window adds nothing). Every accumulator starts at zero in the first frame of
 a dwell. It is 19 bits wide, which holds the largest dwell of 255 frames
 without overflow, because abs(e_q x_q) is at most 896. The bin energy is
@@ -1563,10 +1685,11 @@ error and their validity) carries the error of symbol
    n' = 2(E - 20) + par - d,   d = k_E for k_E >= 0, d = 16 + k_E for k_E < 0
 
 and the regressor chain output b presented to the engine and the placer in
-cycle E is the chain's output b + 1 when k_E < 0 (the code +1 of a zero
-sample for b = 63) and output b otherwise. The dense echo, NEXT, window and
-shadow lanes and the placer all take these. The shadow difference D of
-Section 11.3 is formed at fixed lag and is not moved by the origin, so a
+cycle E is the chain's output b + 1 when k_E < 0 and output b otherwise, in
+the echo-only and crosstalk states. From the equalizer state on the error
+passes the back-filter of Section 7.7, which takes the origin of cycle
+E - 16 instead. The dense echo, NEXT, window and shadow lanes and the placer
+all take these. The shadow difference D of Section 11.3 is formed at fixed lag and is not moved by the origin, so a
 shadow move made while k is not 0 adapts on a mismatched error. FFE, DFE and
 FEXT lanes are unchanged.
 
