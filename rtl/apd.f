@@ -29,6 +29,7 @@ rtl/lms/apd_lms_lane.sv
 rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
+rtl/lms/apd_back_filter.sv
 rtl/lms/apd_lms_engine.sv
 rtl/regs/apd_cadence.sv
 rtl/regs/apd_sequencer.sv

@@ -23,13 +23,15 @@ units=(
 # sources of the vector runs, and the ports each replay drives and checks
 ffir_sources="rtl/pkg/apd_pkg.sv rtl/canc/apd_ffir.sv dv/unit/ffir/apd_ffir_model.sv
   dv/unit/ffir/apd_ffir_check.sv dv/gate/ffir_vectors.sv"
-lms_sources="rtl/pkg/apd_pkg.sv rtl/lms/apd_lfsr.sv rtl/lms/apd_lms_lane.sv rtl/lms/apd_lms_win.sv
-  rtl/lms/apd_lms_fext.sv rtl/lms/apd_lms_access.sv rtl/lms/apd_lms_engine.sv
+lms_sources="rtl/pkg/apd_pkg.sv rtl/lms/apd_lfsr.sv rtl/lms/apd_lms_scale.sv rtl/lms/apd_lms_lane.sv
+  rtl/lms/apd_lms_win.sv rtl/lms/apd_lms_fext.sv rtl/lms/apd_lms_access.sv rtl/lms/apd_back_filter.sv
+  rtl/lms/apd_lms_engine.sv
   dv/unit/lms/lms_model_pkg.sv dv/unit/lms/lms_env.sv dv/gate/lms_vectors.sv"
 ffir_stimulus=i_rst_n,i_en,i_x,i_lms_rd_index,i_lms_wr_index,i_lms_wr_en,i_lms_wr_coef
 ffir_checked=o_y,o_lms_rd_coef
 lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_step_cfg,i_res_err
-lms_stimulus+=,i_canc_err,i_canc_err_valid,i_tent_err,i_tent_err_valid,i_hist_regr,i_ffe_regr
+lms_stimulus+=,i_canc_err,i_canc_err_valid,i_tent_err,i_tent_err_valid,i_ffe_coef,i_hist_regr
+lms_stimulus+=,i_chain_regr,i_origin_neg,i_ffe_regr
 lms_stimulus+=,i_dfe_regr,i_echo_rd_coef,i_next_rd_coef,i_ffe_rd_coef,i_dfe_rd_coef,i_win_rd_coef
 lms_stimulus+=,i_win_slot,i_win_rd_index,i_win_err_par,i_win_regr_block,i_win_upd_en,i_win_shadow
 lms_stimulus+=,i_win_force,i_win_force_data,i_shadow_err,i_acc_req,i_acc_addr,i_acc_we,i_acc_wdata

@@ -326,6 +326,10 @@ module apd_hist_store #(
     end
   end
 
+  if (REGR_OFFSET != REGR_LEAD_BLOCKS) begin : g_bad_lead
+    $error("apd_hist_store: the chain head does not lead output 0 by the error latency");
+  end
+
   // one access per slot, only in enabled cycles
   a_one_access :
   assert property (@(posedge i_clk) $onehot0({wr_req, rd_req}));

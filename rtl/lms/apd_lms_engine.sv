@@ -22,8 +22,13 @@ module apd_lms_engine #(
     input logic [3:0][1:0] i_canc_err_valid,
     input apd_pkg::errq_t [3:0][1:0] i_tent_err,
     input logic [3:0][1:0] i_tent_err_valid,
-    // regressors
+    // FFE filter values, for the back-filters
+    input logic [3:0][apd_pkg::FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] i_ffe_coef,
+    // regressors: after the origin select, and the chain itself
     input apd_pkg::regq_t [3:0][REGR_BLOCKS-1:0] i_hist_regr,
+    input apd_pkg::regq_t [3:0][REGR_BLOCKS+apd_pkg::BF_DELAY_FRAMES:0] i_chain_regr,
+    input logic i_origin_neg,
+    output apd_pkg::regq_t [3:0][REGR_BLOCKS-1:0] o_regr,
     input apd_pkg::regq_t [3:0][1:0] i_ffe_regr,
     input apd_pkg::regq_t [3:0][1:0] i_dfe_regr,
     // phases
@@ -103,7 +108,7 @@ module apd_lms_engine #(
   localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
   localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
   localparam int FFE_LAST_PHASE = (FFE_TAPS - BLOCK_TAPS) / LANES - 1;
-
+  localparam int CHAIN_OUTPUTS = REGR_BLOCKS + BF_DELAY_FRAMES + 1;
 
   // ===========================================================================
   // Phases
@@ -139,6 +144,7 @@ module apd_lms_engine #(
   logic canc_track;
   logic ffe_track;
   logic canc_residual;
+  logic canc_filtered;
 
   always_comb begin
     echo_on       = 1'b0;
@@ -182,6 +188,70 @@ module apd_lms_engine #(
     endcase
   end
 
+  assign canc_filtered = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT) ||
+      (i_state == ST_DATA) || (i_state == ST_RETRAIN);
+
+  // ===========================================================================
+  // Back-filtered canceller and shadow errors
+  // ===========================================================================
+  errq_t [3:0][1:0] bf_err;
+  errq_t [3:0][1:0] bf_shadow_err;
+  logic  [3:0][1:0] bf_err_valid;
+
+  for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_back_filter
+    errq_t [1:0][1:0] filter_out;
+
+    apd_back_filter #(
+        .CHANNELS(2)
+    ) u_back_filter (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_en       (i_en),
+        .i_run      (i_run),
+        .i_ffe_coef (i_ffe_coef[pair]),
+        .i_err      ({i_shadow_err[pair], i_canc_err[pair]}),
+        .i_err_valid(i_canc_err_valid[pair]),
+        .o_err      (filter_out),
+        .o_err_valid(bf_err_valid[pair])
+    );
+
+    assign bf_err[pair]        = filter_out[0];
+    assign bf_shadow_err[pair] = filter_out[1];
+  end
+
+  // ===========================================================================
+  // Regressors of the back-filtered error
+  // ===========================================================================
+  // A filtered error was paired at the port with the regressors of 16 cycles
+  // before, which the chain has since shifted two outputs on, and with the
+  // origin of that cycle.
+  logic [BF_DELAY_CYCLES-1:0] origin_neg_line_r;
+  logic                       origin_neg_old;
+  regq_t [3:0][REGR_BLOCKS-1:0] regr_view;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) origin_neg_line_r <= '0;
+    else if (i_en) origin_neg_line_r <= {origin_neg_line_r[BF_DELAY_CYCLES-2:0], i_origin_neg};
+  end
+
+  assign origin_neg_old = origin_neg_line_r[BF_DELAY_CYCLES-1];
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int block = 0; block < REGR_BLOCKS; block++) begin
+        if (!canc_filtered) begin
+          regr_view[pair][block] = i_hist_regr[pair][block];
+        end else if (origin_neg_old) begin
+          regr_view[pair][block] = i_chain_regr[pair][block+BF_DELAY_FRAMES+1];
+        end else begin
+          regr_view[pair][block] = i_chain_regr[pair][block+BF_DELAY_FRAMES];
+        end
+      end
+    end
+  end
+
+  assign o_regr = regr_view;
+
   // ===========================================================================
   // Read cycle E: shared enable, regressor and dither registers
   // ===========================================================================
@@ -206,9 +276,9 @@ module apd_lms_engine #(
   always_comb begin
     for (int pair = 0; pair < NUM_PAIRS; pair++) begin
       for (int par = 0; par < LANES; par++) begin
-        canc_err_nxt[pair][par] = canc_residual ? i_res_err[pair][par] : i_canc_err[pair][par];
+        canc_err_nxt[pair][par] = canc_residual ? i_res_err[pair][par] : bf_err[pair][par];
         canc_ok[pair][par] = adapt_ok && !i_clip_active[pair] &&
-            (canc_residual || i_canc_err_valid[pair][par]);
+            (canc_residual || bf_err_valid[pair][par]);
         tent_ok[pair][par] = adapt_ok && !i_clip_active[pair] && i_tent_err_valid[pair][par];
       end
     end
@@ -234,7 +304,7 @@ module apd_lms_engine #(
       dfe_regr_r <= i_dfe_regr;
       dither_r   <= lfsr_state;
       for (int pair = 0; pair < NUM_PAIRS; pair++) begin
-        hist_regr_r[pair] <= i_hist_regr[pair][REGR_USED-1:0];
+        hist_regr_r[pair] <= regr_view[pair][REGR_USED-1:0];
       end
     end
   end
@@ -661,8 +731,8 @@ module apd_lms_engine #(
         .i_win_on    (echo_on),
         .i_shadow_on (canc_track),
         .i_err_ok    (canc_ok[pair]),
-        .i_shadow_err(i_shadow_err[pair]),
-        .i_regr      (i_hist_regr[pair]),
+        .i_shadow_err(bf_shadow_err[pair]),
+        .i_regr      (regr_view[pair]),
         .i_rd_coef   (i_win_rd_coef[pair]),
         .i_slot      (i_win_slot[pair]),
         .i_err_par   (i_win_err_par[pair]),
@@ -750,6 +820,33 @@ module apd_lms_engine #(
   if (REGR_BLOCKS != REGR_BLOCKS_FULL) begin : g_bad_regr
     $error("apd_lms_engine: the window lanes need the full regressor chain");
   end
+  if (REGR_LEAD_BLOCKS + CHAIN_OUTPUTS > REGR_CHAIN_LEN) begin : g_bad_chain
+    $error("apd_lms_engine: the back-filter offset reaches past the regressor chain");
+  end
+
+  // every regressor a window lane takes lies inside the chain
+  logic [3:0][4:0][1:0][1:0] regr_outside;
+
+  always_comb begin
+    int offset;
+    if (canc_filtered) offset = BF_DELAY_FRAMES + int'(origin_neg_old);
+    else offset = int'(i_origin_neg);
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      for (int engine = 0; engine < WIN_ENGINES; engine++) begin
+        for (int block = 0; block < WIN_BLOCKS; block++) begin
+          for (int par = 0; par < LANES; par++) begin
+            regr_outside[pair][engine][block][par] = i_win_slot[pair][engine][block][par] &&
+                REGR_LEAD_BLOCKS + int'(i_win_regr_block[pair][engine][block][par]) + offset
+                >= REGR_CHAIN_LEN;
+          end
+        end
+      end
+    end
+  end
+
+  a_regr_inside_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> regr_outside == '0)
+  else $error("a window lane takes a regressor outside the chain");
 
   a_no_access_in_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

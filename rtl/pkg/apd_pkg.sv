@@ -49,7 +49,7 @@ package apd_pkg;
   localparam int PLACER_KEPT       = 4;
   localparam int PLACER_ENERGY_W   = 24;
   localparam int PLACER_MAG_W      = 16;
-  // the decimated regressor chain reaches the last window tap at lag 1,023
+  // regressor blocks that a lane or the placer names, up to the window tap at lag 1,023
   localparam int REGR_BLOCKS_FULL  = 64;
 
   typedef enum logic [1:0] {
@@ -300,6 +300,28 @@ package apd_pkg;
   localparam int ALIGN_ERR_LAT  = 12;
   localparam int CANC_ERR_LAT   = ALIGN_ERR_LAT + DESKEW_MAX;
   localparam int FLUSH_CYCLES   = 128;
+
+  // ===========================================================================
+  // Back-filtered canceller error and the regressor chain
+  // ===========================================================================
+  // FFE filter values rounded to BF_COEF_W bits (main tap 1.0 becomes 16)
+  localparam int BF_TAPS          = FFE_TAPS;
+  localparam int BF_COEF_W        = 6;
+  localparam int BF_COEF_SHIFT    = FFE_COEF_FRAC - 4;
+  localparam int BF_SUM_SHIFT     = 4;
+  localparam int BF_DELAY_FRAMES  = 2;
+  localparam int BF_DELAY_CYCLES  = BF_DELAY_FRAMES * FRAME_CYCLES;
+  localparam int BF_DELAY_SYMBOLS = BF_DELAY_FRAMES * FRAME_SYMBOLS;
+
+  // The chain reaches from the newest regressor of a canceller frame, which
+  // leads chain output 0 by the error latency and L_AFE, back past the last
+  // window tap, one extra block for a negative lag origin and the back-filter.
+  localparam int REGR_LAG_LAST     = WIN_LAG_MAX + WIN_TAPS - 1;
+  localparam int REGR_ORIGIN_REACH = FRAME_SYMBOLS;
+  localparam int REGR_LEAD_BLOCKS  = (LANES * CANC_ERR_LAT + L_AFE_SYMBOLS) / FRAME_SYMBOLS;
+  localparam int REGR_CHAIN_LEN    = (LANES * CANC_ERR_LAT + L_AFE_SYMBOLS + BF_DELAY_SYMBOLS +
+                                      REGR_ORIGIN_REACH + REGR_LAG_LAST) / FRAME_SYMBOLS + 1;
+  localparam int REGR_OUTPUTS      = REGR_CHAIN_LEN - REGR_LEAD_BLOCKS;
 
   // ===========================================================================
   // Modes and training states

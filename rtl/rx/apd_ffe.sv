@@ -10,7 +10,7 @@ module apd_ffe (
     input  apd_pkg::eq_t       [                 1:0]      i_z,
     output apd_pkg::eq_t       [                 1:0]      o_y,
     output apd_pkg::regq_t     [                 1:0]      o_ffe_regr,
-    output logic [apd_pkg::SHADOW_FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
+    output logic [apd_pkg::FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
     input  logic               [apd_pkg::PHASE_W-1:0]      i_lms_rd_phase,
     input  logic               [apd_pkg::PHASE_W-1:0]      i_lms_wr_phase,
     output apd_pkg::lms_coef_t [                 1:0][1:0] o_lms_rd_coef,
@@ -106,10 +106,8 @@ module apd_ffe (
     if (i_en) prod_r <= prod_nxt;
   end
 
-  // filter values of the leading taps, for the shadow error
-  always_comb begin
-    for (int k = 0; k < SHADOW_FFE_TAPS; k++) o_ffe_coef[k] = coef_filter[k];
-  end
+  // filter values for the shadow error and the back-filters
+  assign o_ffe_coef = coef_filter;
 
   // ===========================================================================
   // Transposed chains

@@ -28,7 +28,7 @@ module apd_rx_pair (
     output apd_pkg::offset_t o_offset,
     output apd_pkg::errq_t [1:0] o_res_err,
     output apd_pkg::regq_t [1:0] o_ffe_regr,
-    output logic [apd_pkg::SHADOW_FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
+    output logic [apd_pkg::FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
     input logic [apd_pkg::PHASE_W-1:0] i_lms_rd_phase,
     input logic [apd_pkg::PHASE_W-1:0] i_lms_wr_phase,
     output apd_pkg::lms_coef_t [1:0][1:0] o_lms_rd_coef,

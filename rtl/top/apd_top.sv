@@ -492,8 +492,10 @@ module apd_top
   // Transmit history
   // ===========================================================================
   // Stream 5 has no consumer; the placer searches the decimated chain.
-  regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] hist_regr;
-  regq_t [NUM_PAIRS-1:0][REGR_BLOCKS-1:0] lms_regr;
+  regq_t [NUM_PAIRS-1:0][REGR_OUTPUTS-1:0] hist_regr;
+  regq_t [NUM_PAIRS-1:0][REGR_OUTPUTS-1:0] origin_regr;
+  regq_t [NUM_PAIRS-1:0][ REGR_BLOCKS-1:0] lms_regr;
+  regq_t [NUM_PAIRS-1:0][ REGR_BLOCKS-1:0] canc_regr;
   /* verilator lint_off UNUSEDSIGNAL */
   dac_t  [NUM_PAIRS-1:0][STREAMS-1:0][LANES-1:0] hist_stream;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -501,7 +503,7 @@ module apd_top
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_hist
     apd_hist_store #(
-        .REGR_BLOCKS(REGR_BLOCKS)
+        .REGR_BLOCKS(REGR_OUTPUTS)
     ) u_hist_store (
         .i_clk        (i_clk),
         .i_rst_n      (dp_rst_n),
@@ -525,7 +527,7 @@ module apd_top
   logic      [NUM_PAIRS-1:0][LANES-1:0] lms_canc_err_valid;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] lms_res_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] canc_err_valid;
-  logic      [NUM_PAIRS-1:0][SHADOW_FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_coef;
+  logic      [NUM_PAIRS-1:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_coef;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] shadow_err;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] win_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] win_err_ok;
@@ -584,7 +586,7 @@ module apd_top
         .i_stream         (hist_stream[pair][WIN_ENGINES-1:0]),
         .o_lag            (win_lag[pair]),
         .o_y              (win_y[pair]),
-        .i_ffe_coef       (ffe_coef[pair]),
+        .i_ffe_coef       (ffe_coef[pair][SHADOW_FFE_TAPS-1:0]),
         .i_gain           (gain[pair]),
         .i_canc_err       (lms_canc_err[pair]),
         .o_shadow_err     (shadow_err[pair]),
@@ -646,7 +648,7 @@ module apd_top
         .i_lock         (win_lock[pair]),
         .i_err          (win_err[pair]),
         .i_err_ok       (win_err_ok[pair]),
-        .i_regr         (lms_regr[pair]),
+        .i_regr         (canc_regr[pair]),
         .i_lane_coef    (win_rd_coef[pair]),
         .i_lane_slot    (win_slot[pair]),
         .i_lag          (win_lag[pair]),
@@ -899,7 +901,7 @@ module apd_top
 
   // canceller errors and regressors follow the lag origin of their replica
   apd_lms_origin #(
-      .REGR_BLOCKS(REGR_BLOCKS)
+      .REGR_BLOCKS(REGR_OUTPUTS)
   ) u_lms_origin (
       .i_clk            (i_clk),
       .i_rst_n          (dp_rst_n),
@@ -912,8 +914,12 @@ module apd_top
       .o_canc_err       (lms_canc_err),
       .o_canc_err_valid (lms_canc_err_valid),
       .o_res_err        (lms_res_err),
-      .o_regr           (lms_regr)
+      .o_regr           (origin_regr)
   );
+
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) lms_regr[p] = origin_regr[p][REGR_BLOCKS-1:0];
+  end
 
   // ===========================================================================
   // Shared LMS engine
@@ -937,7 +943,11 @@ module apd_top
       .i_canc_err_valid (lms_canc_err_valid),
       .i_tent_err       (tent_err),
       .i_tent_err_valid (tent_err_valid),
+      .i_ffe_coef       (ffe_coef),
       .i_hist_regr      (lms_regr),
+      .i_chain_regr     (hist_regr),
+      .i_origin_neg     (lms_origin < 0),
+      .o_regr           (canc_regr),
       .i_ffe_regr       (ffe_regr),
       .i_dfe_regr       (dfe_regr),
       .o_canc_rd_phase  (canc_rd_phase),
