@@ -7,6 +7,7 @@ rtl/lms/apd_lms_lane.sv
 rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
+rtl/lms/apd_back_filter.sv
 rtl/lms/apd_lms_engine.sv
 dv/unit/fext/fext_model_pkg.sv
 dv/unit/fext/tb.sv

@@ -95,6 +95,8 @@ module tb;
   // the other lanes see the legal code +1, because a lane accepts no code 0
   localparam logic [NUM_PAIRS-1:0][REGR_BLOCKS_FULL-1:0][REGQ_W-1:0] HIST_REGR =
       {(NUM_PAIRS * REGR_BLOCKS_FULL) {REGQ_W'(1)}};
+  localparam logic [NUM_PAIRS-1:0][REGR_OUTPUTS-1:0][REGQ_W-1:0] CHAIN_REGR =
+      {(NUM_PAIRS * REGR_OUTPUTS) {REGQ_W'(1)}};
   localparam logic [NUM_PAIRS-1:0][LANES-1:0][REGQ_W-1:0] SIGN_REGR =
       {(NUM_PAIRS * LANES) {REGQ_W'(1)}};
 
@@ -117,7 +119,11 @@ module tb;
       .i_canc_err_valid('0),
       .i_tent_err      ('0),
       .i_tent_err_valid('0),
+      .i_ffe_coef      ('0),
       .i_hist_regr     (HIST_REGR),
+      .i_chain_regr    (CHAIN_REGR),
+      .i_origin_neg    (1'b0),
+      .o_regr          (),
       .i_ffe_regr      (SIGN_REGR),
       .i_dfe_regr      (SIGN_REGR),
       .o_canc_rd_phase (canc_rd_phase),

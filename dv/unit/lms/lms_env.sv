@@ -65,6 +65,10 @@ module lms_env #(
   errq_t        [            3:0][   1:0]                tent_err;
   logic         [            3:0][   1:0]                tent_valid;
   regq_t        [            3:0][  63:0]                hist_regr;
+  logic         [            3:0][FFE_TAPS-1:0][FFE_COEF_W-1:0] ffe_coef;
+  regq_t        [            3:0][REGR_OUTPUTS-1:0]      chain_regr;
+  logic                                                  origin_neg;
+  regq_t        [            3:0][  63:0]                regr_view;
   regq_t        [            3:0][   1:0]                ffe_regr;
   regq_t        [            3:0][   1:0]                dfe_regr;
   logic         [    PHASE_W-1:0]                        canc_rd_phase;
@@ -128,7 +132,11 @@ module lms_env #(
       .i_canc_err_valid(canc_valid),
       .i_tent_err      (tent_err),
       .i_tent_err_valid(tent_valid),
+      .i_ffe_coef      (ffe_coef),
       .i_hist_regr     (hist_regr),
+      .i_chain_regr    (chain_regr),
+      .i_origin_neg    (origin_neg),
+      .o_regr          (regr_view),
       .i_ffe_regr      (ffe_regr),
       .i_dfe_regr      (dfe_regr),
       .o_canc_rd_phase (canc_rd_phase),
@@ -496,6 +504,7 @@ module lms_env #(
   int                         leak_hidden;
   int                         leak_visits     [MEM_SIZE];
   int                         leak_moves      [MEM_SIZE];
+  int                         leak_due        [MEM_SIZE];
   longint                     leak_first      [MEM_SIZE];
   longint                     leak_last       [MEM_SIZE];
   real                        leak_expect     [MEM_SIZE];
@@ -503,6 +512,20 @@ module lms_env #(
   // pending stand-in writes, applied after the clock edge
   int                         pend_index      [$];
   lms_coef_t                  pend_value      [$];
+
+  // back-filter reference: the port, its validity, the shadow error, the
+  // rounded coefficients held and the origin sign, per enabled clock
+  localparam int BF_HIST = 64;
+  longint                     bf_count;
+  int                         bf_g            [BF_HIST][4][2];
+  int                         bf_h            [BF_HIST][4][2];
+  bit                         bf_v            [BF_HIST][4][2];
+  int                         bf_b            [BF_HIST][4][FFE_TAPS];
+  bit                         bf_neg          [BF_HIST];
+  int                         bf_coef_reg     [4][FFE_TAPS];
+  int                         bf_checks;
+  int                         bf_valid_seen;
+  int                         bf_unsat_seen;
 
   function automatic void fail(string msg);
     errors++;
@@ -588,6 +611,46 @@ module lms_env #(
     endcase
   endfunction
 
+  // back-filtered error of the current enabled cycle c: the port positions
+  // 2(c - 16) + par - 4 to + 19 with the coefficients held in cycle c - 5
+  function automatic void bf_expect(int p, int par, output int err, output int shadow,
+                                    output bit valid);
+    longint t;
+    longint ts;
+    longint base;
+    base  = bf_count - BF_DELAY;
+    t     = 0;
+    ts    = 0;
+    valid = 1'b1;
+    for (int i = 0; i < FFE_TAPS; i++) begin
+      int     offset;
+      longint at;
+      int     slot;
+      int     b;
+      offset = par + i - FFE_PRE;
+      at = base + longint'(offset >>> 1);
+      if (at < 0 || bf_count - at > BF_HIST - 1) begin
+        valid = 1'b0;
+        continue;
+      end
+      slot = int'(at % BF_HIST);
+      b = bf_b[int'((bf_count - BF_COEF_CYCLE) % BF_HIST)][p][i];
+      t += longint'(b) * longint'(bf_g[slot][p][offset&1]);
+      ts += longint'(b) * longint'(bf_h[slot][p][offset&1]);
+      valid &= bf_v[slot][p][offset&1];
+    end
+    err    = bf_round(t);
+    shadow = bf_round(ts);
+  endfunction
+
+  // chain output presented for block b
+  function automatic int view_regr(int p, int b);
+    bit neg_old;
+    if (!canc_back_filtered(int'(state))) return int'(hist_regr[p][b]);
+    neg_old = (bf_count >= BF_DELAY) ? bf_neg[int'((bf_count - BF_DELAY) % BF_HIST)] : 1'b0;
+    return int'(chain_regr[p][b+2+int'(neg_old)]);
+  endfunction
+
   function automatic int lane_err(int n, output bit valid);
     lane_t l;
     l = lanes[n];
@@ -597,23 +660,33 @@ module lms_env #(
       w   = l.unit % WIN_ENGINES;
       par = win_err_par(win_lag[l.pair][w], l.par);
       if (win_shadow[l.pair] == w) begin
-        valid = canc_uses_residual(int'(state)) || canc_valid[l.pair][par];
-        return int'(shadow_err[l.pair][par]);
+        bit filtered_ok;
+        int filtered;
+        int shadow;
+        bf_expect(l.pair, par, filtered, shadow, filtered_ok);
+        valid = canc_uses_residual(int'(state)) || filtered_ok;
+        return shadow;
       end
       if (canc_uses_residual(int'(state))) begin
         valid = 1'b1;
         return int'(res_err[l.pair][par]);
       end
-      valid = canc_valid[l.pair][par];
-      return int'(canc_err[l.pair][par]);
+      begin
+        int filtered;
+        int shadow;
+        bf_expect(l.pair, par, filtered, shadow, valid);
+        return filtered;
+      end
     end
     if (l.cls == ECHO || l.cls == NEXT) begin
+      int filtered;
+      int shadow;
       if (canc_uses_residual(int'(state))) begin
         valid = 1'b1;
         return int'(res_err[l.pair][l.par]);
       end
-      valid = canc_valid[l.pair][l.par];
-      return int'(canc_err[l.pair][l.par]);
+      bf_expect(l.pair, l.par, filtered, shadow, valid);
+      return filtered;
     end
     valid = tent_valid[l.pair][l.par];
     return int'(tent_err[l.pair][l.par]);
@@ -623,15 +696,14 @@ module lms_env #(
     lane_t l;
     l = lanes[n];
     case (l.cls)
-      ECHO:    return int'(hist_regr[l.pair][l.block]);
-      NEXT:    return int'(hist_regr[disturber(l.pair, l.unit%3)][l.block]);
+      ECHO:    return view_regr(l.pair, l.block);
+      NEXT:    return view_regr(disturber(l.pair, l.unit % 3), l.block);
       FFE:     return int'(ffe_regr[l.pair][l.block]);
       WIN: begin
         int lag;
         lag = win_lag[l.pair][l.unit%WIN_ENGINES];
-        return int'(hist_regr[l.pair][win_regr_block(
-            lag, win_tap_now(l.pair, l.unit%WIN_ENGINES, l.block, l.par)
-        )]);
+        return view_regr(l.pair, win_regr_block(
+            lag, win_tap_now(l.pair, l.unit % WIN_ENGINES, l.block, l.par)));
       end
       default: return int'(dfe_regr[l.pair][l.par]);
     endcase
@@ -709,7 +781,10 @@ module lms_env #(
     if (visit >= leak_frames) return;
     if (visit == 0) leak_first[index] = stage2[n].old;
     moved = got != stage2[n].old;
-    due   = leak_field != 0 && visit % leak_period == 0;
+    // The back-filtered canceller errors become valid a few frames after the
+    // flush, so a tap's first visit need not fall in frame 0 and the rule is
+    // taken from the read cycle.
+    due   = leak_field != 0 && ((stage2[n].read_cycle >>> 3) % leak_period) == 0;
     if (stage2[n].old < LEAK_VISIBLE && stage2[n].old > -LEAK_VISIBLE) leak_hidden++;
     else if (moved != due) begin
       fail($sformatf(
@@ -729,6 +804,7 @@ module lms_env #(
       fail($sformatf("model leak flag at visit %0d of index %0d", visit, index));
     mean_step = 1.0 / real'(64'sd1 <<< ((leak_field > 12) ? leak_field : 12));
     leak_moves[index] += moved;
+    leak_due[index] += due;
     if (leak_field != 0) leak_expect[index] += real'(stage2[n].old) * mean_step;
     leak_last[index] = got;
     leak_visits[index]++;
@@ -988,10 +1064,19 @@ module lms_env #(
       for (int par = 0; par < 2; par++) begin
         int exp_err;
         bit exp_ok;
-        exp_err = canc_uses_residual(int'(state)) ? int'(res_err[p][par]) : int'(canc_err[p][par]);
-        exp_ok = run && !freeze && !clip[p] &&
-            (canc_uses_residual(int'(state)) || canc_valid[p][par]);
-        if (win_err_ok[p][par] !== exp_ok || int'(win_err[p][par]) != exp_err) begin
+        bit filtered_ok;
+        int shadow;
+        bf_expect(p, par, exp_err, shadow, filtered_ok);
+        if (canc_uses_residual(int'(state))) exp_err = int'(res_err[p][par]);
+        exp_ok = run && !freeze && !clip[p] && (canc_uses_residual(int'(state)) || filtered_ok);
+        if (filtered_ok && !canc_uses_residual(int'(state))) begin
+          bf_valid_seen++;
+          if (exp_err > -128 && exp_err < 127 && exp_err != int'(canc_err[p][par])) bf_unsat_seen++;
+        end
+        // a filtered error that is not valid may hold lines from before the reset
+        if (win_err_ok[p][par] !== exp_ok ||
+            ((canc_uses_residual(int'(state)) || filtered_ok) &&
+             int'(win_err[p][par]) != exp_err)) begin
           fail($sformatf(
                "pair %0d parity %0d window error %0d ok %b, expected %0d ok %b",
                p,
@@ -1006,8 +1091,46 @@ module lms_env #(
       end
     end
 
+    // regressors presented to the placer
+    for (int p = 0; p < 4; p++) begin
+      for (int b = 0; b < 64; b++) begin
+        if (int'(regr_view[p][b]) != view_regr(p, b)) begin
+          fail($sformatf("pair %0d regressor block %0d is %0d, expected %0d", p, b,
+                         regr_view[p][b], view_regr(p, b)));
+        end
+      end
+    end
+    bf_checks++;
+
     // model memory takes this clock's writes after the reads
     foreach (idx_list[i]) ref_mem[idx_list[i]] = lms_coef_t'(val_list[i]);
+
+    // back-filter histories: the line and the coefficient register of this clock
+    if (en) begin
+      int slot;
+      slot = int'(bf_count % BF_HIST);
+      for (int p = 0; p < 4; p++) begin
+        for (int par = 0; par < 2; par++) begin
+          bf_g[slot][p][par] = int'(canc_err[p][par]);
+          bf_h[slot][p][par] = int'(shadow_err[p][par]);
+          bf_v[slot][p][par] = rst_n && run && canc_valid[p][par];
+        end
+        for (int i = 0; i < FFE_TAPS; i++) bf_b[slot][p][i] = bf_coef_reg[p][i];
+      end
+      bf_neg[slot] = rst_n && origin_neg;
+      bf_count++;
+    end
+    if (!rst_n) begin
+      bf_v = '{default: 0};
+      bf_neg = '{default: 0};
+      bf_coef_reg = '{default: 0};
+    end else if (en) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int i = 0; i < FFE_TAPS; i++) begin
+          bf_coef_reg[p][i] = bf_coef(int'($signed(ffe_coef[p][i])));
+        end
+      end
+    end
 
     // register-file side: invalid addresses finish in the next clock
     if (rf_state == RF_WAIT && !rf_valid && cycle == rf_rise && rst_n && run) begin
@@ -1179,7 +1302,8 @@ module lms_env #(
                    want_err, want_rdata, want_sat};
     $fdisplay(vector_fd, "C %0.3f %h %h %h", $realtime,
               {rst_n, en, phi, run, state, freeze, clip, step_cfg, res_err, canc_err, canc_valid,
-               tent_err, tent_valid, hist_regr, ffe_regr, dfe_regr, echo_rd, next_rd, ffe_rd, dfe_rd,
+               tent_err, tent_valid, ffe_coef, hist_regr, chain_regr, origin_neg, ffe_regr, dfe_regr,
+               echo_rd, next_rd, ffe_rd, dfe_rd,
                win_rd, win_slot_in, win_index, win_par, win_block, win_upd_in, win_shadow_in,
                win_force, win_force_data, shadow_err, acc_req, acc_addr, acc_we, acc_wdata},
               vector_want, vector_mask);
@@ -1453,6 +1577,32 @@ module lms_env #(
     return cfg;
   endfunction
 
+  // FFE filter values: mostly a main tap near 1.0 with small side taps,
+  // sometimes the reset FFE or any value
+  function automatic void reset_ffe(int p);
+    for (int i = 0; i < FFE_TAPS; i++) ffe_coef[p][i] = (i == FFE_PRE) ? 16'sd16384 : '0;
+  endfunction
+
+  function automatic void random_ffe(int p);
+    int how;
+    how = rnd(0, 9);
+    if (how < 2) begin
+      reset_ffe(p);
+      return;
+    end
+    for (int i = 0; i < FFE_TAPS; i++) begin
+      if (how < 8) begin
+        ffe_coef[p][i] = FFE_COEF_W'((i == FFE_PRE) ? rnd(12288, 20480) : rnd(-1800, 1800));
+      end else begin
+        case (rnd(0, 3))
+          0: ffe_coef[p][i] = 16'sh7FFF;
+          1: ffe_coef[p][i] = 16'sh8000;
+          default: ffe_coef[p][i] = FFE_COEF_W'(rnd32());
+        endcase
+      end
+    end
+  endfunction
+
   function automatic void randomize_inputs();
     if (random_data) begin
       for (int p = 0; p < 4; p++) begin
@@ -1461,13 +1611,18 @@ module lms_env #(
           canc_err[p][par] = errq_t'(rnd32());
           tent_err[p][par] = errq_t'(rnd32());
           shadow_err[p][par] = errq_t'(rnd32());
-          canc_valid[p][par] = chance(p_valid);
+          // A back-filtered error needs 24 valid positions, so the canceller
+          // port drops its validity about an eighth as often as the others.
+          canc_valid[p][par] = !(chance(100 - p_valid) && chance(12));
           tent_valid[p][par] = chance(p_valid);
           ffe_regr[p][par] = random_regr();
           dfe_regr[p][par] = random_sign();
         end
         for (int b = 0; b < 64; b++) hist_regr[p][b] = random_regr();
+        for (int b = 0; b < REGR_OUTPUTS; b++) chain_regr[p][b] = random_regr();
+        if (chance(10)) random_ffe(p);
       end
+      if (chance(5)) origin_neg = !origin_neg;
     end
     if (chance(p_state)) state = train_state_e'(rnd(0, 7));
     if (chance(p_freeze)) freeze = !freeze;
@@ -1562,7 +1717,10 @@ module lms_env #(
         dfe_regr[p][par] = (((p < 2) ? x_low : x_high) < 0) ? -4'sd1 : 4'sd1;
       end
       for (int b = 0; b < 64; b++) hist_regr[p][b] = regq_t'((p < 2) ? x_low : x_high);
+      for (int b = 0; b < REGR_OUTPUTS; b++) chain_regr[p][b] = regq_t'((p < 2) ? x_low : x_high);
+      reset_ffe(p);
     end
+    origin_neg = 1'b0;
   endfunction
 
   function automatic void quiet_control(train_state_e st);
@@ -1627,8 +1785,9 @@ module lms_env #(
     p_valid = 100;
     set_steps(20, 0);
     wait_cycles(24);
+    // the back-filter needs two frames of valid errors after the soak
     start = en_count;
-    while (en_count - start < 2) wait_cycles(1);
+    while (en_count - start < 4 * 8) wait_cycles(1);
     foreach (visits[i]) visits[i] = 0;
     start = en_count;
     while (en_count - start < 8 * frames) wait_cycles(1);
@@ -1760,6 +1919,7 @@ module lms_env #(
       foreach (leak_visits[index]) begin
         leak_visits[index] = 0;
         leak_moves[index]  = 0;
+        leak_due[index]    = 0;
         leak_expect[index] = 0.0;
       end
       leak_hidden   = 0;
@@ -1782,7 +1942,7 @@ module lms_env #(
           short_taps++;
           continue;
         end
-        if (leak_moves[index] != leaks) bad_count++;
+        if (leak_moves[index] != leak_due[index]) bad_count++;
         if (mean_check) begin
           real decay;
           real bound;
@@ -1816,7 +1976,7 @@ module lms_env #(
         fail($sformatf(
              "LEAK %0d: %0d taps short of %0d visits", leak_field, short_taps, leak_frames));
       if (bad_count > 0)
-        fail($sformatf("LEAK %0d: %0d taps off %0d leaks", leak_field, bad_count, leaks));
+        fail($sformatf("LEAK %0d: %0d taps off their due leaks", leak_field, bad_count));
       if (leak_hidden > 0)
         fail($sformatf("LEAK %0d: %0d visits too small to show a leak", leak_field, leak_hidden));
       if (mean_check) begin
@@ -2040,6 +2200,18 @@ module lms_env #(
       ref_mem[i] = '0;
       visits[i]  = 0;
     end
+    bf_count = 0;
+    bf_g = '{default: 0};
+    bf_h = '{default: 0};
+    bf_v = '{default: 0};
+    bf_b = '{default: 0};
+    bf_neg = '{default: 0};
+    bf_coef_reg = '{default: 0};
+    bf_checks = 0;
+    bf_valid_seen = 0;
+    bf_unsat_seen = 0;
+    origin_neg = 1'b0;
+    for (int p = 0; p < 4; p++) reset_ffe(p);
     randomize_inputs();
 
     do_reset(0);
@@ -2102,6 +2274,10 @@ module lms_env #(
       fail($sformatf(
            "access writes: %0d replaced an update, %0d were clamped", acc_replaced, acc_clamped));
     end
+    // the back-filter must have shaped valid errors inside the code range
+    $display("env%0d back-filter: %0d valid filtered errors, %0d unsaturated and unlike the port",
+             ENV_ID, bf_valid_seen, bf_unsat_seen);
+    if (bf_valid_seen < 1000 || bf_unsat_seen < 200) fail("too few back-filtered errors");
     // window coverage
     if (rot_cover !== '1) fail($sformatf("window rotations updated: %b", rot_cover));
     if (win_updates[0] < 1000 || win_updates[1] < 1000 || win_forced < 1000 ||

@@ -127,6 +127,34 @@ package lms_model_pkg;
     return state == 1 || state == 2;
   endfunction
 
+  // the canceller lanes take the back-filtered error from the equalizer state on
+  function automatic bit canc_back_filtered(int state);
+    return state >= 3 && state <= 6;
+  endfunction
+
+  // ===========================================================================
+  // Back-filter
+  // ===========================================================================
+  localparam int BF_DELAY = 16;
+  localparam int BF_COEF_CYCLE = 5;
+
+  // FFE filter value (16 bits, LSB 2^-14) to the 6-bit back-filter coefficient
+  function automatic int bf_coef(int f);
+    int b;
+    b = floor_div_pow2(longint'(f) + 512, 10);
+    if (b > 31) return 31;
+    if (b < -32) return -32;
+    return b;
+  endfunction
+
+  function automatic int bf_round(longint t);
+    longint q;
+    q = floor_div_pow2(t + 8, 4);
+    if (q > 127) return 127;
+    if (q < -128) return -128;
+    return int'(q);
+  endfunction
+
   // ===========================================================================
   // Dither LFSR
   // ===========================================================================
