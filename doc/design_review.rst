@@ -314,7 +314,9 @@ rule they need is in the plan but not yet in the functional specification.
      - slicer error back-filtered through the time-reversed FFE per pair
        before the canceller lanes
      - tim_half_ui with the phase held and moving, default channel levels
-     - not built; tim_half_ui is a known failure
+     - built (specification, Back-Filtered Canceller Error) and checked
+       against its reference in unit_lms; tim_half_ui not yet run on it,
+       because the models do not have the filter yet
    * - T3
      - serious
      - Every whole-code step of the reference walk moves a strong echo about
@@ -372,7 +374,9 @@ rule they need is in the plan but not yet in the functional specification.
        back-filter
      - window move onto a strong reflection at a gain of 2 or more, and on a
        master with an origin not zero
-     - not built
+     - partly built: the shadow error passes the pair's second back-filter;
+       the shadow forward model still leaves out the origin select and the
+       interpolator
    * - T9
      - moderate
      - A clock-gated register gets no edge during a reset while its enable
@@ -390,4 +394,6 @@ rule they need is in the plan but not yet in the functional specification.
      - chain length derived by formula; an assertion that every scheduled
        index is inside the chain
      - a window at start lag 1,000 adapting every tap
-     - not built
+     - built: 71 entries from the formula in the package, and an engine
+       assertion on every window lane's chain output; no test places a
+       window at start lag 1,000 yet

@@ -55,7 +55,10 @@ Built and tested:
   a lane holds no shifter, leakage at a fixed shift on one visit in 2^n of a
   tap from a shared cycle count, saturation, dithered rounding from per-pair
   Galois LFSRs advanced eight steps per cycle, freezes, and the coefficient
-  access channel for APB indirect access to every class.
+  access channel for APB indirect access to every class. From the equalizer
+  state on, each pair passes its canceller and shadow errors through the
+  time-reversed FFE at 6-bit coefficients, two frames later, and the
+  regressor chain is lengthened by formula to match.
 - APB4 register file, cadence generator for all three rates, training
   sequencer (silent, echo-only, crosstalk, equalizer, DFE-export, data and
   fast retrain) with
@@ -171,7 +174,8 @@ Failing tests in the list are reported by `make test` without failing it
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
-| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
+| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes. These figures predate the back-filtered canceller error (specification, Back-Filtered Canceller Error), which is built and checked by unit_lms but has not been run in tim_half_ui, because the models do not have it yet |
+| The back-filters are outside the area figures | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (`syn/synth_module.tcl` on apd_back_filter alone, radix-4 rows on recoded coefficients; 56,745 with a plain multiply). Four pairs add about 73 NAND2-eq per canceller tap, which the budget's engine share does not hold. The module has no row in `syn/units.txt` yet, so `make synth` counts it inside the LMS engine |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking |
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half with +FAR_OFFSET=0.1 stays bit-exact but ends with 68 errors in 78,124 symbols at 10G and 55 to 97 in 38,020 at 5G (seeds 70 and 80), while the loop moves the phase count only 6 or 7 codes and the echo residual stays 29.5 to 32 dB below the echo. Found by a probe run outside the test list; the cause is not analysed |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
@@ -194,5 +198,5 @@ Failing tests in the list are reported by `make test` without failing it
 | Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (142 errors), mon_skew_swap (3,980 on pair 0), tim_half (2), tim_half_5g (709), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
-| The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
+| The LMS engine module has 902 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales, the leak flags and the regressor select of the back-filtered error; it is not split yet |
 | The gate-level run covers the fast-FIR filter only | `make gatesim` passed the 32-tap echo filter (0 mismatches in 14,409 checks, every flop known from 220.5 ns, before the first output check at 280 ns). The small LMS engine (9,839 flops) was synthesized, but its replay in Icarus was stopped before it finished, and it was not run on the shifter-free lanes |
