@@ -53,6 +53,12 @@ class apd_model extends apd_model_ctrl;
   int          gain         [NUM_PAIRS];
   int          agc_sum      [NUM_PAIRS];
   bit          agc_full     [NUM_PAIRS];
+
+  // canceller error port and back-filter taps per enabled cycle
+  int          back_err     [NUM_PAIRS][SYM_RING];
+  real         back_exact   [NUM_PAIRS][SYM_RING];
+  bit          back_valid   [NUM_PAIRS][SYM_RING];
+  int          back_coef    [NUM_PAIRS][CYC_RING][BACK_TAPS];
   logic [31:0] lfsr         [NUM_PAIRS];
 
   // ===========================================================================
@@ -197,7 +203,12 @@ class apd_model extends apd_model_ctrl;
       desk_valid[p][n]  = 0;
       final_err[p][n]   = -PAM2_TARGET;
       final_valid[p][n] = 0;
+      back_err[p][n]    = 0;
+      back_exact[p][n]  = 0.0;
+      back_valid[p][n]  = 0;
     end
+    for (int t = 0; t < CYC_RING; t++)
+      foreach (back_coef[p][t][i]) back_coef[p][t][i] = 0;
     for (int f = 0; f < FRAME_RING; f++) begin
       dac_code[p][f]     = regq(0, CANC_REG_SHIFT);
       gained_code[p][f]  = regq(0, FFE_REG_SHIFT);
@@ -760,6 +771,57 @@ class apd_model extends apd_model_ctrl;
     push_write(cls, pair, path, tap, updated);
   endfunction
 
+  // ===========================================================================
+  // Back-filter of the canceller error
+  // ===========================================================================
+  function void record_back_coef(input int p);
+    int value;
+    for (int i = 0; i < BACK_TAPS; i++) begin
+      value = ((ffe_coef[p][i] >>> COEF_XFRAC) + (1 << (BACK_COEF_DROP - 1))) >>> BACK_COEF_DROP;
+      back_coef[p][cycle & CYC_MASK][i] = int'(sat_signed(longint'(value), BACK_COEF_W));
+    end
+  endfunction
+
+  // filter output j over the port error, or over the shadow error
+  function int back_filter(input int p, input int j, input bit shadow);
+    longint sum;
+    int     held;
+    int     k;
+    held = ((j >>> 1) + BACK_COEF_LAG) & CYC_MASK;
+    sum  = 0;
+    for (int i = 0; i < BACK_TAPS; i++) begin
+      k    = (j + i - BACK_LEAD) & SYM_MASK;
+      sum += longint'(back_coef[p][held][i]) * (shadow ? window.back_shadow[p][k] : back_err[p][k]);
+    end
+    return errq(int'(sum), BACK_OUT_SHIFT);
+  endfunction
+
+  function real back_filter_exact(input int p, input int j, input bit shadow);
+    real sum;
+    int  held;
+    int  k;
+    held = ((j >>> 1) + BACK_COEF_LAG) & CYC_MASK;
+    sum  = 0.0;
+    for (int i = 0; i < BACK_TAPS; i++) begin
+      k    = (j + i - BACK_LEAD) & SYM_MASK;
+      sum += real'(back_coef[p][held][i]) *
+             (shadow ? window.back_shadow_exact[p][k] : back_exact[p][k]);
+    end
+    return sum / real'(1 << BACK_OUT_SHIFT);
+  endfunction
+
+  function bit back_filter_valid(input int p, input int j);
+    for (int i = 0; i < BACK_TAPS; i++)
+      if (!back_valid[p][(j + i - BACK_LEAD) & SYM_MASK]) return 0;
+    return 1;
+  endfunction
+
+  // chain outputs the canceller regressors are moved by in this cycle
+  function int regressor_offset();
+    if (canc_uses_final()) return 2 + (tim.regressor_shift(cycle - BACK_DELAY) ? 1 : 0);
+    return tim.regressor_shift(cycle) ? 1 : 0;
+  endfunction
+
   function void stage_lms();
     int  canc_phase;
     int  canc_frame;
@@ -785,7 +847,7 @@ class apd_model extends apd_model_ctrl;
     canc_phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     canc_frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
     error_delay = tim.error_delay(cycle);
-    chain_shift = tim.regressor_shift(cycle) ? 1 : 0;
+    chain_shift = regressor_offset();
     eq_phase   = cycle & (FRAME_CYCLES - 1);
     eq_frame   = (cycle - EQ_ERR_LAT) >>> PHASE_W;
 
@@ -800,7 +862,16 @@ class apd_model extends apd_model_ctrl;
 
     for (int p = 0; p < NUM_PAIRS; p++) begin
       pair_ok = !freeze && !clip_open(p);
+      record_back_coef(p);
       for (int par = 0; par < LANES; par++) begin
+        // final error at the port, in every state
+        m = (canc_err_aligned(p, par, skipped) - error_delay) & SYM_MASK;
+        n = (2 * cycle + par) & SYM_MASK;
+        back_err[p][n]   = errq(final_err[p][m], SLICER_ERR_SHIFT);
+        back_exact[p][n] = err_value(final_err[p][m], SLICER_ERR_SHIFT);
+        back_valid[p][n] = final_valid[p][m] && !skipped;
+        window.take_port(p, par, back_err[p][n], back_exact[p][n]);
+
         // canceller error of the state held now
         canc_ok    = 0;
         canc_code  = 0;
@@ -811,10 +882,10 @@ class apd_model extends apd_model_ctrl;
           canc_exact = err_value(residual[p][n & SYM_MASK], ECHO_ERR_SHIFT);
           canc_ok    = 1;
         end else if (canc_uses_final()) begin
-          m          = (canc_err_aligned(p, par, skipped) - error_delay) & SYM_MASK;
-          canc_code  = errq(final_err[p][m], SLICER_ERR_SHIFT);
-          canc_exact = err_value(final_err[p][m], SLICER_ERR_SHIFT);
-          canc_ok    = final_valid[p][m] && !skipped;
+          n          = 2 * (cycle - BACK_DELAY) + par;
+          canc_code  = back_filter(p, n, 0);
+          canc_exact = back_filter_exact(p, n, 0);
+          canc_ok    = back_filter_valid(p, n);
         end
         window.take_error(p, par, canc_code, canc_exact, canc_ok);
         canc_ok &= pair_ok;

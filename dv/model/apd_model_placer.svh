@@ -120,10 +120,10 @@ class apd_model_placer;
 
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int par = 0; par < LANES; par++) begin
-        if (!window.err_valid[p][par] || model.clip_open(p)) continue;
+        if (!window.lane_ok[p][par] || model.clip_open(p)) continue;
         for (int h = 0; h < 2; h++) begin
           bin = 2 * bin_pair + h;
-          acc[p][h][2 * phase + par] += longint'(window.err_code[p][par]) * window.regressor(p, bin);
+          acc[p][h][2 * phase + par] += longint'(window.lane_code[p][par]) * window.regressor(p, bin);
         end
       end
   endfunction

@@ -54,6 +54,11 @@ class apd_real_model extends apd_model_ctrl;
   real agc_sum     [NUM_PAIRS];
   bit  agc_full    [NUM_PAIRS];
 
+  // canceller error port and back-filter taps per enabled cycle
+  real back_err    [NUM_PAIRS][SYM_RING];
+  bit  back_valid  [NUM_PAIRS][SYM_RING];
+  real back_coef   [NUM_PAIRS][CYC_RING][BACK_TAPS];
+
   real          pair_err [NUM_PAIRS][LANES];
   apd_model_timing tim_regs;
   apd_real_timing  tim;
@@ -123,11 +128,15 @@ class apd_real_model extends apd_model_ctrl;
         foreach (canc_sum[p][path][i]) canc_sum[p][path][i] = 0.0;
       end
       foreach (ffe_coef[p][k]) ffe_coef[p][k] = (k == FFE_MAIN_TAP) ? real'(FFE_MAIN_STORED) : 0.0;
+      for (int t = 0; t < CYC_RING; t++)
+        foreach (back_coef[p][t][i]) back_coef[p][t][i] = 0.0;
       foreach (dfe_coef[p][k]) begin
         dfe_coef[p][k] = 0.0;
         dfe_held[p][k] = 0.0;
       end
       for (int n = 0; n < SYM_RING; n++) begin
+        back_err[p][n]    = 0.0;
+        back_valid[p][n]  = 0;
         adc_code[p][n]    = 0;
         adc_hist[p][n]    = 0.0;
         dac_hist[p][n]    = 0;
@@ -572,11 +581,9 @@ class apd_real_model extends apd_model_ctrl;
     end
   endfunction
 
-  // a negative lag origin presents chain output block + 1, past the end a zero sample
+  // chain output block, moved by the lag origin and the back-filter delay
   function real window_regressor(input int p, input int frame, input int block);
-    if (!tim.regressor_shift(cycle)) return win_chain[p][(frame - block - 2) & WIN_CHAIN_MASK];
-    if (block == REGR_BLOCKS_FULL - 1) return 0.0;
-    return win_chain[p][(frame - block - 3) & WIN_CHAIN_MASK];
+    return win_chain[p][(frame - block - 2 - regressor_offset()) & WIN_CHAIN_MASK];
   endfunction
 
   // Lane schedule of the block at absolute lag L_w + k. The shadow never
@@ -696,6 +703,30 @@ class apd_real_model extends apd_model_ctrl;
     push_write(cls, pair, path, tap, clamp_stored(cls, tap, updated));
   endfunction
 
+  // ===========================================================================
+  // Back-filter of the canceller error, unrounded
+  // ===========================================================================
+  function real back_filter(input int p, input int j);
+    real sum;
+    int  held;
+    held = ((j >>> 1) + BACK_COEF_LAG) & CYC_MASK;
+    sum  = 0.0;
+    for (int i = 0; i < BACK_TAPS; i++)
+      sum += back_coef[p][held][i] * back_err[p][(j + i - BACK_LEAD) & SYM_MASK];
+    return sum;
+  endfunction
+
+  function bit back_filter_valid(input int p, input int j);
+    for (int i = 0; i < BACK_TAPS; i++)
+      if (!back_valid[p][(j + i - BACK_LEAD) & SYM_MASK]) return 0;
+    return 1;
+  endfunction
+
+  function int regressor_offset();
+    if (canc_uses_final()) return 2 + (tim.regressor_shift(cycle - BACK_DELAY) ? 1 : 0);
+    return tim.regressor_shift(cycle) ? 1 : 0;
+  endfunction
+
   function void stage_lms();
     int  canc_phase;
     int  canc_frame;
@@ -718,7 +749,15 @@ class apd_real_model extends apd_model_ctrl;
     eq_frame   = (cycle - EQ_ERR_LAT) >>> PHASE_W;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       pair_ok = !freeze && !clip_open(p);
+      for (int k = 0; k < BACK_TAPS; k++)
+        back_coef[p][cycle & CYC_MASK][k] = ffe_coef[p][k] / real'(FFE_MAIN_STORED);
       for (int par = 0; par < LANES; par++) begin
+        // final error at the port, in every state
+        m = (canc_err_aligned(p, par, skipped) - tim.error_delay(cycle)) & SYM_MASK;
+        n = (2 * cycle + par) & SYM_MASK;
+        back_err[p][n]   = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
+        back_valid[p][n] = final_valid[p][m] && !skipped;
+
         canc_ok  = 0;
         canc_err = 0.0;
         if (train_state == ECHO_STATE || train_state == XTALK_STATE) begin
@@ -726,9 +765,9 @@ class apd_real_model extends apd_model_ctrl;
           canc_err = residual[p][n & SYM_MASK] / real'(1 << ECHO_ERR_SHIFT);
           canc_ok  = 1;
         end else if (canc_uses_final()) begin
-          m        = (canc_err_aligned(p, par, skipped) - tim.error_delay(cycle)) & SYM_MASK;
-          canc_err = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
-          canc_ok  = final_valid[p][m] && !skipped;
+          n        = 2 * (cycle - BACK_DELAY) + par;
+          canc_err = back_filter(p, n);
+          canc_ok  = back_filter_valid(p, n);
         end
         win_err[p][par]    = canc_err;
         win_err_ok[p][par] = canc_ok;
@@ -740,8 +779,8 @@ class apd_real_model extends apd_model_ctrl;
             for (int b = 0; b < path_taps[path] / BLOCK_TAPS; b++) begin
               tap = BLOCK_TAPS * b + 2 * canc_phase + par;
               lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_err,
-                          dac_regr[path_source[p][path]][(canc_frame - b - 2 -
-                                                          (tim.regressor_shift(cycle) ? 1 : 0)) & FRAME_MASK],
+                          dac_regr[path_source[p][path]][(canc_frame - b - 2 - regressor_offset()) &
+                                                         FRAME_MASK],
                           mu_shift(cls), 1);
             end
         end

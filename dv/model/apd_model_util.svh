@@ -66,6 +66,13 @@ localparam int BOOTH_X_SIZE     = 1 << (DAC_W + 1);
 localparam int BOOTH_X_OFFSET   = 1 << DAC_W;
 localparam int LMS_UPDATE_FRAC  = 12;
 localparam int LEAK_SHIFT_MIN   = 12;
+localparam int BACK_TAPS        = FFE_TAPS;
+localparam int BACK_LEAD        = FFE_PRE;
+localparam int BACK_COEF_W      = 6;
+localparam int BACK_COEF_DROP   = 10;
+localparam int BACK_OUT_SHIFT   = 4;
+localparam int BACK_COEF_LAG    = 10;
+localparam int BACK_DELAY       = 2 * FRAME_CYCLES;
 
 // class and state codes as plain integers
 localparam int ECHO_CLASS       = int'(CLASS_ECHO);

@@ -93,7 +93,13 @@ class apd_model_window;
   int diff_q       [NUM_PAIRS][SYM_RING];
   int shadow_fb    [NUM_PAIRS][SYM_RING];
   int err_code     [NUM_PAIRS][LANES];
-  bit err_valid    [NUM_PAIRS][LANES];
+  int lane_code    [NUM_PAIRS][LANES];
+  bit lane_ok      [NUM_PAIRS][LANES];
+  real lane_exact  [NUM_PAIRS][LANES];
+
+  // shadow error at the port, the back-filter input of the shadow lanes
+  int  back_shadow       [NUM_PAIRS][SYM_RING];
+  real back_shadow_exact [NUM_PAIRS][SYM_RING];
 
   // ===========================================================================
   // Moves, requests and status
@@ -169,13 +175,17 @@ class apd_model_window;
         chain_exact[p][f] = 0.0;
       end
       foreach (diff_q[p][n]) begin
-        diff_q[p][n]    = 0;
-        shadow_fb[p][n] = 0;
+        diff_q[p][n]            = 0;
+        shadow_fb[p][n]         = 0;
+        back_shadow[p][n]       = 0;
+        back_shadow_exact[p][n] = 0.0;
       end
       for (int l = 0; l < LANES; l++) begin
-        err_code[p][l]  = 0;
-        err_exact[p][l] = 0.0;
-        err_valid[p][l] = 0;
+        err_code[p][l]   = 0;
+        err_exact[p][l]  = 0.0;
+        lane_code[p][l]  = 0;
+        lane_exact[p][l] = 0.0;
+        lane_ok[p][l]    = 0;
       end
     end
     blocked_boundaries = 0;
@@ -228,18 +238,13 @@ class apd_model_window;
            tap % WIN_TAP_STRIDE < WIN_TAPS;
   endfunction
 
-  // a negative lag origin presents chain output block + 1, past the end a zero sample
+  // chain output block, moved by the lag origin and the back-filter delay
   function int regressor(input int p, input int block);
-    if (!model.tim.regressor_shift(model.cycle)) return chain[p][(canc_frame() - block - 2) & WIN_CHAIN_MASK];
-    if (block == REGR_BLOCKS_FULL - 1) return regq(0, CANC_REG_SHIFT);
-    return chain[p][(canc_frame() - block - 3) & WIN_CHAIN_MASK];
+    return chain[p][(canc_frame() - block - 2 - model.regressor_offset()) & WIN_CHAIN_MASK];
   endfunction
 
   function real regressor_exact(input int p, input int block);
-    if (!model.tim.regressor_shift(model.cycle))
-      return chain_exact[p][(canc_frame() - block - 2) & WIN_CHAIN_MASK];
-    if (block == REGR_BLOCKS_FULL - 1) return 0.0;
-    return chain_exact[p][(canc_frame() - block - 3) & WIN_CHAIN_MASK];
+    return chain_exact[p][(canc_frame() - block - 2 - model.regressor_offset()) & WIN_CHAIN_MASK];
   endfunction
 
   // lags of the taps of an engine meet the lags lo to hi
@@ -343,17 +348,24 @@ class apd_model_window;
   // ===========================================================================
   // Window LMS lanes
   // ===========================================================================
+  // error of the active lanes and the placer, and the final error at the port
   function void take_error(input int p, input int par, input int code, input real exact,
                            input bit valid);
+    lane_code[p][par]  = code;
+    lane_exact[p][par] = exact;
+    lane_ok[p][par]    = valid;
+  endfunction
+
+  function void take_port(input int p, input int par, input int code, input real exact);
     err_code[p][par]  = code;
     err_exact[p][par] = exact;
-    err_valid[p][par] = valid;
   endfunction
 
   function bit lane_valid(input int p, input int par);
-    return err_valid[p][par] && !model.freeze && !model.clip_open(p);
+    return lane_ok[p][par] && !model.freeze && !model.clip_open(p);
   endfunction
 
+  // shadow error e_s of the port error held now
   function int shadow_error(input int p, input int par);
     int n;
     n = 2 * (model.cycle - CANC_ERR_LAT) + par;
@@ -364,6 +376,25 @@ class apd_model_window;
     int n;
     n = 2 * (model.cycle - CANC_ERR_LAT) + par;
     return err_exact[p][par] - real'(shadow_fb[p][n & SYM_MASK]);
+  endfunction
+
+  // the back-filter input of the shadow lanes, after the shadow copy
+  function void take_shadow_port(input int p);
+    int j;
+    for (int par = 0; par < LANES; par++) begin
+      j = (2 * model.cycle + par) & SYM_MASK;
+      back_shadow[p][j]       = shadow_error(p, par);
+      back_shadow_exact[p][j] = shadow_error_exact(p, par);
+    end
+  endfunction
+
+  // the shadow adapts only from the equalizer state on, on the filtered error
+  function int shadow_lane_error(input int p, input int par);
+    return model.back_filter(p, 2 * (model.cycle - BACK_DELAY) + par, 1);
+  endfunction
+
+  function real shadow_lane_exact(input int p, input int par);
+    return model.back_filter_exact(p, 2 * (model.cycle - BACK_DELAY) + par, 1);
   endfunction
 
   function void stage_lms();
@@ -383,7 +414,10 @@ class apd_model_window;
     bit  adapt;
     bit  saturated;
     state = model.unit_state();
-    for (int p = 0; p < NUM_PAIRS; p++) stage_shadow_copy(p);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      stage_shadow_copy(p);
+      take_shadow_port(p);
+    end
 
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int w = 0; w < WIN_ENGINES; w++) begin
@@ -418,8 +452,8 @@ class apd_model_window;
             end
 
             if (!adapt || !lane_valid(p, par) || model.lanes_held()) continue;
-            error = is_active(p, w) ? err_code[p][par] : shadow_error(p, par);
-            exact = is_active(p, w) ? err_exact[p][par] : shadow_error_exact(p, par);
+            error = is_active(p, w) ? lane_code[p][par] : shadow_lane_error(p, par);
+            exact = is_active(p, w) ? lane_exact[p][par] : shadow_lane_exact(p, par);
             block = (lag[p][w] + k) / BLOCK_TAPS;
             value = model.lms_update(WINDOW_CLASS, p, 0, tap, stored, error, exact,
                                      regressor(p, block), regressor_exact(p, block), shift, lane,
