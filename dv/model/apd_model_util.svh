@@ -56,7 +56,7 @@ localparam int PAM16_STEP       = 1 << EQ_FRAC;
 localparam int FOLD_SHIFT       = EQ_FRAC + 1;
 localparam int SOFT_SHIFT       = 12;
 localparam int GAIN_MAX         = (1 << GAIN_W) - 1;
-localparam int AGC_TARGET       = 2048;
+localparam int AGC_TARGET       = 32768;
 localparam int CLIP_COUNT_MAX   = 65535;
 localparam int MAX_LMS_WRITES   = NUM_PAIRS * LANES_PER_PAIR + 1;
 localparam int MSE_WINDOW       = 1 << 14;
@@ -68,6 +68,13 @@ localparam int BOOTH_X_SIZE     = 1 << (DAC_W + 1);
 localparam int BOOTH_X_OFFSET   = 1 << DAC_W;
 localparam int LMS_UPDATE_FRAC  = 12;
 localparam int LEAK_SHIFT_MIN   = 12;
+localparam int BACK_TAPS        = FFE_TAPS;
+localparam int BACK_LEAD        = FFE_PRE;
+localparam int BACK_COEF_W      = 6;
+localparam int BACK_COEF_DROP   = 10;
+localparam int BACK_OUT_SHIFT   = 4;
+localparam int BACK_COEF_LAG    = 10;
+localparam int BACK_DELAY       = 2 * FRAME_CYCLES;
 
 // class and state codes as plain integers
 localparam int ECHO_CLASS       = int'(CLASS_ECHO);

@@ -55,7 +55,10 @@ Built and tested:
   a lane holds no shifter, leakage at a fixed shift on one visit in 2^n of a
   tap from a shared cycle count, saturation, dithered rounding from per-pair
   Galois LFSRs advanced eight steps per cycle, freezes, and the coefficient
-  access channel for APB indirect access to every class.
+  access channel for APB indirect access to every class. From the equalizer
+  state on, each pair passes its canceller and shadow errors through the
+  time-reversed FFE at 6-bit coefficients, two frames later, and the
+  regressor chain is lengthened by formula to match.
 - APB4 register file, cadence generator for all three rates, training
   sequencer (silent, echo-only, crosstalk, equalizer, DFE-export, data and
   fast retrain) with
@@ -172,7 +175,8 @@ Failing tests in the list are reported by `make test` without failing it
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. No test in the list covers it |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap) |
-| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes |
+| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. tim_half, on the same channel 4 codes from the training phase, passes. These figures predate the back-filtered canceller error (specification, Back-Filtered Canceller Error), which is built and checked by unit_lms but has not been run in tim_half_ui, because the models do not have it yet |
+| The back-filters are outside the area figures | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (`syn/synth_module.tcl` on apd_back_filter alone, radix-4 rows on recoded coefficients; 56,745 with a plain multiply). Four pairs add about 73 NAND2-eq per canceller tap, which the budget's engine share does not hold. The module has no row in `syn/units.txt` yet, so `make synth` counts it inside the LMS engine |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking |
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half with +FAR_OFFSET=0.1 stays bit-exact but ends with 68 errors in 78,124 symbols at 10G and 55 to 97 in 38,020 at 5G (seeds 70 and 80), while the loop moves the phase count only 6 or 7 codes and the echo residual stays 29.5 to 32 dB below the echo. Found by a probe run outside the test list; the cause is not analysed |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
@@ -190,8 +194,8 @@ Failing tests in the list are reported by `make test` without failing it
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is about 1,996 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9. The shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap, and the radix-8 filters with the rows below column 8 rounded to even take the three filter items from 1,596.2 to 1,452.5 per tap (each measured alone; the full run was not repeated). The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register; not built into the product), and about 63 per lane (estimate from the breakdown). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
-| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (142 errors), mon_skew_swap (3,980 on pair 0), tim_half (2), tim_half_5g (709), t5_far_in_span (26), t5_master_in_span (773), window_move (reflection not under a window) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout; with one polynomial at the same start cold_start_long fails too, so the role polynomials are not the cause. The AGC sets each gain from 128 samples of the unequalized signal, so four alike pairs end with gains of 1,558 to 2,661 depending on the training symbols, and at a low gain the FFE main tap is still growing when the equalizer state ends. A doubled equalizer dwell gave 0 errors on each case it was tried on (cold_start_long, mon_skew_swap, t5_master_in_span and the 6,000-frame cold start). An AGC averaged over every sample of a frame, or an FFE main tap started from the gain, is the proposed fix; neither is built |
-| Leakage breaks the link (cold_start_leak, cold_start_leak_every) | both stay bit-exact, but with LEAK 14 on every class the 30 m link ends with 6,618 symbol errors in 61,908 and with LEAK 12 the 5 m link with 43,459. The tests apply the leak to the FFE and DFE too, including the DFE taps exported to the partner; the cause is not analysed |
+| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (1,382 errors), tim_half (2,213), tim_half_5g (258), tim_half_2g5 (765), t5_far_in_span (8,508), t5_master_in_span (1,033), window_move (no move started) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout, with the AGC averaged over every sample of a frame. With one polynomial at the same start cold_start_long failed too before that change, so the role polynomials are not the cause. The averaged AGC still leaves four alike pairs with gains of 1,789 to 3,149 at the end of its dwell (cold_start_long, at the AGC_SHIFT of 5 and AGC_DWELL of 128 that the tests program), the real-valued model within 12 of each, and the pair of lowest gain makes the errors with its FFE main tap still rising. mon_skew_swap now passes, while tim_half_2g5, which passed before, fails. A doubled equalizer dwell gave 0 errors on each case it was tried on before the change; an FFE main tap started from the gain is not built |
+| Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. With LEAK 14 the 30 m link ends with 5,802 symbol errors in 61,908, and with the leak on the canceller classes alone with 2,126, where the echo residual falls from 40.9 dB to 21.6 dB below the echo because the leak outweighs the canceller tracking step of the test. With the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error. With LEAK 12 the 5 m link ends with 42,774 errors |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
-| The LMS engine module has 805 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales and the leak flags; it is not split yet |
+| The LMS engine module has 902 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales, the leak flags and the regressor select of the back-filtered error; it is not split yet |
 | The gate-level LMS run covers the start of the soak only | `make gatesim` replays on the LMS engine at 16 and 16 taps the first 2,100 clocks of its unit environment with every cycle enabled, which hold the reset, the flush, 251 frames of updates and accesses, the second reset and 6 more frames. The rest of the soak, the directed scenarios, the other enable modes and the full-size engine are not run at gate level, and the FEXT, save and restore inputs stay at zero as in the unit test. The 2,325 save registers (o_save_word and the captured window and FEXT values) have no reset and stay unknown until the first save capture, although o_save_word is an output. It is qualified by o_save_valid, which is reset. The replay asserts one capture after the vectors to show that they become known, and their values are not compared |
