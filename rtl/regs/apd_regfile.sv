@@ -306,6 +306,21 @@ module apd_regfile
   end
 
   // ===========================================================================
+  // Flush status
+  // ===========================================================================
+  // The cadence raises its flush one clock after a hard reset ends, so STATE
+  // would show a running silent block in the first clock out of reset.
+  logic reset_exit_r;
+  logic flush_status;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reset_exit_r <= 1'b1;
+    else reset_exit_r <= 1'b0;
+  end
+
+  assign flush_status = i_flush || reset_exit_r;
+
+  // ===========================================================================
   // Address decode
   // ===========================================================================
   logic [INDEX_W-1:0] index;
@@ -344,7 +359,7 @@ module apd_regfile
       end
       IDX_CTRL:         read_word = ctrl_word;
       IDX_STATE: begin
-        read_word = {23'd0, i_flush, 2'd0, i_mode_active, 1'b0, i_state};
+        read_word = {23'd0, flush_status, 2'd0, i_mode_active, 1'b0, i_state};
         read_only = 1'b1;
       end
       IDX_CMD:          read_word = cmd_word;
