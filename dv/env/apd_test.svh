@@ -312,7 +312,7 @@ class apd_test;
   localparam int MU_DFE_TRACK    = 4;
   localparam int STEP_TRAIN_RESET = 8;
   localparam int STEP_TRACK_RESET = 12;
-  localparam int AGC_SHIFT       = 5;
+  localparam int AGC_SHIFT       = 8;
   localparam int AGC_DWELL       = 128;
 
   // dwell frames of silent, echo-only, crosstalk and equalizer
