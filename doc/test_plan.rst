@@ -269,7 +269,7 @@ STEP0 (echo)       0x0000_0500      MU_TRAIN 0 at the reduced size, 2 at full si
 STEP1 (NEXT)       0x0000_0500      as STEP0
 STEP2 (FFE)        0x0000_0300      MU_TRAIN 0, MU_TRACK 3
 STEP3 (DFE)        0x0000_0400      MU_TRAIN 0, MU_TRACK 4
-AGC_CTRL           0x0080_0008      AGC_SHIFT 8 (the reset value), AGC_DWELL 128 frames
+AGC_CTRL           0x0080_0008      AGC_SHIFT 8 (reset value), AGC_DWELL 128 frames
 DWELL0             8                silent
 DWELL1, DWELL2     700, 600         echo-only and crosstalk, four times longer at
                                     full size
