@@ -222,6 +222,8 @@ module apd_rx_front (
     level_sum   = level_base + level_term[0] + level_term[1] + $signed(level_round);
   end
 
+  // A frame broken by a stopped cycle holds its sum until the next frame start,
+  // so the sum never runs on across frames.
   assign level_ran_nxt = agc_cycle && (frame_first || level_ran_r);
 
   always_ff @(posedge i_clk) begin
@@ -230,7 +232,7 @@ module apd_rx_front (
       level_ran_r <= 1'b0;
     end else if (i_en) begin
       level_ran_r <= level_ran_nxt;
-      if (agc_cycle) level_r <= level_sum;
+      if (level_ran_nxt) level_r <= level_sum;
     end
   end
 

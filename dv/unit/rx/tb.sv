@@ -421,13 +421,15 @@ module tb;
                cfg.enable_mode, model.cycle, checks, errors);
     end
 
-    // s = 6144 at G = 4098 gives z = 6147 and G - 4099 = -1
+    // s = 2305 at G = 4095 gives z = 2304, so the frame of cycles 16 to 23
+    // sums 36864 and takes G to 4095 - 4096 = -1
     cfg.start_run(0);
-    reset_and_flush(4098);
-    run_constant(24, 96, 0, 16);
-    // s = 426 at G = 16000 gives z = 1664 and G + 384 = 16384
-    reset_and_flush(16000);
-    run_constant(24, 0, -426, 16);
+    reset_and_flush(4095);
+    run_constant(25, 0, -2305, 16);
+    // s = 1280 at G = 4096 gives z = 1280, a frame sum of 20480 and
+    // G = 4096 + 12288 = 16384
+    reset_and_flush(4096);
+    run_constant(25, 0, -1280, 16);
     // one step past either rail of s, then of z at unit gain (G = 4096)
     reset_and_flush(2048);
     run_constant(8, 0, -131072, 64);
