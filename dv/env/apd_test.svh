@@ -1181,8 +1181,10 @@ class apd_test;
     start = env.cycle;
     while (!model_move_busy(p)) begin
       tick();
-      if (env.cycle - start > limit)
+      if (env.cycle - start > limit) begin
+        show_energies(p);
         env.sb.fail(env.cycle, $sformatf("placer move on pair %0d", p), "started", "none");
+      end
     end
   endtask
 
@@ -1377,7 +1379,8 @@ class apd_test;
     program_windows(plusarg_int("MU_WIN_TRAIN", 0), plusarg_int("MU_WIN_TRACK", MU_WIN_TRACK));
     if (plusarg_int("FEXT_DWELL", -1) >= 0) write_reg(REG_FEXT_CTRL, plusarg_int("FEXT_DWELL", 0), 4'hF, 0);
     program_placer(plusarg_int("PLACER_DWELL", MOVE_DWELL), 8, plusarg_int("SHADOW_DWELL", 255),
-                   plusarg_int("PLACER_THRESH", 4096), 256, plusarg_int("PLACER_SHIFT", 6), 2, 1'b0);
+                   plusarg_int("PLACER_THRESH", 4096), plusarg_int("PLACER_KEEP", 256),
+                   plusarg_int("PLACER_SHIFT", 6), 2, 1'b0);
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
     run(EXPORT_CYCLES);
     export_dfe();

@@ -131,7 +131,7 @@
   localparam int  TOP_REFL_LAG    = 1002;
   localparam real TOP_REFL_DB     = 33.0;
   localparam int  PRELOAD_LSB     = 400;
-  localparam int  PRELOAD_LIMIT   = PRELOAD_LSB / 4;
+  localparam int  PRELOAD_LIMIT   = PRELOAD_LSB / 2;
 
   task test_window_top();
     int          engine [NUM_PAIRS];

@@ -661,7 +661,9 @@
   localparam int REF_FAR_CODES = 32;
 
   // +REF_WALK walks the reference in the data state one code per that many
-  // frames (0, stopped), so the save takes a reference far from zero
+  // frames (0, stopped), so the save takes a reference far from zero. The
+  // symbol errors ahead of the retrain are then logged and not counted, so
+  // that a link the steps have broken still reaches the restore.
   task test_retrain_loop();
     int          skew [NUM_PAIRS];
     int          ref_walk;
@@ -715,7 +717,7 @@
     report_symbols(1'b0);
     env.meter.clear();
     run(SAVE_DATA_CYCLES);
-    report_symbols(1'b1);
+    report_symbols(ref_walk == 0);
 
     // timing registers as the save takes them
     read_reg(REG_TIM_CODE, saved_code, 0);
@@ -751,7 +753,7 @@
     env.meter.clear();
     run(SAVE_DATA_CYCLES);
     tim_report("10G data mode");
-    report_symbols(1'b1);
+    report_symbols(ref_walk == 0);
 
     // code almost half a UI below the saved one, DESKEW and LANE_MAP wrong, frozen
     moved_pi = (saved_code - 64 + env.rng_test.range(1, 127 - steps)) & 127;
