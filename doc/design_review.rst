@@ -313,24 +313,32 @@ rule they need is in the plan but not yet in the functional specification.
        tap drift with the phase held
      - slicer error back-filtered through the time-reversed FFE per pair
        before the canceller lanes
-     - tim_half_ui with the phase held and moving, default channel levels
-     - not built; tim_half_ui is a known failure
+     - tim_half_ui (phase moving) and tim_half_ui_held (loop frozen, phase
+       held at the training phase), both at the default channel levels
+     - not built; tim_half_ui and tim_half_ui_held are known failures
    * - T3
      - serious
      - Every whole-code step of the reference walk moves a strong echo about
        32 dB below itself until the cancellers relearn it
      - reference with four sub-code bits, walked a sixteenth of a code per
        step, interpolator coefficients interpolated between table phases
-     - one-code steps and a wrap ramp at default channel levels
-     - not built; tim_step and tim_wrap are known failures
+     - one-code steps and a wrap ramp at default channel levels:
+       tim_step_frame_100m and tim_step_frame_20m (steps at phase count 0 and
+       64 to 65 with the walk at its reset dwells), tim_drift (140 codes up
+       and down across the code wrap at one step per 5 frames)
+     - not built; tim_step, tim_wrap, tim_step_frame_100m,
+       tim_step_frame_20m and tim_drift are known failures
    * - T4
      - serious
      - Slave at 100 m: the loop and the adapting FFE drift together and the
        code runs away
      - FFE constrained so that it cannot take over the timing; reset gains
        for both roles or per role
-     - slave at 100 m at +100, 0 and -100 ppm in data mode
-     - not built; listed in the README
+     - slave at 100 m at +100, 0 and -100 ppm in data mode:
+       tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow, with
+       tim_slave_1m and tim_slave_60m beside them
+     - not built; the three 100 m tests are known failures, the 1 m and
+       60 m tests pass
    * - T5
      - serious
      - With one training PRBS at both ends, the ends start at an arbitrary
@@ -354,16 +362,23 @@ rule they need is in the plan but not yet in the functional specification.
        code reaches the ADC words mid-frame
      - coefficients interpolated ahead of use; select, fraction and
        coefficients switch on the first ADC word of a new code
-     - a one-code register step at every cycle offset in a frame
-     - not built
+     - a one-code register step at every cycle offset in a frame:
+       tim_step_frame_100m and tim_step_frame_20m write TIM_STEP from each of
+       the 8 frame phases at phase count 0 and at 64 to 65
+     - not built; both tests stay bit-exact and are known failures on their
+       symbol errors, which do not depend on the write's frame phase, because
+       a request is taken at phase 4 whatever phase its write ends in
    * - T7
      - serious
      - The saved set lacks the canceller reference, so a fast retrain on the
        master restores a fraction about 21 codes off
      - reference with its sub-code bits saved per mode; walk held during a
        save or restore
-     - fast retrain with the reference far from zero
-     - not built
+     - fast retrain with the reference far from zero: retrain_ref_far
+       (reference walked to at least 32 codes before the save)
+     - not built; retrain_ref_far is a known failure, because the steps
+       break its link before the save (the T3 case), so the restore is
+       reached but not judged
    * - T8
      - serious
      - The shadow error leaves out the digital gain and the lag origin, so a
@@ -371,8 +386,11 @@ rule they need is in the plan but not yet in the functional specification.
      - the shadow's forward model is the whole main path, then the
        back-filter
      - window move onto a strong reflection at a gain of 2 or more, and on a
-       master with an origin not zero
-     - not built
+       master with an origin not zero: window_move_gain (GAIN_INIT 4,096
+       held) and window_move_origin (origin 1)
+     - not built; both tests are known failures, because the placer does
+       not find the 30 dB reflection once it has broken the data-mode
+       decisions, so the shadow error is not reached
    * - T9
      - moderate
      - A clock-gated register gets no edge during a reset while its enable
@@ -389,5 +407,5 @@ rule they need is in the plan but not yet in the functional specification.
        the top taps of a window at start lag 1,000 have no regressor
      - chain length derived by formula; an assertion that every scheduled
        index is inside the chain
-     - a window at start lag 1,000 adapting every tap
-     - not built
+     - a window at start lag 1,000 adapting every tap: window_lag_top
+     - not built; window_lag_top passes on the slave with the origin at 0

@@ -76,9 +76,14 @@ Skew, pair swap    per-pair far-end delay, source pair map                      
 Background noise   Gaussian, ADC codes rms at 100 m                              0.28 to 0.32 (+NOISE)
 =================  ============================================================  ==========================
 
-Echo and NEXT responses start at canceller lag 0, which the channel places
-exactly at the AFE loop latency (L_AFE = 24 symbols unless the AFE adds
-more), and end inside the built canceller span. No tap is clamped to the
+Echo and NEXT responses start at canceller lag 2, because the AFE loop
+latency is L_AFE + 2 = 26 symbols unless +AFE_EXTRA names another margin.
+This is the margin that the interface datasheet asks of a master
+integration, and the slave sees it too, since the loop latency is a property
+of the board. The last two taps of each response then fall past the built
+canceller span, where the return-loss and NEXT tails are small. A check
+against a channel response reads it at the canceller lag, so the margin
+moves the expected taps with it. No tap is clamped to the
 canceller widths, so the graded widths are measured against the real
 responses (functional specification, Graded Widths). At the reduced size the
 return-loss and NEXT tails are compressed to the built span. Reflections
@@ -101,8 +106,8 @@ samples reach.
 The channel parameters are rand fields drawn by one randomize() per channel
 on a seed derived from the test seed. A test pins a field by an inline
 constraint or by overriding the derived value before build(), and
-add_reflection() places a reflection (peak lag, level in dB below 0.5)
-before the build or, during a run, from the next symbol on.
+add_reflection() places a reflection (peak canceller lag, level in dB below
+0.5) before the build or, during a run, from the next symbol on.
 
 AFE
 ---
@@ -401,9 +406,8 @@ tim_step_walk        tim_step with the reference walked at the reset dwells (16 
                      frames) and the steps to phase 63 paced one per 1,024 frames, so the
                      reference stays on the phase count through 63 to 64 and 64 to 65,
                      zero symbol errors
-tim_step_margin      tim_step_walk with the echo placed 2 symbols behind L_AFE
-                     (+AFE_EXTRA=2), as the interface datasheet asks of a master
-                     integration, zero symbol errors
+tim_step_margin      tim_step_walk with +AFE_EXTRA=2 named, which is now the default, so
+                     it repeats tim_step_walk
 tim_half             master at 100 m with the loop running from the equalizer state and the
                      reference walked (16 and 8 frames), the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
@@ -550,6 +554,51 @@ t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2,
                      the DFE-export state, and data mode must run with zero symbol errors
 t5_master_in_span    the same with the block as the master (+MASTER=1, seed 47), so that the
                      local end sends PRBS_M and the monitor detects the partner's PRBS_S
+tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (16
+                     and 256 frames): in data mode a TIM_STEP up and one down written from
+                     each of the 8 frame phases at phase count 0, the steps to 63 with the
+                     partner's delay held, 63 to 64, then 64 to 65 and back from each of the
+                     8 frame phases, every phase reached checked, P read back, zero symbol
+                     errors
+tim_step_frame_20m   the same at 20 m
+tim_drift            master at 30 m, loop enabled and frozen, walk at the reset dwells, the
+                     partner's delay held: in data mode 140 TIM_STEP ups and 140 downs at one
+                     step per 5 frames (0.2 codes per frame, the fastest whole-frame pacing
+                     within the 0.205 codes per frame that the specification gives for a
+                     100 ppm offset), TIM_CODE.WRAP one up after the ramp up and back after
+                     the ramp down, the elastic buffer moving, zero symbol errors
+tim_half_ui_held     tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
+                     training shift, so the phase count stays at zero and the FFE alone
+                     takes up the half-UI far-end phase, then the checks of tim_half
+tim_half_tenth       tim_half with the far-end phase a tenth of a UI from the training
+                     phase (+FAR_OFFSET=0.1)
+tim_half_tenth_5g    tim_half_tenth at 5G
+tim_slave_100m_fast  tim_slave_fast at 100 m
+tim_slave_100m       tim_slave at 100 m with the partner at 0 ppm
+tim_slave_100m_slow  tim_slave at 100 m with the partner 100 ppm slow
+tim_slave_1m         tim_slave at 1 m, 100 ppm fast
+tim_slave_60m        tim_slave at 60 m, 100 ppm slow
+retrain_loop_default retrain_loop at the default hybrid and NEXT levels
+retrain_ref_far      retrain_loop at the default levels with the reference walked one code
+                     per 8 frames in the data state (+REF_WALK=8): P_ref at least 32 codes
+                     when the save is taken, and after the restore P as saved and P_ref
+                     between the saved value and the walk's reach since the save
+window_move_gain     window_move with the reflection 30 dB below the reference, the
+                     strongest of the channel class, and GAIN_INIT 4,096 held by
+                     AGC_DWELL 0 (twice the reset gain), every GAINp at least 4,096 in data
+                     mode; placer dwell 64 frames at shift 5, keep level 4,096, shadow dwell
+                     64 frames
+window_move_origin   window_move with the reflection 30 dB below the reference on a master
+                     whose loop is frozen with the walk stopped, 128 TIM_STEP ups before the
+                     reflection arrives (origin 1, fraction 0, the errors of the ramp logged
+                     and not counted), TIM_SPLIT.ORIGIN non-zero, placer settings as
+                     window_move_gain
+window_lag_top       50 m, a reflection 33 dB below the reference with its peak at lag 1,002
+                     on every pair and one engine per pair placed at start lag 1,000 in the
+                     silent state, each of its 24 taps written 400 LSB off the channel with
+                     alternating sign; at the end of crosstalk training every tap within
+                     200 LSB of the channel and each engine within 10 dB of the reflection,
+                     then data mode with zero symbol errors
 ===================  ========================================================================
 
 The save and retrain tests take the transfer length T = G + 1 frames from
@@ -1158,7 +1207,11 @@ Plusarg             Meaning
 +RAMP_FRAMES        frames per step of the tim_step and tim_wrap ramps (0, no pause)
 +WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step (0, walk stopped)
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
-+AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (0)
++AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (2)
++TIM_HOLD           1 freezes the loop of tim_half_ui, so the phase count stays at zero
++REF_WALK           walk dwell of retrain_loop in the data state, frames (0, walk stopped)
++GAIN_INIT          GAIN_INIT of window_move, loaded by a soft reset before training
++ORIGIN_STEPS       TIM_STEP ups of window_move as a master before the reflection (0, slave)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
 +BATCHES            batches of the random test (240)
 +TRACE              the random test prints every batch and register access
