@@ -176,7 +176,7 @@ Failing tests in the list are reported by `make test` without failing it
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact but end with 17 errors in 78,124 symbols at 10G and 983 in 38,020 at 5G, while the loop moves the phase count 8 codes and the echo residual stays 26.8 to 32.5 dB below the echo. An earlier probe outside the list gave 68 and 55 to 97 errors; the cause is not analysed |
 | A fast retrain with the reference far from zero is not shown to work (retrain_ref_far) | bit-exact, and the restore brings back the phase count (114) and the reference the save took (77 codes, walked to 84 by the end of state 6), but the walked steps break the link before the save, so the restored set was trained on a broken link and data mode after the restore ends with 38,290 errors in 46,056. Design review T7 is therefore not judged |
 | The window moves of design review T8 do not reach the shadow error (window_move_gain, window_move_origin) | a reflection 30 dB below the reference, the strongest of the channel class, breaks the data-mode decisions as soon as it arrives, and its placer bins then stay among the noise bins, so both tests move a window onto another bin and fail the coverage check after the swap, at a held gain of 4,096 and on a master with origin 1 alike. With the keep level of window_move (256) no move starts at all, because every active engine's magnitude is 639 to 2,974 under that error |
-| The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus). It moved two results: cover_sat no longer reaches STATUS.SAT of the DFE class, and window_move now swaps its shadow in over the reflection but ends with 42 errors after the placement. mon_skew_swap stopped on a lane detection with LANE_ERR on the tree with the radix-4 tap product and fails on 3,436 symbol errors again with the radix-8 tap product. The other known failures changed their figures only (`dv/tb/known_failures.txt`) |
+| The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus). It moved three results: cover_sat no longer reaches STATUS.SAT of the DFE class, window_move now swaps its shadow in over the reflection but ends with 42 errors after the placement, and tim_half_2g5 ends with 2 errors on pair 2, which it makes only with the margin and the radix-8 tap product together. mon_skew_swap stopped on a lane detection with LANE_ERR on the tree with the radix-4 tap product and fails on 3,436 symbol errors again with the radix-8 tap product. The other known failures changed their figures only (`dv/tb/known_failures.txt`) |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
