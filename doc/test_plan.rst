@@ -402,12 +402,13 @@ tim_wrap             master as tim_step with the reference walked one code per 8
                      phase count stepped up 160 codes, down 320 and up 160 with the partner's
                      delay held, crossing the code wrap both ways with origins -2 to 1, the
                      elastic buffer moving by at least two words, zero symbol errors
-tim_step_walk        tim_step with the reference walked at the reset dwells (16 and 256
+tim_walk_no_margin   tim_step with the reference walked at the reset dwells (16 and 256
                      frames) and the steps to phase 63 paced one per 1,024 frames, so the
                      reference stays on the phase count through 63 to 64 and 64 to 65,
-                     zero symbol errors
-tim_step_margin      tim_step_walk with +AFE_EXTRA=2 named, which is now the default, so
-                     it repeats tim_step_walk
+                     with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
+                     errors
+tim_step_margin      the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
+                     the default)
 tim_half             master at 100 m with the loop running from the equalizer state and the
                      reference walked (16 and 8 frames), the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
@@ -536,6 +537,9 @@ cover_sat            taps of one class at a time written to alternate limits wit
                      and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
                      crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
                      class's STATUS.SAT bit after 600 cycles, then the taps cleared
+cover_sat_no_margin  cover_sat with the echo onset at L_AFE (+AFE_EXTRA=0, no margin),
+                     because with the default margin the DFE class does not set
+                     STATUS.SAT
 cover_tim            master with the loop enabled and frozen and the walk stopped: 8
                      TIM_STEP ups and 8 downs in the echo-only state, where P must stay
                      at 0, then in the equalizer state 140 ups, 280 downs and 140 ups,
