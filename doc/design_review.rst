@@ -66,10 +66,10 @@ The findings of the first review are listed below.
      - unwrapped phase count split into whole symbols and a fraction
      - tim_wrap (phase ramp of 160 codes across the code wrap both ways,
        origins 1 to -2), tim_step (one-code steps at fraction 1 and across
-       the half-UI point), tim_step_walk and tim_step_margin (paced steps
+       the half-UI point), tim_walk_no_margin and tim_step_margin (paced steps
        with the reference walked)
      - built; every run is bit-exact across the wraps and steps.
-       tim_step_margin passes; tim_wrap, tim_step and tim_step_walk are
+       tim_step_margin passes; tim_wrap, tim_step and tim_walk_no_margin are
        known failures on symbol errors (README)
    * - R4
      - serious

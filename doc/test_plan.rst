@@ -885,7 +885,7 @@ timing rules are in the functional specification, Timing Recovery.
 Case    Test
 ======  ======================================================================================
 S1      tim_half_ui, and tim_half near the training phase
-S2      tim_step, tim_step_walk, tim_step_margin
+S2      tim_step, tim_walk_no_margin, tim_step_margin
 S4      retrain_10g_5g, retrain_loop
 S5      s5_lane_delay, with a lane delay of 16 symbols at the reduced size in place of the old
         64, because the reduced echo span of 32 taps then holds every echo tap 16 + k that
