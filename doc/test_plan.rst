@@ -715,30 +715,26 @@ because every instance registers its bins under the same name.
 Figures
 -------
 
-The figures below were taken by scripts/coverage.py, the script of ``make
-coverage``, with ``--merge-only`` over the data of three instrumented builds.
-The builds hold the RTL from before the step-scaled LMS error, the scheduled
-leak and the role polynomials of the monitor were merged, and differ only in
-the testbench (the random and cover tests, the C4 sampling and the C9 lane
-counters). Each test's data comes from
-the build that was current when it started, and C4 from cover_seq on the
-last build. The machine was shared and
-heavily loaded, so only 24 tests of the list wrote data in the time
-available: apb_regs, cadence_5g, cadence_2g5, clip_burst, coef_access,
-coef_sat, cold_start_short, cold_start_long, fext_access, mon_errors,
-mon_errors_5g, mon_mse, mon_mse_2g5, mon_skew_swap, reset_hard, reset_soft,
-tim_half, window_manual, window_meet, window_move, window_reset, cover_seq,
-cover_sat and cover_tim. The other timing tests, the save and retrain tests,
-s5_lane_delay, cover_clip and the random seeds wrote none, so C3 (EMPTY_ERR, reached by
-save_empty before), C11 and C12 stay open in this run and the figures are
-lower bounds for the whole list.
+The figures below were taken by ``make coverage`` on the RTL and the
+testbench of this tree. The 40 tests of dv/tb/tests.txt that are not known
+failures passed on the instrumented build and each wrote its data. The 20
+known failures were not run and add nothing to the figures, among them
+cold_start_long, the FEXT training tests, tim_step, tim_wrap and the random
+seeds. The build took 218 s and the tests 90 minutes, three at a time on a
+shared and heavily loaded machine, of which tim_step_walk and
+tim_step_margin took 64 minutes each. The merge step of that run stopped
+because lcov was not installed, so the figures were taken by
+scripts/coverage.py with ``--merge-only`` over the data of the same run once
+lcov was installed. Four files stay below 90% of their branches: apd_pkg
+(63.6%), apd_lms_scale (67.9%), apd_regs_timing (83.3%) and apd_cadence
+(87.5%).
 
 =====================  =========================  ===========  ================
 Measure                Value                      Target       Make target
 =====================  =========================  ===========  ================
-Lines of rtl/          95.3% (2,871 of 3,014)     90%          ``coverage``
-Branches of rtl/       96.6% (1,788 of 1,851)     90%          ``coverage``
-Cover points reached   15 of 18                   18 of 18     ``coverage``
+Lines of rtl/          99.7% (3,077 of 3,085)     90%          ``coverage``
+Branches of rtl/       96.6% (2,000 of 2,070)     90%          ``coverage``
+Cover points reached   18 of 18                   18 of 18     ``coverage``
 =====================  =========================  ===========  ================
 
 Exclusions
@@ -803,8 +799,8 @@ C9      coefficient at the upper and lower limit, by write and by LMS    write s
 C10     STATUS.SAT set for each class                                    a cycle in which only class 0, 1, 2, 3, 4   cover_sat
                                                                          or 5 saturates (6)
 C11     clip on each pair, window expiry, counter saturation             clip on pairs 0 to 3, a clip window         cover_clip
-                                                                         closing, a clip with a counter at 65,535
-                                                                         (6)
+                                                                         closing, a clip on a pair whose counter
+                                                                         is at 65,535 (6)
 C12     STATUS W1C in the cycle hardware sets the bit                    a STATUS clear of a bit set in the same     cover_clip
                                                                          cycle (1)
 C13     schedule taken at the boundary after SYMBOL_COUNT reaches it,    schedule taken, SCHED_CTRL write in that    cover_seq
@@ -818,7 +814,7 @@ C16     each LANE_MAP permutation                                        every p
                                                                          boundary (24)
 C17     PSTRB of every byte pattern on read-write registers              PSTRB 0 to 15 on a completed write of a     apb_regs
                                                                          read-write register (16)
-C18     data-mode fold of symbols beyond +-16 units                      fold from above +16 and from below -16      cold_start_long
+C18     data-mode fold of symbols beyond +-16 units                      fold from above +16 and from below -16      cold_start_short
                                                                          units (2)
 ======  ===============================================================  ==========================================  =======================
 

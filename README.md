@@ -138,7 +138,7 @@ that produced it.
 | Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 2 to 67 s each with 2 jobs beside the CI builds | `make formal` |
 | Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns; the small LMS engine was not finished (known issue) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (COEF_W 20, before the shifter-free rewrite): routed, 1,705 cells, 168.6 um2 at 26.6% utilisation, setup 463.3 and hold 103.4 ps at WC, 1,308.6 and 50.8 ps at BC, 0 DRC; FEXT path, slicer pair and history store at global route with no negative slack; the other units not run (known issue) | `make pnr` |
-| Coverage of `rtl/`, reduced size, 24 tests of the list | 90% of lines and branches, every cover point | lines 95.3% (2,871 of 3,014), branches 96.6% (1,788 of 1,851), with the constant functions and property declarations excluded; cover points reached in full: 15 of 18, with C3 (its test save_empty wrote no data in this run), C11 and C12 (cover_clip did not finish) open; data of three instrumented builds of the RTL before the step-scaled LMS error, the scheduled leak and the monitor's role polynomials were merged, differing only in the testbench, merged with `--merge-only`; the other timing tests, the save and retrain tests, s5_lane_delay, cover_clip and the random seeds wrote no data on the loaded machine, so the figures are lower bounds | `make coverage` |
+| Coverage of `rtl/`, reduced size, 40 tests of the list | 90% of lines and branches, every cover point | lines 99.7% (3,077 of 3,085), branches 96.6% (2,000 of 2,070), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on this tree, RTL and testbench, from every test of the list that is not a known failure (40, all passing); the 20 known failures were not run. The tests ran for 90 minutes three at a time on a loaded machine, and the merge was taken with `--merge-only` over their data because lcov was missing at the end of the run | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 3,634 s (60.6 min) for the rehearsal of this tree, which stopped on cover_clip (now a listed known failure) and on the two mutant time-outs; 39 top-level tests passing and 20 known failures, 7 of 7 target runs passing, 11 proofs passing; over the aim (known issue) | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
@@ -183,7 +183,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Layout reached sign-off for one unit only | `make pnr` routed the LMS lane (COEF_W 20, the lane before the shifter-free rewrite, 1,705 cells, 26.6% utilisation) with setup and hold slack of 463.3 and 103.4 ps at WC and 1,308.6 and 50.8 ps at BC and no DRC error. The FEXT path, one slicer pair and the history store reached global routing with no negative slack (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing in the session. The save store, the timing unit with the replica and the three filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
 | CI takes about an hour, against the aim of half an hour | the rehearsal took 60.6 minutes. The full-size build finished about 25 minutes in, and the 67 mutants, built at -O0 four at a time beside the tests, ran from minute 19 to the end; the LMS unit test at -O0, which now also checks the leak schedule, takes about 10 minutes per mutant there, and the top-level mutant M73 builds its own reduced testbench. The full-size build now starts first, which was not timed |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
-| Coverage is outside CI and three cover points are open | the instrumented testbench builds at -O0 in about 8 to 10 minutes on an idle machine and its tests run for over 20 minutes, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them. C3, C11 and C12 stay open in the last measurement because their tests (save_empty, cover_clip) wrote no data in it (`dv/tb/known_failures.txt`). Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
+| Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
 | The window model clears WIN_STATUS bits set in the clock of their W1C write | the interface datasheet keeps such a bit set. The model now keeps STATUS bits set by hardware in the clock of their clear, which the first version of cover_clip showed the block doing (STATUS read 1 where the model gave 0 at cycle 1,082). With that change cover_clip ran 12 minutes on the instrumented build without a failure, which at the rate of the runs beside it is well past its clear tests (about cycle 2,500), but it did not finish its 66,000-conversion burst in the session. WIN_STATUS.CMD_ERR and MOVE_CANCEL are cleared as before (found by reading the model, no test meets it) |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
