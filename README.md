@@ -24,12 +24,12 @@ Built and tested:
 - Four pairs end to end at 10G, 5G and 2.5G: ADC input, offset loop (silent,
   echo-only and crosstalk states, held from the equalizer state on), clip
   detection with a per-pair window, offset and replica subtraction in one
-  stage, digital gain with AGC, 24-tap two-parallel FFE, tentative PAM2
-  slicer with a 16-tap speculative DFE, PAM16 data mode with the modulo-32
-  fold, deskew, FEXT subtraction, soft scaling, hard decisions and the lane
-  crossbar.
+  stage, digital gain with an AGC that sums every sample of a frame, 24-tap
+  two-parallel FFE, tentative PAM2 slicer with a 16-tap speculative DFE,
+  PAM16 data mode with the modulo-32 fold, deskew, FEXT subtraction, soft
+  scaling, hard decisions and the lane crossbar.
 - Dense echo canceller (192 taps per pair) and NEXT bank (12 paths of 96 taps)
-  on one two-parallel fast-FIR block with Booth-recoded graded coefficients
+  on one two-parallel fast-FIR block with radix-8 recoded graded coefficients
   and a registered H0+H1.
 - Floating echo windows: five 24-tap engines per pair (four active, one
   shadow) fed by the history streams at start lags up to 1,000, manual
@@ -115,7 +115,9 @@ synthesis, the OpenROAD flow with ASAP7.
 CI runs `.ci/run`, which installs ccache if it is missing and calls
 `make lint`, `make elab`, `make formal`, and `make test` together with
 `make mutants`. The mutant builds share a compiler cache under
-`build/ccache`, because each differs from the baseline in one module.
+`build/ccache`, because each differs from the baseline in one module. They
+build at -O0, except the LMS unit test, whose run is over four times as long
+at -O0 and which builds at -O1 as in the baseline.
 `make coverage` needs lcov (Debian package `lcov`).
 
 ## Measured Results
