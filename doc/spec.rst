@@ -101,8 +101,8 @@ routed, and estimated from global routing otherwise.
 =============  ===============================  =======  ============  =======  =======  ==============================================
 Unit           Top and size                     Cells    Stage         Setup    Hold     Path that sets the margin
 =============  ===============================  =======  ============  =======  =======  ==============================================
-LMS lane       apd_lms_lane, COEF_W = 20        1,705    routed        463.3    50.8     setup: i_regr to the coefficient register (WC),
-                                                                                         hold: coefficient register to itself (BC)
+LMS lane       apd_lms_lane, COEF_W = 20        1,320    routed        1,090.1  50.4     setup: i_regr to the new-value register (WC),
+                                                                                         hold: new-value register to itself (BC)
 FEXT path      apd_fext_path                    21,024   global route  218.2    31.0     setup: i_age to the o_path_sum register (WC),
                                                                                          hold: i_lms_wr_coef to a coefficient (WC)
 Slicer pair    apd_slicer_pair                  12,752   global route  129.3    16.3     setup: i_soft_scale through to o_soft (WC),
@@ -112,10 +112,10 @@ History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    
 =============  ===============================  =======  ============  =======  =======  ==============================================
 
 The LMS lane is one update lane of dense echo block 0, the widest, and a
-pair's dense echo holds 24 such lanes at full size. It was laid out in its
-form with per-lane step and leak shifters, before the step moved onto the
-broadcast error (Section 7.2). The cell counts of the
-routed unit are taken after routing, the others after synthesis. Slack at
+pair's dense echo holds 24 such lanes at full size. It is the lane without
+step or leak shifters of Section 7.2. The cell counts of the routed unit are
+taken after routing, the others after synthesis. The detailed route of the
+FEXT path was stopped by the memory limit of the machine. Slack at
 the clock tree and global route stages is the worst over both corners. The
 four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,
 the timing unit with the replica and the three fast-FIR filters have no
