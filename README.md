@@ -173,7 +173,7 @@ Failing tests in the list are reported by `make test` without failing it
 | The accuracy margin rests on one seed | the block now meets the target on seed 1 (worst loss 0.16 dB), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.33 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
 | window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
 | fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.15 dB (aim 1 dB) and its worst path stays below its aim of 10 dB, fext_skew gains -0.11 dB and fext_deskew -0.01 dB (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
-| fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 324 symbol errors around the clip; it is one of the start-dependent failures below |
+| fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 29 symbol errors on pair 1 around the clip of pair 0 (317 before the back-filter and the frame-summed AGC); it is one of the start-dependent failures below |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow now cover it and fail from the first data symbol (56,989, 58,057 and 57,713 errors in about 62,100, integrator -16,431, -255,138 and -245,962), while tim_slave_1m and tim_slave_60m pass |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, so tim_step_walk runs as tim_step_margin does and passes. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
@@ -183,7 +183,7 @@ Failing tests in the list are reported by `make test` without failing it
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact but end with 17 errors in 78,124 symbols at 10G and 983 in 38,020 at 5G, while the loop moves the phase count 8 codes and the echo residual stays 26.8 to 32.5 dB below the echo. An earlier probe outside the list gave 68 and 55 to 97 errors; the cause is not analysed |
 | A fast retrain with the reference far from zero is not shown to work (retrain_ref_far) | bit-exact, and the restore brings back the phase count (114) and the reference the save took (77 codes, walked to 84 by the end of state 6), but the walked steps break the link before the save, so the restored set was trained on a broken link and data mode after the restore ends with 38,290 errors in 46,056. Design review T7 is therefore not judged |
 | The window moves of design review T8 do not reach the shadow error (window_move_gain, window_move_origin) | a reflection 30 dB below the reference, the strongest of the channel class, breaks the data-mode decisions as soon as it arrives, and its placer bins then stay among the noise bins, so both tests move a window onto another bin and fail the coverage check after the swap, at a held gain of 4,096 and on a master with origin 1 alike. With the keep level of window_move (256) no move starts at all, because every active engine's magnitude is 639 to 2,974 under that error |
-| The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus). It moved three results: cover_sat no longer reaches STATUS.SAT of the DFE class, window_move now swaps its shadow in over the reflection but ends with 42 errors after the placement, and tim_half_2g5 ends with 2 errors on pair 2, which it makes only with the margin and the radix-8 tap product together. mon_skew_swap stopped on a lane detection with LANE_ERR on the tree with the radix-4 tap product and fails on 3,436 symbol errors again with the radix-8 tap product. The other known failures changed their figures only (`dv/tb/known_failures.txt`) |
+| The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus, and tests that use it say no_margin in their names). On the radix-8 tree before the back-filter and the summed AGC it stopped cover_sat from reaching STATUS.SAT of the DFE class, so cover_sat_no_margin keeps that stimulus; on this tree cover_sat passes with the margin too. tim_walk_no_margin keeps the walked step test's old stimulus, and tim_step_margin runs it with the margin |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
@@ -194,13 +194,11 @@ Failing tests in the list are reported by `make test` without failing it
 | CI takes about an hour, against the aim of half an hour | the rehearsal took 60.6 minutes. The full-size build finished about 25 minutes in, and the 67 mutants, built at -O0 four at a time beside the tests, ran from minute 19 to the end; the LMS unit test at -O0, which now also checks the leak schedule, takes about 10 minutes per mutant there, and the top-level mutant M73 builds its own reduced testbench. The full-size build now starts first, which was not timed |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
-| The constrained-random test fails bit-exactness on every seed | the first version of the test (random_101 to random_104) failed all four seeds on the reduced build, three of them on o_soft or o_hard in the data state and one on a WIN_LAG read, each with the model's value different by one level or lag step (`dv/tb/known_failures.txt` gives the cases). random_103 failed 981 cycles after a LANE_MAP that is not a permutation and DESKEW fields of 25 and 24 in the data state, which no other test writes there. The committed version, which adds access traces (+TRACE) and kind masks (+SKIP_KINDS, +DESKEW_MAX) for narrowing a case down, failed random_101 on a COEF_DATA access that the block completed while the model still held it (cycle 12,950, 5G) and random_104 on a WIN_LAG2_4 read of 0x020 where the model gives 0x120 (cycle 20,777); random_102 and random_103 did not finish in the session. Both WIN_LAG cases differ from the model in exactly the byte that a strobed write could leave out, which fits a lag write that does not take the unstrobed byte from the lag in use, but no trace of either case was read, so this is a reading and not a finding |
-| The window model clears WIN_STATUS bits set in the clock of their W1C write | the interface datasheet keeps such a bit set. The model now keeps STATUS bits set by hardware in the clock of their clear, which the first version of cover_clip showed the block doing (STATUS read 1 where the model gave 0 at cycle 1,082). With that change cover_clip ran 12 minutes on the instrumented build without a failure, which at the rate of the runs beside it is well past its clear tests (about cycle 2,500), but it did not finish its 66,000-conversion burst in the session. WIN_STATUS.CMD_ERR and MOVE_CANCEL are cleared as before (found by reading the model, no test meets it) |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is about 1,996 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9. The shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap, and the radix-8 filters with the rows below column 8 rounded to even take the three filter items from 1,596.2 to 1,452.5 per tap (each measured alone; the full run was not repeated). The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register; not built into the product), and about 63 per lane (estimate from the breakdown). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
-| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, cold_start_long (1,382 errors), tim_half (2,213), tim_half_5g (258), tim_half_2g5 (765), t5_far_in_span (8,508), t5_master_in_span (1,033), window_move (no move started) and fext_clip fail at the starts drawn for their seeds, bit-exact throughout, with the AGC averaged over every sample of a frame. With one polynomial at the same start cold_start_long failed too before that change, so the role polynomials are not the cause. The averaged AGC still leaves four alike pairs with gains of 1,789 to 3,149 at the end of its dwell (cold_start_long, at the AGC_SHIFT of 5 and AGC_DWELL of 128 that the tests program), the real-valued model within 12 of each, and the pair of lowest gain makes the errors with its FFE main tap still rising. mon_skew_swap now passes, while tim_half_2g5, which passed before, fails. A doubled equalizer dwell gave 0 errors on each case it was tried on before the change; an FFE main tap started from the gain is not built |
-| Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. With LEAK 14 the 30 m link ends with 5,802 symbol errors in 61,908, and with the leak on the canceller classes alone with 2,126, where the echo residual falls from 40.9 dB to 21.6 dB below the echo because the leak outweighs the canceller tracking step of the test. With the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error. With LEAK 12 the 5 m link ends with 42,774 errors |
+| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, tim_half (12 errors), tim_half_2g5 (3), t5_far_in_span (2,953), t5_master_in_span (135), mon_skew_swap (14), fext_clip (29) and window_move (the reflection at lag 591 not under a window after the swap) fail at the starts drawn for their seeds, bit-exact throughout. cold_start_long and tim_half_5g, which failed at their drawn starts before, pass on this tree. tim_half_2g5 passed before the echo margin, the radix-8 rows and the frame-summed AGC and fails with them, so it is a regression of this tree. The AGC now sums all 16 samples of a frame, and the tests program it at its reset shift of 8. At the shift of 5 that the tests used before, the summed AGC spread four alike pairs from 1,789 to 3,149 (cold_start_long, 1,382 errors), and the pair of lowest gain made the errors with its FFE main tap still rising; at the shift of 8 the same test passes. With one polynomial at the same start cold_start_long failed too, so the role polynomials are not the cause. An FFE main tap started from the gain is not built |
+| Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. On this tree LEAK 14 leaves the 30 m link with 6,002 symbol errors in 61,908, and 2,418 with the leak on the canceller classes alone; LEAK 12 leaves the 5 m link with 43,601. Measured before the back-filter: with the canceller leak alone the echo residual falls from 40.9 dB to 21.6 dB below the echo, because the leak outweighs the canceller tracking step of the test, and with the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 902 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales, the leak flags and the regressor select of the back-filtered error; it is not split yet |
 | The gate-level LMS run covers the start of the soak only | `make gatesim` replays on the LMS engine at 16 and 16 taps the first 2,100 clocks of its unit environment with every cycle enabled, which hold the reset, the flush, 251 frames of updates and accesses, the second reset and 6 more frames. The rest of the soak, the directed scenarios, the other enable modes and the full-size engine are not run at gate level, and the FEXT, save and restore inputs stay at zero as in the unit test. The 2,325 save registers (o_save_word and the captured window and FEXT values) have no reset and stay unknown until the first save capture, although o_save_word is an output. It is qualified by o_save_valid, which is reset. The replay asserts one capture after the vectors to show that they become known, and their values are not compared |
