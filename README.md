@@ -172,15 +172,15 @@ Failing tests in the list are reported by `make test` without failing it
 |---|---|
 | The accuracy margin rests on one seed | the block now meets the target on seed 1 (worst loss 0.16 dB), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.33 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
 | window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
-| fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.15 dB (aim 1 dB) and its worst path stays below its aim of 10 dB, fext_skew gains -0.11 dB and fext_deskew -0.01 dB (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
+| fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.33 dB (aim 1 dB), fext_skew -0.12 dB and fext_deskew -0.04 dB on this tree (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
 | fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 29 symbol errors on pair 1 around the clip of pair 0 (317 before the back-filter and the frame-summed AGC); it is one of the start-dependent failures below |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow now cover it and fail from the first data symbol (56,989, 58,057 and 57,713 errors in about 62,100, integrator -16,431, -255,138 and -245,962), while tim_slave_1m and tim_slave_60m pass |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, so tim_step_walk runs as tim_step_margin does and passes. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
-| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. With the loop frozen (tim_half_ui_held) the FFE alone does not take up the phase either, and data mode ends with 71,663 errors in 78,220 |
+| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. With the loop frozen (tim_half_ui_held) the FFE alone does not take up the phase either, and data mode ends with 71,663 errors in 78,220. These figures predate the back-filtered canceller error, which the design review gives as the fix; with it both tests still fail (65,244 and 72,780 errors on this tree), and the echo residual with the phase held was not measured against its value at the start of the equalizer state |
 | The back-filters are outside the area figures | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (`syn/synth_module.tcl` on apd_back_filter alone, radix-4 rows on recoded coefficients; 56,745 with a plain multiply). Four pairs add about 73 NAND2-eq per canceller tap, which the budget's engine share does not hold. The module has no row in `syn/units.txt` yet, so `make synth` counts it inside the LMS engine |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,023 errors after its 113 steps |
-| A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact but end with 17 errors in 78,124 symbols at 10G and 983 in 38,020 at 5G, while the loop moves the phase count 8 codes and the echo residual stays 26.8 to 32.5 dB below the echo. An earlier probe outside the list gave 68 and 55 to 97 errors; the cause is not analysed |
+| A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact. On this tree tim_half_tenth ends with 126 errors in 78,124 symbols at 10G, and tim_half_tenth_5g stops on its echo residual check, 1.51 dB above that of the real-valued model. Before the back-filter and the summed AGC they ended with 17 and 983 errors while the loop moved the phase count 8 codes and the echo residual stayed 26.8 to 32.5 dB below the echo; the cause is not analysed |
 | A fast retrain with the reference far from zero is not shown to work (retrain_ref_far) | bit-exact, and the restore brings back the phase count (114) and the reference the save took (77 codes, walked to 84 by the end of state 6), but the walked steps break the link before the save, so the restored set was trained on a broken link and data mode after the restore ends with 38,290 errors in 46,056. Design review T7 is therefore not judged |
 | The window moves of design review T8 do not reach the shadow error (window_move_gain, window_move_origin) | a reflection 30 dB below the reference, the strongest of the channel class, breaks the data-mode decisions as soon as it arrives, and its placer bins then stay among the noise bins, so both tests move a window onto another bin and fail the coverage check after the swap, at a held gain of 4,096 and on a master with origin 1 alike. With the keep level of window_move (256) no move starts at all, because every active engine's magnitude is 639 to 2,974 under that error |
 | The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus, and tests that use it say no_margin in their names). On the radix-8 tree before the back-filter and the summed AGC it stopped cover_sat from reaching STATUS.SAT of the DFE class, so cover_sat_no_margin keeps that stimulus; on this tree cover_sat passes with the margin too. tim_walk_no_margin keeps the walked step test's old stimulus, and tim_step_margin runs it with the margin |
