@@ -133,10 +133,10 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.39 to 38.82 dB, real-valued model 36.16 to 38.49 dB, loss -0.33, -0.02, 0.16 and -0.24 dB on pairs 0 to 3 (seed 1, with the step on the error and the partner start drawn); met | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,178.9 NAND2-eq per tap over 2,496 taps with the LMS engine before the shifter-free lanes and the radix-4 filters (last full run); with the engine measured below in place of its share (211 to 171.8 per tap) and the radix-8 filters in place of the radix-4 ones (1,596.2 to 1,452.5 per tap) the sum comes to 1,996.0, derived and not from a full run; missed (known issue) | `make synth` |
-| LMS engine, full size | lane within 850 NAND2-eq | 458,642 NAND2-eq over 368 lanes, 1,246 per lane with the error scales and the engine's own logic (about 1,531 before); a 16-bit lane alone 819.3 (1,234.5 before), lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 695.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
+| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,064.6 NAND2-eq per tap over 2,496 taps with the radix-8 filters, the shifter-free lanes and the back-filters inside the LMS engine; 1,995.5 in the full run of the same filters and lanes before the back-filters; missed (known issue) | `make synth` |
+| LMS engine, full size | lane within 850 NAND2-eq | 643,076 NAND2-eq over 368 lanes with the four pairs' back-filters, 1,747 per lane (458,642 and 1,246 without them); a 16-bit lane alone 819.3, lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 721.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
 | Fast-FIR filters of their own, full size | none | 1,517.4 (dense echo), 1,412.9 (NEXT) and 1,734.2 (window) NAND2-eq per tap with radix-8 rows, the three below column 8 rounded to even, and 750.0, 754.0 and 989.7 ps of slack; the radix-4 rows before measured 1,676.7, 1,572.2 and 1,844.2, and radix-8 with exact rows and one rounding per tap 1,761.5, 1,657.1 and 1,952.0 (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
-| Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the window pair (266.4 ps), the replica with the interpolators (233.7 ps) and the LMS engine (329.0 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the receive pair with the summed AGC (164.0 ps, i_phi to the gain), the window pair (166.8 ps), the replica with the interpolators (233.7 ps) and the LMS engine with the back-filters (721.3 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 64 of 67 killed in the CI rehearsal, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`), M13 and M32 stopped at the 600 s wall-clock limit of a unit test at -O0 beside the other CI jobs (the limit is now 1,800 s); rows were drawn for every RTL file that had none, M75 for the new LMS error scale, and M16, M17 and M23 keep their lines because the radix-8 filter was not taken | `make mutants` |
@@ -154,10 +154,9 @@ the linked unit netlists. A full run takes about 25 minutes on this machine,
 most of it in the LMS engine (810 s) and the dense echo filter (409 s).
 
 The area per tap breaks down as follows, in NAND2-eq per counted tap from
-the same run: dense echo filters 516, NEXT filters 726, window engines 355,
+the same run: dense echo filters 467, NEXT filters 652, window engines 334,
 window pairs and placers 79, history stores 92, FEXT bank 142, the LMS
-engine's share 211 and the save store's share 58. The radix-8 filters,
-measured alone since, take the three filter items to 467, 652 and 334. The
+engine's share with the back-filters 241 and the save store's share 58. The
 filters alone come to between 1,413 (NEXT) and 1,734 (window) per tap of
 their own, against the 1,200 that the architecture's estimate allows for
 multiply-accumulate, coefficient, H0+H1 and multiplexer together.
@@ -178,7 +177,7 @@ Failing tests in the list are reported by `make test` without failing it
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
 | Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, so tim_step_walk runs as tim_step_margin does and passes. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. With the loop frozen (tim_half_ui_held) the FFE alone does not take up the phase either, and data mode ends with 71,663 errors in 78,220. These figures predate the back-filtered canceller error, which the design review gives as the fix; with it both tests still fail (65,244 and 72,780 errors on this tree), and the echo residual with the phase held was not measured against its value at the start of the equalizer state |
-| The back-filters are outside the area figures | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (`syn/synth_module.tcl` on apd_back_filter alone, radix-4 rows on recoded coefficients; 56,745 with a plain multiply). Four pairs add about 73 NAND2-eq per canceller tap, which the budget's engine share does not hold. The module has no row in `syn/units.txt` yet, so `make synth` counts it inside the LMS engine |
+| The back-filters cost 73 NAND2-eq per canceller tap | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (radix-4 rows on recoded 6-bit coefficients; 56,745 with a plain multiply). Inside the LMS engine they take `make synth` from 1,995.5 to 2,064.6 per tap, which the plan's engine share does not hold. A shorter filter around the FFE main tap or coarser coefficients were not tried |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,023 errors after its 113 steps |
 | A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact. On this tree tim_half_tenth ends with 126 errors in 78,124 symbols at 10G, and tim_half_tenth_5g stops on its echo residual check, 1.51 dB above that of the real-valued model. Before the back-filter and the summed AGC they ended with 17 and 983 errors while the loop moved the phase count 8 codes and the echo residual stayed 26.8 to 32.5 dB below the echo; the cause is not analysed |
 | A fast retrain with the reference far from zero is not shown to work (retrain_ref_far) | bit-exact, and the restore brings back the phase count (114) and the reference the save took (77 codes, walked to 84 by the end of state 6), but the walked steps break the link before the save, so the restored set was trained on a broken link and data mode after the restore ends with 38,290 errors in 46,056. Design review T7 is therefore not judged |
@@ -195,7 +194,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
-| Canceller area per tap is about 1,996 NAND2-eq, above the 1,800 target | the last full `make synth` gave 2,178.9. The shifter-free LMS lanes take the engine's share from 211 to 171.8 per tap, and the radix-8 filters with the rows below column 8 rounded to even take the three filter items from 1,596.2 to 1,452.5 per tap (each measured alone; the full run was not repeated). The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register; not built into the product), and about 63 per lane (estimate from the breakdown). Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates. The engine is 1,246 per lane against the 850 budget because of its own logic outside the lanes (447 per lane), with the error scales and the window regressor multiplexers |
+| Canceller area per tap is 2,064.6 NAND2-eq, above the 1,800 target | `make synth` gives 2,064.6 per tap on this tree and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,747 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,930. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
 | Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, tim_half (12 errors), tim_half_2g5 (3), t5_far_in_span (2,953), t5_master_in_span (135), mon_skew_swap (14), fext_clip (29) and window_move (the reflection at lag 591 not under a window after the swap) fail at the starts drawn for their seeds, bit-exact throughout. cold_start_long and tim_half_5g, which failed at their drawn starts before, pass on this tree. tim_half_2g5 passed before the echo margin, the radix-8 rows and the frame-summed AGC and fails with them, so it is a regression of this tree. The AGC now sums all 16 samples of a frame, and the tests program it at its reset shift of 8. At the shift of 5 that the tests used before, the summed AGC spread four alike pairs from 1,789 to 3,149 (cold_start_long, 1,382 errors), and the pair of lowest gain made the errors with its FFE main tap still rising; at the shift of 8 the same test passes. With one polynomial at the same start cold_start_long failed too, so the role polynomials are not the cause. An FFE main tap started from the gain is not built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. On this tree LEAK 14 leaves the 30 m link with 6,002 symbol errors in 61,908, and 2,418 with the leak on the canceller classes alone; LEAK 12 leaves the 5 m link with 43,601. Measured before the back-filter: with the canceller leak alone the echo residual falls from 40.9 dB to 21.6 dB below the echo, because the leak outweighs the canceller tracking step of the test, and with the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error |
