@@ -297,15 +297,18 @@ rule they need is in the plan but not yet in the functional specification.
        1,530 NAND2-eq, most of it in per-lane step and leak shifters
      - the step is applied once per pair, class and parity to the broadcast
        error, and leakage subtracts the coefficient at one fixed shift on one
-       visit in 2^n of a tap; the radix-8 recode with exact rows and one
-       rounding per tap was built and measured, and not taken because it is
-       larger; clock gates are not built
-     - ``make synth`` with SYN_UNITS lms_engine and lms_lane (engine 458,642
-       NAND2-eq over 368 lanes, a 16-bit lane 819.3 alone), and ffir_echo,
-       ffir_next and ffir_window for both tap products (specification, Area);
-       unit_lms checks the leak schedule and the mean leakage
+       visit in 2^n of a tap; the coefficients are recoded in radix 8 against
+       shared multiples with the three rows below column 8 rounded to even
+       (the variant with exact rows and one rounding per tap was larger);
+       clock gates were measured on a copy and are not built
+     - ``make synth`` at full size (2,064.6 NAND2-eq per tap with the
+       back-filters, 1,995.5 before them), with SYN_UNITS lms_engine and
+       lms_lane (a 16-bit lane 819.3 alone) and ffir_echo, ffir_next and
+       ffir_window for each tap product (specification, Area); unit_lms
+       checks the leak schedule and the mean leakage
      - partly built; the lane alone meets 850 up to 17 bits, the engine is
-       1,246 per lane and the area target is missed (README)
+       1,747 per lane with the back-filters and the area target is missed
+       (README)
    * - T2
      - serious
      - Master at 100 m with the far-end phase near half a UI: cancellers
