@@ -129,9 +129,9 @@ that produced it.
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G, deskew 0 | at most 20 cycles | 12 cycles | `make targets` (latency) |
 | Latency at 10G with the maximum deskew of 16 symbols | at most 20 cycles | 20 cycles | `make targets` (latency) |
-| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 238,982, 214,406, 218,502 and 267,654 symbols, 0 symbol errors in 199,477 symbols per pair at each length | `make targets` (convergence_1m to convergence_100m) |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.39 to 38.82 dB, real-valued model 36.16 to 38.49 dB, loss -0.33, -0.02, 0.16 and -0.24 dB on pairs 0 to 3 (seed 1, with the step on the error and the partner start drawn); met | `make targets` (accuracy) |
-| Cold start with windows placed by the placer, 100 m, full size | none | converged in 256,262 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
+| Convergence from cold start at 1, 30, 60 and 100 m, full size | under 400,000 symbols per pair | every pair within 1 dB after at most 304,518, 226,694, 218,502 and 234,886 symbols, 0 symbol errors in 199,477 symbols per pair at each length | `make targets` (convergence_1m to convergence_100m) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.72 to 38.47 dB, real-valued model 36.25 to 38.18 dB, loss -0.61, -0.47, 0.39 and -0.24 dB on pairs 0 to 3 (seed 1, partner start drawn); met | `make targets` (accuracy) |
+| Cold start with windows placed by the placer, 100 m, full size | none | converged in 252,166 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
 | Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,064.6 NAND2-eq per tap over 2,496 taps with the radix-8 filters, the shifter-free lanes and the back-filters inside the LMS engine; 1,995.5 in the full run of the same filters and lanes before the back-filters; missed (known issue) | `make synth` |
 | LMS engine, full size | lane within 850 NAND2-eq | 643,076 NAND2-eq over 368 lanes with the four pairs' back-filters, 1,747 per lane (458,642 and 1,246 without them); a 16-bit lane alone 819.3, lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 721.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
@@ -169,7 +169,7 @@ Failing tests in the list are reported by `make test` without failing it
 
 | Item | Reason |
 |---|---|
-| The accuracy margin rests on one seed | the block now meets the target on seed 1 (worst loss 0.16 dB), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.33 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
+| The accuracy margin rests on one seed | the block meets the target on seed 1 (worst loss 0.39 dB on this tree, 0.16 dB before the back-filter, the summed AGC and the radix-8 rows), where it lost 0.20 to 0.93 dB before the LMS update moved the step onto the error at 12 fraction bits. The real-valued model's own SNR moved by up to 0.19 dB between model-only runs, and negative losses of up to 0.61 dB show the spread of one run. Model-only probes at full size (test plan, Quantizer Probes) found no single dominant quantizer |
 | window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
 | fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.33 dB (aim 1 dB), fext_skew -0.12 dB and fext_deskew -0.04 dB on this tree (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
 | fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 29 symbol errors on pair 1 around the clip of pair 0 (317 before the back-filter and the frame-summed AGC); it is one of the start-dependent failures below |
