@@ -1143,33 +1143,36 @@ The vectors come from the unit testbenches. The fast-FIR check of the 32-tap
 echo filter and the LMS environment at 16 and 16 taps with every cycle
 enabled run on the RTL in Verilator, check it against their unit models as
 usual, and write the inputs of every clock with the model's expected outputs
-and the mask of the bits they check. The LMS vectors cover the first 1,200
-clocks: the reset, the flush and the start of the random soak. The replay
-holds every input at zero with the reset asserted until the first vector
-line, applies the inputs of each line at its time and compares the checked
-bits, an unknown bit counting as a mismatch. It counts the flops with an
-unknown state in the first cycle after the first reset, at every check until
-none is left, and at the end. A unit passes with no mismatch and no unknown
-flop at the end. The results are listed below.
+and the mask of the bits they check. The replay holds every input at zero
+with the reset asserted until the first vector line, applies the inputs of
+each line at its time and compares the checked bits, an unknown bit counting
+as a mismatch. It counts the flops with an unknown state in the first cycle
+after the first reset, at every check until none is left, and at the end. A
+unit passes with no mismatch and no unknown flop at the end, which for the
+LMS engine is after one save capture that follows the vectors. The results
+are listed below.
 
 ==========================  ==============  ============================  ==================================
-Unit, RTL                   Netlist         Replay                        Result
+Unit                        Netlist         Replay                        Result
 ==========================  ==============  ============================  ==================================
-apd_ffir echo 32, RTL       1,934 flops,    23,055 vector lines,          pass: 0 mismatches, 924 flops
-before the merge            3,917 um2       14,409 checks                 unknown in the first cycle after
+apd_ffir echo 32, radix-8   1,967 flops,    23,055 vector lines,          pass: 0 mismatches, 924 flops
+rows                        3,663 um2       14,409 checks                 unknown in the first cycle after
                                                                           reset, every flop known from
                                                                           220.5 ns (vector line 47), before
                                                                           the first o_y check at 280 ns
-apd_ffir echo 32, merged    1,984 flops,    23,055 vector lines,          pass: 0 mismatches, 953 flops
-RTL with radix-8 rows       4,075 um2       14,409 checks                 unknown in the first cycle after
-                                                                          reset, every flop known from
-                                                                          230.5 ns (vector line 49), before
-                                                                          the first o_y check at 280 ns
-apd_lms_engine 16 and 16,   9,839 flops,    1,200 vector lines            not measured: the Icarus run was
-RTL before the merge        18,050 um2                                    stopped before its end while other
-                                                                          builds loaded the machine, and the
-                                                                          merged RTL was not synthesized
+apd_lms_engine 16 and 16,   15,102 flops,   2,100 vector lines,           pass: 0 mismatches, 7,509 flops
+with the back-filters       27,367 um2      2,100 checks, then one        unknown in the first cycle after
+                                            save capture                  reset, every flop known from
+                                                                          941.0 ns except the 2,325 save
+                                                                          registers, which are known after
+                                                                          the capture
 ==========================  ==============  ============================  ==================================
+
+The LMS vectors cover the first 2,100 clocks of the environment: the reset,
+the flush, 251 frames of updates and accesses, the second reset of the soak,
+its flush and 6 more frames. The save registers have no reset and are
+qualified by o_save_valid, which is reset. Both runs took 39 minutes with 2
+jobs at the lowest priority beside the CI rehearsal.
 
 Running
 =======

@@ -141,7 +141,7 @@ that produced it.
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 64 of 67 killed in the CI rehearsal, M52 waived (equivalent by construction, `dv/mutants/waivers.txt`), M13 and M32 stopped at the 600 s wall-clock limit of a unit test at -O0 beside the other CI jobs (the limit is now 1,800 s); rows were drawn for every RTL file that had none, M75 for the new LMS error scale, and M16, M17 and M23 keep their lines because the radix-8 filter was not taken | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 2 to 67 s each with 2 jobs beside the CI builds | `make formal` |
-| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps (1,934 flops), whole unit check: 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps (10,526 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks (158 completed accesses, 84 of them with read data), 2,482 flops unknown in the first cycle after reset and every flop known from 301.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 17 minutes for both units with 2 jobs on the loaded machine | `make gatesim` |
+| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps with radix-8 rows (1,967 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps with the back-filters (15,102 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks, 7,509 flops unknown in the first cycle after reset and every flop known from 941.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 39 minutes for both units with 2 jobs at the lowest priority beside the CI rehearsal | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (the shifter-free lane, COEF_W 20): routed, 1,320 cells, 131.7 um2 at 28.7% utilisation, setup 1,090.1 and hold 93.9 ps at WC, 1,441.7 and 50.4 ps at BC, 0 DRC; FEXT path at global route with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, its detailed route stopped by the machine's memory limit after 1.5 hours; slicer pair and history store at global route in an earlier run of the flow with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 40 tests of the list | 90% of lines and branches, every cover point | lines 99.7% (3,077 of 3,085), branches 96.6% (2,000 of 2,070), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on the tree before the back-filter, the frame-summed AGC, the radix-8 rows and the new timing tests (that tree's RTL with this tree's cover tests), from every test of its list that was not a known failure (40, all passing); its 20 known failures were not run, and the coverage of this tree was not measured. The tests ran for 90 minutes three at a time on a loaded machine, and the merge was taken with `--merge-only` over their data because lcov was missing at the end of the run | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 3,634 s (60.6 min) for the rehearsal of this tree, which stopped on cover_clip (now a listed known failure) and on the two mutant time-outs; 39 top-level tests passing and 20 known failures, 7 of 7 target runs passing, 11 proofs passing; over the aim (known issue) | `.ci/run` |
