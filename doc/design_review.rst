@@ -69,7 +69,7 @@ The findings of the first review are listed below.
        the half-UI point), tim_walk_no_margin and tim_step_margin (paced steps
        with the reference walked)
      - built; every run is bit-exact across the wraps and steps.
-       tim_step_margin passes; tim_wrap, tim_step and tim_walk_no_margin are
+       tim_step_margin and tim_walk_no_margin pass; tim_wrap and tim_step are
        known failures on symbol errors (README)
    * - R4
      - serious

@@ -175,7 +175,7 @@ Failing tests in the list are reported by `make test` without failing it
 | fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 29 symbol errors on pair 1 around the clip of pair 0 (317 before the back-filter and the frame-summed AGC); it is one of the start-dependent failures below |
 | The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow now cover it and fail from the first data symbol (56,989, 58,057 and 57,713 errors in about 62,100, integrator -16,431, -255,138 and -245,962), while tim_slave_1m and tim_slave_60m pass |
 | A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
-| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, so tim_step_walk runs as tim_step_margin does and passes. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
+| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, and the walked test without it, now named tim_walk_no_margin, passes on this tree, as does tim_step_margin. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
 | The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. With the loop frozen (tim_half_ui_held) the FFE alone does not take up the phase either, and data mode ends with 71,663 errors in 78,220. These figures predate the back-filtered canceller error, which the design review gives as the fix; with it both tests still fail (65,244 and 72,780 errors on this tree), and the echo residual with the phase held was not measured against its value at the start of the equalizer state |
 | The back-filters cost 73 NAND2-eq per canceller tap | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (radix-4 rows on recoded 6-bit coefficients; 56,745 with a plain multiply). Inside the LMS engine they take `make synth` from 1,995.5 to 2,064.6 per tap, which the plan's engine share does not hold. A shorter filter around the FFE main tap or coarser coefficients were not tried |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,023 errors after its 113 steps |
@@ -192,7 +192,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Layout reached sign-off for one unit only | `make pnr` routed the shifter-free LMS lane (COEF_W 20, 1,320 cells, 28.7% utilisation) with setup and hold slack of 1,090.1 and 93.9 ps at WC and 1,441.7 and 50.4 ps at BC and no DRC error. The FEXT path reached global routing with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, but its detailed route was killed by the out-of-memory handler after 1.5 hours at 6.3 GB while other builds ran, with 7,044 violations left in its second pass. One slicer pair and the history store reached global routing with no negative slack in an earlier run (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing. The save store, the timing unit with the replica and the three filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
 | CI takes about 50 minutes, against the aim of half an hour | the rehearsal of this tree took 49.5 minutes with eight make jobs. The reduced and full-size builds finished about 10 and 12.5 minutes in, the seven full-size target runs took 330 to 565 s each, and the 72 mutants, started about 15 minutes in once the unit tests had passed, ran four at a time to the end, about 35 minutes; the LMS unit test builds at -O1 for its 17 mutants. The two walked step tests (tim_step_margin, tim_walk_no_margin) are the longest top-level runs |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
-| Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
+| Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk, now tim_walk_no_margin, and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is 2,064.6 NAND2-eq, above the 1,800 target | `make synth` gives 2,064.6 per tap on this tree and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,747 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,930. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
