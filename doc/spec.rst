@@ -688,8 +688,9 @@ step register of its class. The sequencer table of Section 10 chooses which
 step applies and which classes adapt. No lane updates while the global
 FREEZE bit is set, during a reset or flush, or when its error is not valid.
 A lane whose error comes from pair p skips its update while that pair's clip
-window is open (Section 8.2). The skipped slot leaves the coefficient
-unchanged.
+window is open (Section 8.2). The FFE lanes of the precursor taps also skip
+their update on the slave while the timing loop runs (Section 15.9). The
+skipped slot leaves the coefficient unchanged.
 
 Coefficient Access Channel
 --------------------------
@@ -868,7 +869,8 @@ The FFE has 24 taps and P = 4 precursor taps:
 with f_k = F_k >>> 4 from the stored coefficient F_k. The product of tap k
 with z[m] uses the coefficient held in the cycle in which z[m] is in the
 gained-sample register. The main tap k = 4 resets to 1.0 (stored 2^18) and
-the others to zero.
+the others to zero. On the slave the precursor taps 0 to 3 are held while the
+timing loop runs (Section 15.9).
 
 Slicer
 ======
@@ -1621,13 +1623,9 @@ and the cancellers must relearn the change, so TIM_STEP is used there.
 The gear and the reset shifts (KP 2, KI 10) serve the slave, which must pull
 in the partner's frequency offset from cold start. An offset of 100 ppm moves
 the partner's phase by 0.205 codes per frame, which the integrator cancels at
-I = 13,422. In the equalizer state the FFE adapts at its training step and
-takes up any phase drift that the loop leaves. Its taps then walk away from
-the main tap and the detector loses its slope, so the offset must be
-acquired early in the equalizer dwell. The gear multiplies the integral gain
-by 8 for this. Holding the centre of the FFE while the loop acquires would also
-keep the slope, but the gear was chosen because it leaves the equalizer
-training of Section 10 the same on the master and the slave. The data state
+I = 13,422. The gear multiplies the integral gain by 8 in training, so that
+the offset is acquired early in the equalizer dwell, and the FFE precursor
+taps are held on the slave while the loop runs (Section 15.9). The data state
 runs the narrower loop, because the data-mode detector is linear over +-5
 codes only. With the slopes of the detector table, the loop has the
 following natural frequency and damping.
@@ -1643,10 +1641,24 @@ The training loop is underdamped so that it settles within about 800 frames
 (4 / (damping x natural frequency)), well inside an equalizer dwell of 2,500
 frames.
 
-The master runs the proportional path alone and is programmed with KP 6.
+The loop gains are set per role, as the following table gives. The reset
+value of TIM_CTRL serves the slave. For the master, firmware writes
+CTRL.MASTER = 1 and then TIM_CTRL with ENABLE set and KP = 6, both before it
+commands or schedules the equalizer state, and it writes KP back to 2 before
+it starts the block as a slave again. The sequencer never changes KP or KI.
+
+=======  ===========  ==  =====================  ========================
+Role     CTRL.MASTER  KP  KI                     FFE taps 0 to 3
+=======  ===========  ==  =====================  ========================
+Slave    0            2   10, gear 8 and 1       held while the loop runs
+Master   1            6   not used (held path)   adapt
+=======  ===========  ==  =====================  ========================
+
 At KP 2 a master on a 100 m channel moved its code by 30 codes during
 training (4 codes at KP 6) and then made symbol errors in the data state.
-The cause of that was not analysed.
+The cause of that was not analysed. The hold of Section 15.9 does not make
+KP 2 usable on the master (see there), so no single set of reset gains was
+found for both roles.
 
 Phase Count and Reference
 -------------------------
@@ -1779,6 +1791,71 @@ cycle. The split register takes the restored origin with f = 0 and is
 loaded from the restored P and P_ref at the end of the next enabled cycle.
 P and P_ref then follow the clearing rule above, so they survive only on the
 master outside the silent, echo-only and crosstalk states.
+
+FFE Constraint
+--------------
+
+On the slave the four FFE precursor taps (k = 0 to 3) are held while the
+loop runs, so that the loop alone sets the precursor at the slicer. In
+enabled cycle E the FFE lanes of block 0, which then read taps 2p and
+2p + 1 with the LMS phase p = E mod 8 (Section 7.1), skip their update for
+p = 0 and p = 1 when all of the following hold in cycle E:
+
+* CTRL.MASTER is 0,
+* TIM_CTRL.ENABLE is set and TIM_CTRL.FREEZE is clear,
+* the training state is equalizer, DFE-export or data (not retrain).
+
+This applies to every pair and both lane parities. A skipped update
+leaves the stored coefficient unchanged, takes no leakage and sets no
+saturation bit, as for an error that is not valid (Section 7.5). The block 1
+lanes and the block 0 lanes at p = 2 to 7 (taps 4 to 15) adapt as before.
+The hold has no register of its own and no state. A coefficient access
+through COEF_DATA in a held slot writes or reads the tap as in Section 7.6,
+and a restore loads the taps from the saved set. Taps 0 to 3 reset to zero
+(Section 8.4), so on a slave that has run the loop since the reset they stay
+zero. The filter, the back-filters and the shadow's FFE copy use the stored
+values of all 24 taps as before. In every other case (on the master, with the
+loop disabled or frozen, and in the retrain state) all 24 taps adapt, and the
+stops of Section 7.5 apply as well.
+
+The detector nulls the first precursor left at the slicer, because the DFE
+takes the postcursor in training and the precoder does in data mode. An
+adapting precursor tap nulls that same precursor, and on a long cable every
+precursor tap reaches it through the channel's postcursors (at 100 m the
+first postcursor is about 0.75 of the cursor). The loop then sees no error
+from a slow phase drift. On a slave at 100 m and 0 ppm the integrator
+settled near -1,000 instead of 0, the code drifted down while taps 2 and 3
+grew, and once the code moved by one code in every frame the integrator wound
+up and the code ran away. The following table gives slave runs at 100 m
+with the hold on the taps named, the reset gains and the gear (seeds 86, 87
+and 88 at +100, 0 and -100 ppm, 0 ppm unless noted).
+
+==================  ==========  ==========  ==============================
+Taps held           Code moves  Integrator  Data mode
+==================  ==========  ==========  ==============================
+none                2,252       -255,138    errors from the first symbol
+4 (main tap)        2,701       -353,380    errors from the first symbol
+3                   1,908       -132,347    errors from the first symbol
+2 and 3             102         -213        errors from the first symbol
+0 to 4              2,740       -220,320    errors from the first symbol
+0 to 3              102         -90         no error in 62,128 symbols
+0 to 3, +100 ppm    796         -13,556     no error
+0 to 3, -100 ppm    691         13,288      no error
+==================  ==========  ==========  ==============================
+
+With taps 0 to 3 held, the slave also locked without error at 1 m and
++100 ppm, 30 m and +-100 ppm, 60 m and -100 ppm, and at 5G and 2.5G on
+30 m. The gear is still needed, because with the hold and g = 1 in training
+the slave at 100 m and +100 ppm made errors from the first data symbol. The
+hold is not applied on the master, because the master's phase moves the ADC
+against the DAC and the cancellers must follow every code step.
+With the hold on the master as well, the loop moved the phase to null the
+precursor, and on a 100 m channel with the far-end phase near half a UI the
+echo residual fell to 19.2 dB below the echo at KP 6 and 14.3 dB at KP 2,
+1.42 dB and 3.72 dB short of the real-valued model. Without the hold the
+same master at KP 6 reaches 35.2 dB, against 31.6 dB in the real-valued
+model.
+
 Save Store and Fast Retrain
 ===========================
 
