@@ -34,9 +34,9 @@ units=(
 # ports each replay drives and checks in vector order, and the tail's inputs
 ffir_stimulus=i_rst_n,i_en,i_x,i_lms_rd_index,i_lms_wr_index,i_lms_wr_en,i_lms_wr_coef
 ffir_checked=o_y,o_lms_rd_coef
-lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_step_cfg,i_res_err
-lms_stimulus+=,i_canc_err,i_canc_err_valid,i_tent_err,i_tent_err_valid,i_ffe_coef,i_hist_regr
-lms_stimulus+=,i_chain_regr,i_origin_neg,i_ffe_regr
+lms_stimulus=i_rst_n,i_en,i_phi,i_run,i_state,i_freeze,i_clip_active,i_slave_loop,i_step_cfg
+lms_stimulus+=,i_res_err,i_canc_err,i_canc_err_valid,i_tent_err,i_tent_err_valid,i_ffe_coef
+lms_stimulus+=,i_hist_regr,i_chain_regr,i_origin_neg,i_ffe_regr
 lms_stimulus+=,i_dfe_regr,i_echo_rd_coef,i_next_rd_coef,i_ffe_rd_coef,i_dfe_rd_coef,i_win_rd_coef
 lms_stimulus+=,i_win_slot,i_win_rd_index,i_win_err_par,i_win_regr_block,i_win_upd_en,i_win_shadow
 lms_stimulus+=,i_win_force,i_win_force_data,i_shadow_err,i_acc_req,i_acc_addr,i_acc_we,i_acc_wdata

@@ -15,6 +15,8 @@ module apd_lms_engine #(
     input apd_pkg::train_state_e i_state,
     input logic i_freeze,
     input logic [3:0] i_clip_active,
+    // timing loop enabled and not frozen on the slave
+    input logic i_slave_loop,
     input apd_pkg::step_cfg_t [apd_pkg::NUM_CLASSES-1:0] i_step_cfg,
     // errors
     input apd_pkg::errq_t [3:0][1:0] i_res_err,
@@ -108,6 +110,7 @@ module apd_lms_engine #(
   localparam int FFE_COEF_STORED_W = FFE_COEF_W + COEF_XFRAC;
   localparam int DFE_COEF_STORED_W = DFE_COEF_W + COEF_XFRAC;
   localparam int FFE_LAST_PHASE = (FFE_TAPS - BLOCK_TAPS) / LANES - 1;
+  localparam int FFE_PRE_PHASES = FFE_PRE / LANES;
   localparam int CHAIN_OUTPUTS = REGR_BLOCKS + BF_DELAY_FRAMES + 1;
 
   // ===========================================================================
@@ -191,6 +194,16 @@ module apd_lms_engine #(
   assign canc_filtered = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT) ||
       (i_state == ST_DATA) || (i_state == ST_RETRAIN);
 
+  // Hold the FFE precursor taps while the slave's loop runs. An adapting
+  // precursor tap nulls the same precursor as the detector, and the loop and
+  // the FFE then drift together.
+  logic ffe_pre_hold;
+  logic loop_state;
+
+  assign loop_state = ((i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT) ||
+      (i_state == ST_DATA)) && !i_retrain;
+  assign ffe_pre_hold = i_slave_loop && loop_state && (int'(o_tent_rd_phase) < FFE_PRE_PHASES);
+
   // ===========================================================================
   // Back-filtered canceller and shadow errors
   // ===========================================================================
@@ -262,6 +275,8 @@ module apd_lms_engine #(
   logic  [3:0][          1:0] echo_upd_r;
   logic  [3:0][          1:0] next_upd_r;
   logic  [3:0][          1:0] ffe_upd_r;
+  logic                       ffe_pre_hold_r;
+  logic  [3:0][          1:0] ffe_block0_upd;
   logic  [3:0][          1:0] dfe_upd_r;
   regq_t [3:0][REGR_USED-1:0] hist_regr_r;
   regq_t [3:0][          1:0] ffe_regr_r;
@@ -296,6 +311,11 @@ module apd_lms_engine #(
       ffe_upd_r  <= ffe_on ? tent_ok : '0;
       dfe_upd_r  <= dfe_on ? tent_ok : '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ffe_pre_hold_r <= 1'b0;
+    else if (i_en) ffe_pre_hold_r <= ffe_pre_hold;
   end
 
   always_ff @(posedge i_clk) begin
@@ -664,7 +684,8 @@ module apd_lms_engine #(
       for (genvar block = 0; block < FFE_BLOCKS; block++) begin : g_ffe
         logic upd;
         if (block == 0) begin : g_full
-          assign upd = ffe_upd_r[pair][par];
+          assign upd = ffe_upd_r[pair][par] && !ffe_pre_hold_r;
+          assign ffe_block0_upd[pair][par] = upd;
         end else begin : g_short
           assign upd = ffe_upd_r[pair][par] && int'(tent_phase_r) <= FFE_LAST_PHASE;
         end
@@ -888,6 +909,15 @@ module apd_lms_engine #(
 
   a_leak_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leak_r == leak_expect_r);
+
+  a_ffe_pre_hold_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ffe_pre_hold_r |-> int'(tent_phase_r) < FFE_PRE_PHASES)
+  else $error("FFE precursor hold outside the precursor slots");
+
+  a_ffe_pre_hold_no_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ffe_pre_hold_r |-> ffe_block0_upd == '0)
+  else $error("held FFE precursor tap updated");
 
   logic ffe_short_wr;
 

@@ -939,6 +939,7 @@ module apd_top
       .i_state          (state_dp),
       .i_freeze         (freeze),
       .i_clip_active    (clip_active),
+      .i_slave_loop     (tim_enable && !tim_freeze && !master),
       .i_step_cfg       (step_cfg),
       .i_res_err        (lms_res_err),
       .i_canc_err       (lms_canc_err),

@@ -58,6 +58,7 @@ module lms_env #(
   train_state_e                                          state;
   logic                                                  freeze;
   logic         [            3:0]                        clip;
+  logic                                                  slave_loop;
   step_cfg_t    [NUM_CLASSES-1:0]                        step_cfg;
   errq_t        [            3:0][   1:0]                res_err;
   errq_t        [            3:0][   1:0]                canc_err;
@@ -126,6 +127,7 @@ module lms_env #(
       .i_state         (state),
       .i_freeze        (freeze),
       .i_clip_active   (clip),
+      .i_slave_loop    (slave_loop),
       .i_step_cfg      (step_cfg),
       .i_res_err       (res_err),
       .i_canc_err      (canc_err),
@@ -449,6 +451,7 @@ module lms_env #(
   int                         acc_reads_seen;
   int                         acc_replaced;
   int                         acc_clamped;
+  int                         ffe_held;
 
   // saturation coverage per lane width and limit
   bit        [4:0][20:0][1:0] sat_cover;
@@ -959,6 +962,7 @@ module lms_env #(
         int    mode;
         int    mu;
         bit    sat;
+        bit    adapt;
         longint raw;
         l = lanes[n];
         phase = read_phase(l.cls, int'(phi));
@@ -975,7 +979,10 @@ module lms_env #(
               win_mode(win_shadow[l.pair] == l.unit % WIN_ENGINES, int'(state)) : 0;
         end else mode = class_mode(l.cls, int'(state));
         mu = (mode == 2) ? int'(step_cfg[l.cls].mu_track) : int'(step_cfg[l.cls].mu_train);
-        if (run && !freeze && valid && mode != 0 && !clip[l.pair]) begin
+        adapt = run && !freeze && valid && mode != 0 && !clip[l.pair];
+        if (adapt && ffe_pre_hold(l.cls, tap, int'(state), slave_loop)) begin
+          ffe_held++;
+        end else if (adapt) begin
           decided[n].wr = 1'b1;
           decided[n].update = 1'b1;
           decided[n].dither = dither(lfsr[l.pair], l.lfsr_lane);
@@ -1301,8 +1308,8 @@ module lms_env #(
                    want_dfe, want_win_en, want_win, want_canc_phase, want_tent_phase, want_done,
                    want_err, want_rdata, want_sat};
     $fdisplay(vector_fd, "C %0.3f %h %h %h", $realtime,
-              {rst_n, en, phi, run, state, freeze, clip, step_cfg, res_err, canc_err, canc_valid,
-               tent_err, tent_valid, ffe_coef, hist_regr, chain_regr, origin_neg, ffe_regr, dfe_regr,
+              {rst_n, en, phi, run, state, freeze, clip, slave_loop, step_cfg, res_err, canc_err,
+               canc_valid, tent_err, tent_valid, ffe_coef, hist_regr, chain_regr, origin_neg, ffe_regr, dfe_regr,
                echo_rd, next_rd, ffe_rd, dfe_rd,
                win_rd, win_slot_in, win_index, win_par, win_block, win_upd_in, win_shadow_in,
                win_force, win_force_data, shadow_err, acc_req, acc_addr, acc_we, acc_wdata},
@@ -1625,6 +1632,9 @@ module lms_env #(
       if (chance(5)) origin_neg = !origin_neg;
     end
     if (chance(p_state)) state = train_state_e'(rnd(0, 7));
+    // The slave loop toggles on a count, so the random stream stays that of
+    // the other inputs.
+    if (p_state != 0) slave_loop = cycle[8];
     if (chance(p_freeze)) freeze = !freeze;
     for (int p = 0; p < 4; p++) if (chance(p_clip)) clip[p] = !clip[p];
     if (chance(p_cfg)) step_cfg[rnd(0, NUM_CLASSES-1)] = random_cfg();
@@ -1728,6 +1738,7 @@ module lms_env #(
   function automatic void quiet_control(train_state_e st);
     state = st;
     freeze = 1'b0;
+    slave_loop = 1'b0;
     clip = '0;
     p_state = 0;
     p_freeze = 0;
@@ -2146,6 +2157,7 @@ module lms_env #(
     acc_writes_seen = 0;
     acc_replaced = 0;
     acc_clamped = 0;
+    ffe_held = 0;
     acc_req = 1'b0;
     acc_addr = '0;
     acc_we = 1'b0;
@@ -2157,6 +2169,7 @@ module lms_env #(
     lms_cycle = 0;
     state = ST_SILENT;
     freeze = 1'b0;
+    slave_loop = 1'b0;
     clip = '0;
     random_data = 1'b1;
     p_valid = 85;
@@ -2272,6 +2285,7 @@ module lms_env #(
            acc_reads_seen
            ));
     end
+    if (ffe_held < 100) fail($sformatf("%0d FFE precursor updates held", ffe_held));
     if (acc_replaced < 5 || acc_clamped < 5) begin
       fail($sformatf(
            "access writes: %0d replaced an update, %0d were clamped", acc_replaced, acc_clamped));

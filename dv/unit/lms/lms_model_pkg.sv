@@ -114,6 +114,12 @@ package lms_model_pkg;
     endcase
   endfunction
 
+  // the slave's timing loop holds FFE taps 0 to 3 in states 3 to 5
+  function automatic bit ffe_pre_hold(int cls, int tap, int state, bit slave_loop);
+    /* verilator no_inline_task */
+    return slave_loop && cls == FFE && tap >= 0 && tap < 4 && state >= 3 && state <= 5;
+  endfunction
+
   // window engines: active ones train in states 1 and 2 and track from 3 on,
   // the shadow trains in states 3 to 5 only
   function automatic int win_mode(bit shadow, int state);
