@@ -66,6 +66,10 @@ from the cycle a DAC word is presented to the first ADC word that can carry
 its echo (Section 5.5). The symbol strobe is a registered output; the AFE
 presents its words in the strobed cycle.
 
+On the master the AFE must apply a code that o_pi_code first carries in
+strobed cycle s to the ADC words presented in strobed cycle s + 3 and later.
+The replica follows every code step from exactly those words on.
+
 On the master the loop latency should exceed L_AFE by at least 2 symbols.
 A sampling phase that moves later by up to half a UI brings the front of the
 echo pulse ahead of canceller lag 0, where no tap reaches it, and the margin
@@ -189,14 +193,19 @@ Offset  Name            Access  Fields (reset value)
                                 at 0x344 + 8 p
 0x380   TIM_CTRL        RW      0 ENABLE (0), 1 FREEZE (0), 2 INVERT (0), 7:4 PAIRS (0xF),
                                 12:8 KP (2), 20:16 KI (10)
-0x384   TIM_WALK        RW      15:0 TRAIN frames (16), 31:16 DATA frames (256)
+0x384   TIM_WALK        RW      15:0 TRAIN frames (1), 31:16 DATA frames (16), per
+                                sixteenth of a code
 0x388   TIM_STEP        RW      0 UP (0), 1 DOWN (0), reads the pending request, clears
                                 when taken
 0x38C   TIM_CODE        RO      6:0 CODE, 15:8 WRAP count, two's complement
-0x390   TIM_PHASE       RO      15:0 phase count P, 31:16 reference P_ref, two's complement
-0x394   TIM_SPLIT       RO      3:0 ORIGIN k, 14:8 FRACTION f, two's complement
+0x390   TIM_PHASE       RO      15:0 phase count P, 31:16 whole codes of the reference
+                                P_ref >>> 4, two's complement
+0x394   TIM_SPLIT       RO      3:0 ORIGIN k, 14:8 FRACTION fi (whole codes), two's
+                                complement, 19:16 SUB fw (sixteenths of a code)
 0x398   TIM_INTEG       RO      23:0 integrator, sign-extended
 0x39C   TIM_STATUS      W1C     0 RANGE, 1 PHASE_SAT
+0x3A0   TIM_REF         RO      19:0 reference P_ref in sixteenths of a code,
+                                sign-extended
 0x3C0   STORE_CMD       RW      31 SAVE_GO (0), SAVE_GO clears when the save starts
 0x3C4   RETRAIN_CTRL    RW      1:0 MODE (0), 31:16 DWELL frames (64)
 0x3C8   STORE_STATUS    W1C     8 EMPTY_ERR, 9 SAVE_ABORT, 10 RESTORE_ABORT; read-only

@@ -358,12 +358,12 @@ arithmetic above, with Y1 formed as C - A - B. Because each sub-filter rounds
 its own rows, Y1 differs from a direct-form sum, so a model must form the
 three sub-filters as the RTL does. The replica that the residual stage
 subtracts from ADC symbol n is taken from the replica sums by the lag
-origin k and the interpolator fraction f of Section 15.4:
+origin k and the interpolator coefficients C of Section 15.4:
 
-   r[n] = sat18( ( sum_{j=-3..4} C_f[j] R[n + k + j] + 2^13 ) >>> 14 )
+   r[n] = sat18( ( sum_{j=-3..4} C[j] R[n + k + j] + 2^13 ) >>> 14 )
 
-With k = 0 and f = 0 the table row is a unit centre tap, so r[n] = R[n]
-exactly. The stages from the DAC port to the residual subtraction are listed
+With k = 0 and f = 0 the coefficients are the unit centre tap, so
+r[n] = R[n] exactly. The stages from the DAC port to the residual subtraction are listed
 below.
 
 ======  ==============================================================
@@ -1651,72 +1651,113 @@ The cause of that was not analysed.
 Phase Count and Reference
 -------------------------
 
-The phase count P and the reference phase P_ref are 16-bit two's complement
-counts of codes. At the end of every enabled cycle in which CTRL.MASTER is
-0 or the state is silent, echo-only or crosstalk, both are cleared. Otherwise
-a step of cycle 8F + 12 (loop or manual) adds the step to P, so P is the
-unwrapped phase moved since the end of crosstalk training. A step that would
-take P out of its range leaves P unchanged and sets TIM_STATUS.PHASE_SAT.
+The phase count P is a 16-bit two's complement count of codes. The reference
+phase P_ref is a 20-bit two's complement count of sixteenths of a code, so it
+carries four bits below one code, and its whole-code part is P_ref >>> 4. At
+the end of every enabled cycle in which CTRL.MASTER is 0 or the state is
+silent, echo-only or crosstalk, both are cleared. Otherwise a step of cycle
+8F + 12 (loop or manual) adds the step to P, so P is the unwrapped phase
+moved since the end of crosstalk training. A step that would take P out of
+its range leaves P unchanged and sets TIM_STATUS.PHASE_SAT.
 
-The reference is walked one code towards P while the cancellers adapt. A walk
-counter (16 bits) advances at the end of every enabled cycle with phi = 4 in
-which P is not being cleared. Its dwell is TIM_WALK.TRAIN in the equalizer
-and DFE-export states and TIM_WALK.DATA in every other state, with the state
-and dwell held in that cycle. When the counter plus one is at least the
-dwell, the counter returns to 0 and P_ref moves by one code towards P (by +1
-when P > P_ref, by -1 when P < P_ref and not at all when they are equal,
-using the P and P_ref held in that cycle, before its step is added).
-Otherwise the counter rises by one. A dwell of 0 stops the walk and holds the counter
-at 0. The counter is cleared with P.
+The reference is walked towards 16 P, one sixteenth of a code at a time,
+while the cancellers adapt. A whole-code step of the reference would move a
+strong echo by about 32 dB below its own level near Nyquist until the
+cancellers relearn it, and a sixteenth of a code moves it about 24 dB less.
+A walk counter (16 bits) works in the walk cycles, which are the enabled
+cycles with phi = 4 in which P is not being cleared. Its dwell is
+TIM_WALK.TRAIN in the equalizer and DFE-export states and TIM_WALK.DATA in
+every other state, with the state and dwell held in that cycle. At the end of
+a walk cycle in which the counter plus one is at least the dwell, the counter
+returns to 0 and P_ref moves by one towards 16 P (by +1 when 16 P > P_ref, by
+-1 when 16 P < P_ref and not at all when they are equal, using the P and
+P_ref held in that cycle, before its step is added). At the end of any other
+walk cycle the counter rises by one. A dwell of 0 stops the walk and holds
+the counter at 0. The counter is cleared with P. A dwell of W frames walks
+the reference by one code in 16 W frames.
 
-Each move of the reference hands one code of phase from the interpolator to
-the cancellers, which relearn it at their tracking step. A walk faster than
-the tracking can follow leaves the cancellers behind the reference, and the
-residual then grows as for cancellers that have not moved over the same
-distance. A walk slower than a ramp of P leaves the interpolator away from
-its centre row, where it is least accurate near half a UI. TIM_WALK.DATA is
-therefore chosen from the tracking step of the echo and NEXT LMS, and a ramp
-of P is followed without loss only when it is slower than both the walk and
-the tracking. Note that the cancellers have no tap ahead of lag 0. Once the
-walk has taken P_ref far enough for part of the echo to arrive ahead of lag
-0 while k is 0, that part stays uncancelled.
+The walk holds while a save or a restore is pending, so the saved
+coefficients and the saved reference agree. In a walk cycle in which the
+save store has a save requested (STORE_CMD.SAVE_GO set) or a save or restore
+running (STORE_STATUS.SAVE_BUSY or RESTORE_BUSY set), all as held in that
+cycle, neither the counter nor P_ref changes.
+
+Each move of the reference hands a sixteenth of a code of phase from the
+interpolator to the cancellers, which relearn it at their tracking step. A
+walk faster than the tracking can follow leaves the cancellers behind the
+reference, and the residual then grows as for cancellers that have not moved
+over the same distance. A walk slower than a ramp of P leaves the
+interpolator away from its centre row, where it is least accurate near half a
+UI. TIM_WALK.DATA is therefore chosen from the tracking step of the echo and
+NEXT LMS, and a ramp of P is followed without loss only when it is slower
+than both the walk and the tracking. Note that the cancellers have no tap
+ahead of lag 0. Once the walk has taken P_ref far enough for part of the echo
+to arrive ahead of lag 0 while k is 0, that part stays uncancelled.
 
 Split, Select and Interpolator
 ------------------------------
 
 At the end of every enabled cycle the split register takes the split of
-D = P - P_ref (17 bits) held in that cycle:
+D = 16 P - P_ref (21 bits, in sixteenths of a code) held in that cycle:
 
-   k0 = (D + 64) >>> 7
+   k0 = (D + 1024) >>> 11
    k  = clamp(k0, -4, 4)
-   f  = D - 128 k0           when abs(k0) <= 4
-   f  = 63 (k0 > 4) or -64 (k0 < -4)
+   f  = D - 2048 k0          when abs(k0) <= 4
+   f  = 1023 (k0 > 4) or -1024 (k0 < -4)
 
-The lag origin k (4 bits) is the whole-symbol part and the fraction f (7
-bits, -64 to 63) is in codes. When abs(k0) > 4 the origin stays at its limit,
-TIM_STATUS.RANGE is set and the LMS tracks the rest. The replica register of
-cycle e + 1, which holds r[2e] and r[2e + 1], is formed with the split held
-in cycle e - 2, using the formula of Section 5.5. The select stage reads k
-in cycle e - 2, and the coefficient register, loaded from the table at the
-end of every enabled cycle with the f held in that cycle, feeds the products
-in cycle e - 1. The products are exact (18 by 16 bits), and the sum of the 8
-products and 2^13 is exact before the shift and the saturation.
+The lag origin k (4 bits) is the whole-symbol part and the fraction f (11
+bits, -1024 to 1023) is in sixteenths of a code. Its row index is
+fi = f >>> 4 (-64 to 63, whole codes) and its weight is fw = f AND 15 (0 to
+15). When abs(k0) > 4 the origin stays at its limit, TIM_STATUS.RANGE is set
+and the LMS tracks the rest.
+
+The interpolator coefficients are formed from table rows fi and fi + 1
+(Section 15.5) by linear interpolation:
+
+   C[j] = T_fi[j] + ( ( fw (T_(fi+1)[j] - T_fi[j]) + 8 ) >>> 4 )     j = -3 to 4
+
+where the product and the sum are exact before the shift. With fw = 0 the
+coefficients are row fi exactly, so at D = 0 they are the unit centre tap.
+Every C[j] fits 16 bits.
+
+Three registers carry the split to the interpolator, and each is loaded at
+the end of every enabled cycle:
+
+==============  ============================================================
+Register        Loaded with
+==============  ============================================================
+Split           k, f of the D held in the cycle
+Row             T_fi, T_(fi+1) and fw of the D held in the cycle
+Coefficient     C formed from the row register held in the cycle
+==============  ============================================================
+
+The replica register of cycle e + 1, which holds r[2e] and r[2e + 1], is
+formed with the split of the D held in cycle e - 3, using the formula of
+Section 5.5. The select stage reads k from the split register in cycle e - 2,
+and the coefficient register feeds the products in cycle e - 1. The products
+are exact (18 by 16 bits), and the sum of the 8 products and 2^13 is exact
+before the shift and the saturation. Because the three registers follow D in
+every enabled cycle, the origin, the fraction and the coefficients change
+together, on the replica of the first ADC word that a code step reaches, in
+whichever cycle of a frame the step or the walk falls. The interface
+datasheet states the AFE latency of the PI code that this alignment assumes.
 
 Interpolator Table
 ------------------
 
-The table holds 128 rows of 8 signed 16-bit coefficients C_f[j], f = -64 to
-63, j = -3 to 4, LSB 2^-14. Row f approximates a delay of t = f / 128 UI by a
+The table holds 129 rows of 8 signed 16-bit coefficients T_f[j], f = -64 to
+64, j = -3 to 4, LSB 2^-14. Row f approximates a delay of t = f / 128 UI by a
 windowed sinc, with sinc(0) = 1 and sinc(x) = sin(pi x) / (pi x) otherwise:
 
    g[j]    = sinc(t - j) w(t - j)
    w(x)    = 0.5 + 0.5 cos(pi x / 4.5)
-   C_f[j]  = floor(2^14 g[j] / G + 0.5)        for j != 0
-   C_f[0]  = 2^14 - sum_{j != 0} C_f[j]
+   T_f[j]  = floor(2^14 g[j] / G + 0.5)        for j != 0
+   T_f[0]  = 2^14 - sum_{j != 0} T_f[j]
 
 where G = sum_j g[j], computed in IEEE double precision. Every row therefore
-sums to exactly 2^14, and row 0 is the unit centre tap. The table is a
-constant of the RTL and is generated from these formulas.
+sums to exactly 2^14, and row 0 is the unit centre tap. Row 64 is used only
+as the upper row of fi = 63. The table is a constant of the RTL and is
+generated from these formulas.
 
 The table follows r[n] = R(n + k + t). A row with t > 0 takes the replica
 sum between symbols n + k and n + k + 1, which is the echo seen by an ADC
@@ -1749,7 +1790,9 @@ FEXT lanes are unchanged.
 Registers and Status
 --------------------
 
-TIM_CTRL configures the loop and TIM_WALK the reference walk. A write of
+TIM_CTRL configures the loop and TIM_WALK the reference walk. TIM_PHASE
+returns P and the whole-code part of P_ref, TIM_REF the whole of P_ref, and
+TIM_SPLIT the origin k, the row index fi and the weight fw. A write of
 TIM_STEP with exactly one of UP and DOWN set makes that step request pending
 from the clock after the access, replacing a pending one. A write with both
 or neither bit set withdraws it. The request is taken at the end of the
@@ -1765,8 +1808,8 @@ Reset and Restore
 
 The hard reset clears every timing register, so C = 0 and the loop is
 disabled. The soft reset clears the detector, I, A, P, P_ref, the walk
-counter, the split register (k = 0, f = 0) and the coefficient register
-(row 0), and keeps the code, the wrap count, the configuration and a pending
+counter, the split register (k = 0, f = 0), the row register (rows 0 and 1,
+fw = 0) and the coefficient register (row 0), and keeps the code, the wrap count, the configuration and a pending
 step request. With the loop disabled and no step taken, P and P_ref stay
 zero, the replica equals the replica sum exactly and every latency is as
 before the timing unit was built.
@@ -1775,8 +1818,9 @@ The unit exports its state as tim_state_t (code, wrap count, P, P_ref, lag
 origin and integrator) for the save store. A restore pulse, given in an
 enabled cycle with phi = 7, loads every field at the end of that cycle,
 clears A and the walk counter, and wins over every other change in that
-cycle. The split register takes the restored origin with f = 0 and is
-loaded from the restored P and P_ref at the end of the next enabled cycle.
+cycle. The split register takes the restored origin with f = 0 and the row
+register rows 0 and 1 with fw = 0, and both are loaded from the restored P
+and P_ref at the end of the next enabled cycle.
 P and P_ref then follow the clearing rule above, so they survive only on the
 master outside the silent, echo-only and crosstalk states.
 Save Store and Fast Retrain
@@ -1804,8 +1848,9 @@ Coefficients           every stored tap of the dense echo, NEXT, FFE, DFE, windo
 Window lags            the start lag of each of the five window engines of a pair
 Gain and offset        G and o of every pair
 Deskew and lane map    the DESKEW and LANE_MAP registers
-Timing state           PI code, wrap count, phase count, reference phase, lag
-                       origin and integrator of the timing unit
+Timing state           PI code, wrap count, phase count, reference phase with
+                       its sub-code bits, lag origin and integrator of the
+                       timing unit
 =====================  =========================================================
 
 The exported DFE taps are the DFE coefficients, so they are part of the set
@@ -1861,11 +1906,12 @@ Address  Field                             Bits
 249      offset of pair p                  16p + 71 to 16p + 56
 249      deskew of pair p                  5p + 124 to 5p + 120
 249      lane map                          147 to 140
-250      timing state                      74 to 0
+250      timing state                      78 to 0
 =======  ================================  ============================
 
-The timing state is the packed tim_state_t, with the PI code in bits 74 to
-68 and the integrator in bits 23 to 0.
+The timing state is the packed tim_state_t, with the PI code in bits 78 to
+72, the wrap count in 71 to 64, P in 63 to 48, P_ref (with its sub-code
+bits) in 47 to 28, the lag origin in 27 to 24 and the integrator in 23 to 0.
 
 Transfer Schedule
 -----------------
