@@ -37,6 +37,7 @@ localparam int unsigned REG_TIM_PHASE    = 32'h390;
 localparam int unsigned REG_TIM_SPLIT    = 32'h394;
 localparam int unsigned REG_TIM_INTEG    = 32'h398;
 localparam int unsigned REG_TIM_STATUS   = 32'h39C;
+localparam int unsigned REG_TIM_REF      = 32'h3A0;
 
 localparam int unsigned ID_VALUE         = 32'h4150_0100;
 
@@ -56,9 +57,13 @@ localparam int unsigned TIM_PAIRS_ALL    = 32'h0000_00F0;
 localparam int          TIM_KP_LSB       = 8;
 localparam int          TIM_KI_LSB       = 16;
 localparam int unsigned TIM_CTRL_RESET_VALUE = 32'h000A_02F0;
-localparam int unsigned TIM_WALK_RESET_VALUE = 32'h0100_0010;
+localparam int unsigned TIM_WALK_RESET_VALUE = 32'h0010_0001;
 localparam int unsigned TIM_STEP_UP      = 32'h0000_0001;
 localparam int unsigned TIM_STEP_DOWN    = 32'h0000_0002;
+localparam int          TIM_SPLIT_FRACTION_LSB = 8;
+localparam int          TIM_SPLIT_SUB_LSB      = 16;
+localparam int          TIM_REF_BITS           = 20;
+localparam int          TIM_SUB_PER_CODE       = 16;
 
 // access kinds of the register table
 typedef enum int {ACC_RO, ACC_RW, ACC_W1C, ACC_COEF, ACC_NONE} reg_access_e;

@@ -171,6 +171,7 @@ class apd_regmap;
     add(REG_TIM_SPLIT,    ACC_RO,   32'h0,         32'h0,        1);
     add(REG_TIM_INTEG,    ACC_RO,   32'h0,         32'h0,        1);
     add(REG_TIM_STATUS,   ACC_W1C,  32'h0000_0003, 32'h0,        1);
+    add(REG_TIM_REF,      ACC_RO,   32'h0,         32'h0,        1);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       for (int w = 0; w < WIN_ENGINES; w++)
         add(win_lag_reg(p, w), ACC_RW, 32'h0000_03FF, 32'(WIN_LAG_RESET[w]), 1);

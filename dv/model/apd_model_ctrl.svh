@@ -608,4 +608,9 @@ class apd_model_ctrl;
   virtual function void store_boundary(input int held_mode);
   endfunction
 
+  // reference walk held by a pending save or restore
+  virtual function bit walk_held();
+    return 0;
+  endfunction
+
 endclass

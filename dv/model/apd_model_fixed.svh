@@ -464,6 +464,10 @@ class apd_model extends apd_model_ctrl;
     store.boundary(held_mode);
   endfunction
 
+  virtual function bit walk_held();
+    return store.holds_walk();
+  endfunction
+
   // no lane updates while a restore runs
   function bit lanes_held();
     return store.restoring;

@@ -121,6 +121,11 @@ class apd_model_store;
     return save_go || saving || restoring;
   endfunction
 
+  // SAVE_GO, SAVE_BUSY or RESTORE_BUSY as held in the cycle
+  function bit holds_walk();
+    return save_go || saving || restoring;
+  endfunction
+
   // ===========================================================================
   // Lanes of the build and the tap each reads in the current enabled cycle
   // ===========================================================================

@@ -10,23 +10,33 @@ localparam int unsigned REG_ADDR_TIM_PHASE  = 'h390;
 localparam int unsigned REG_ADDR_TIM_SPLIT  = 'h394;
 localparam int unsigned REG_ADDR_TIM_INTEG  = 'h398;
 localparam int unsigned REG_ADDR_TIM_STATUS = 'h39C;
+localparam int unsigned REG_ADDR_TIM_REF    = 'h3A0;
 
 localparam int unsigned TIM_CTRL_MASK       = 32'h001F_1FF7;
 localparam int unsigned TIM_CTRL_RESET      = 32'h000A_02F0;
-localparam int unsigned TIM_WALK_RESET      = 32'h0100_0010;
+localparam int unsigned TIM_WALK_RESET      = 32'h0010_0001;
 
-localparam int TIM_CODES       = 128;
-localparam int TIM_ORIGIN_MAX  = 4;
-localparam int TIM_TAPS        = 8;
-localparam int TIM_TAP_FIRST   = -3;
-localparam int TIM_COEF_FRAC   = 14;
-localparam int TIM_ACC_LIMIT   = 1 << 16;
-localparam int TIM_HIST        = 64;
-localparam int TIM_HIST_MASK   = TIM_HIST - 1;
-// split of cycle e - 2 forms the replica register of cycle e + 1
-localparam int TIM_SPLIT_LAG   = 3;
+localparam int TIM_CODES        = 128;
+localparam int TIM_SUB_BITS     = 4;
+localparam int TIM_SUB_MASK     = (1 << TIM_SUB_BITS) - 1;
+localparam int TIM_FRACTION_MAX = (TIM_CODES << TIM_SUB_BITS) / 2 - 1;
+localparam int TIM_FRACTION_MIN = -(TIM_CODES << TIM_SUB_BITS) / 2;
+localparam int TIM_ROW_FIRST    = -TIM_CODES / 2;
+localparam int TIM_ROWS         = TIM_CODES + 1;
+localparam int TIM_ORIGIN_MAX   = 4;
+localparam int TIM_TAPS         = 8;
+localparam int TIM_TAP_FIRST    = -3;
+localparam int TIM_COEF_FRAC    = 14;
+localparam int TIM_COEF_W       = 16;
+localparam int TIM_REF_W        = 20;
+localparam int TIM_ACC_LIMIT    = 1 << 16;
+localparam int TIM_HIST         = 64;
+localparam int TIM_HIST_MASK    = TIM_HIST - 1;
+// residual stage of model cycle e: split register of e - 3, coefficients of e - 2
+localparam int TIM_SPLIT_LAG    = 3;
+localparam int TIM_COEF_LAG     = 2;
 // origin of cycle E - 22 moves the canceller error of cycle E
-localparam int TIM_ORIGIN_LAG  = 22;
+localparam int TIM_ORIGIN_LAG   = 22;
 
 // =============================================================================
 // Interpolator table from the windowed-sinc rule
@@ -38,11 +48,9 @@ function automatic real tim_sinc(input real x);
   return $sin(arg) / arg;
 endfunction
 
-function automatic void tim_table_row(input int f, output int row [TIM_TAPS]);
-  real g [TIM_TAPS];
+// windowed sinc of row f, delay f / 128 UI, and its sum G
+function automatic void tim_row_gains(input int f, output real g [TIM_TAPS], output real total);
   real t;
-  real total;
-  int  others;
   t     = real'(f) / 128.0;
   total = 0.0;
   for (int i = 0; i < TIM_TAPS; i++) begin
@@ -51,6 +59,13 @@ function automatic void tim_table_row(input int f, output int row [TIM_TAPS]);
     g[i]  = tim_sinc(x) * (0.5 + 0.5 * $cos(3.141592653589793 * x / 4.5));
     total = total + g[i];
   end
+endfunction
+
+function automatic void tim_table_row(input int f, output int row [TIM_TAPS]);
+  real g [TIM_TAPS];
+  real total;
+  int  others;
+  tim_row_gains(f, g, total);
   others = 0;
   for (int i = 0; i < TIM_TAPS; i++) begin
     if (i + TIM_TAP_FIRST == 0) continue;
@@ -58,6 +73,37 @@ function automatic void tim_table_row(input int f, output int row [TIM_TAPS]);
     others += row[i];
   end
   row[-TIM_TAP_FIRST] = (1 << TIM_COEF_FRAC) - others;
+endfunction
+
+// =============================================================================
+// Split of D = 16 P - P_ref
+// =============================================================================
+function automatic bit tim_split(input int difference, output int origin, output int fraction);
+  int whole;
+  whole = (difference + (TIM_CODES << TIM_SUB_BITS) / 2) >>> (7 + TIM_SUB_BITS);
+  if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
+    origin   = (whole > 0) ? TIM_ORIGIN_MAX : -TIM_ORIGIN_MAX;
+    fraction = (whole > 0) ? TIM_FRACTION_MAX : TIM_FRACTION_MIN;
+    return 1;
+  end
+  origin   = whole;
+  fraction = difference - (TIM_CODES << TIM_SUB_BITS) * whole;
+  return 0;
+endfunction
+
+function automatic int tim_row_index(input int fraction);
+  return fraction >>> TIM_SUB_BITS;
+endfunction
+
+function automatic int tim_row_weight(input int fraction);
+  return fraction & TIM_SUB_MASK;
+endfunction
+
+// one walk move of the reference towards 16 P
+function automatic int tim_walk_move(input int phase_count, input int phase_ref);
+  int target;
+  target = phase_count * (1 << TIM_SUB_BITS);
+  return (target > phase_ref) ? phase_ref + 1 : (target < phase_ref) ? phase_ref - 1 : phase_ref;
 endfunction
 
 class apd_model_timing;
@@ -86,13 +132,22 @@ class apd_model_timing;
   bit          run_held;
   bit          master_held;
   int          phase_count;
-  int          phase_ref;
+  int          phase_ref;         // sixteenths of a code
   int          walk_count;
+  bit          walk_hold_now;
+
+  // ===========================================================================
+  // Split, row and coefficient registers
+  // ===========================================================================
   int          split_origin;
-  int          split_fraction;
+  int          split_fraction;    // sixteenths of a code
+  int          row_low       [TIM_TAPS];
+  int          row_high      [TIM_TAPS];
+  int          row_weight;
+  int          coef          [TIM_TAPS];
   int          origin_hist   [TIM_HIST];
-  int          fraction_hist [TIM_HIST];
-  int          coef_rows     [TIM_CODES][TIM_TAPS];
+  int          coef_hist     [TIM_HIST][TIM_TAPS];
+  int          table_rows    [TIM_ROWS][TIM_TAPS];
 
   // a PI_CODE write in the clock of a step takes the step back
   bit          stepped_now;
@@ -105,11 +160,12 @@ class apd_model_timing;
 
   function new(apd_model_ctrl ctrl);
     this.ctrl = ctrl;
-    for (int f = -TIM_CODES / 2; f < TIM_CODES / 2; f++) begin
+    for (int f = TIM_ROW_FIRST; f < TIM_ROW_FIRST + TIM_ROWS; f++) begin
       int row [TIM_TAPS];
       tim_table_row(f, row);
-      for (int i = 0; i < TIM_TAPS; i++) coef_rows[f & (TIM_CODES - 1)][i] = row[i];
+      for (int i = 0; i < TIM_TAPS; i++) table_rows[f - TIM_ROW_FIRST][i] = row[i];
     end
+    check_blends();
     ctrl_word        = TIM_CTRL_RESET;
     walk_word        = TIM_WALK_RESET;
     step_request     = 0;
@@ -134,13 +190,16 @@ class apd_model_timing;
     phase_count      = 0;
     phase_ref        = 0;
     walk_count       = 0;
+    walk_hold_now    = 0;
     split_origin     = 0;
     split_fraction   = 0;
     range_sticky     = 0;
     phase_sat_sticky = 0;
-    foreach (origin_hist[i]) begin
-      origin_hist[i]   = 0;
-      fraction_hist[i] = 0;
+    load_rows(0);
+    blend(coef);
+    foreach (origin_hist[e]) begin
+      origin_hist[e] = 0;
+      for (int i = 0; i < TIM_TAPS; i++) coef_hist[e][i] = coef[i];
     end
   endfunction
 
@@ -172,19 +231,50 @@ class apd_model_timing;
   endfunction
 
   // ===========================================================================
+  // Row register and the linear interpolation between its rows
+  // ===========================================================================
+  function void load_rows(input int fraction);
+    int index;
+    index = tim_row_index(fraction) - TIM_ROW_FIRST;
+    for (int i = 0; i < TIM_TAPS; i++) begin
+      row_low[i]  = table_rows[index][i];
+      row_high[i] = table_rows[index + 1][i];
+    end
+    row_weight = tim_row_weight(fraction);
+  endfunction
+
+  function void blend(output int result [TIM_TAPS]);
+    for (int i = 0; i < TIM_TAPS; i++)
+      result[i] = row_low[i] + ((row_weight * (row_high[i] - row_low[i]) + 8) >>> TIM_SUB_BITS);
+  endfunction
+
+  // every fraction's coefficients fit their register, and fw = 0 gives row fi
+  function void check_blends();
+    int result [TIM_TAPS];
+    for (int f = TIM_FRACTION_MIN; f <= TIM_FRACTION_MAX; f++) begin
+      load_rows(f);
+      blend(result);
+      for (int i = 0; i < TIM_TAPS; i++) begin
+        if (result[i] >= (1 << (TIM_COEF_W - 1)) || result[i] < -(1 << (TIM_COEF_W - 1)))
+          $fatal(1, "MODEL interpolator coefficient %0d of fraction %0d is %0d", i, f, result[i]);
+        if (row_weight == 0 && result[i] != row_low[i])
+          $fatal(1, "MODEL interpolator fraction %0d differs from its row", f);
+      end
+    end
+    if (table_rows[-TIM_ROW_FIRST][-TIM_TAP_FIRST] != 1 << TIM_COEF_FRAC)
+      $fatal(1, "MODEL interpolator row 0 is not the unit centre tap");
+  endfunction
+
+  // ===========================================================================
   // Split history read by the replica and the LMS
   // ===========================================================================
   function void hold_split(input int e);
-    origin_hist[e & TIM_HIST_MASK]   = split_origin;
-    fraction_hist[e & TIM_HIST_MASK] = split_fraction;
+    origin_hist[e & TIM_HIST_MASK] = split_origin;
+    for (int i = 0; i < TIM_TAPS; i++) coef_hist[e & TIM_HIST_MASK][i] = coef[i];
   endfunction
 
   function int origin_at(input int e);
     return origin_hist[e & TIM_HIST_MASK];
-  endfunction
-
-  function int fraction_at(input int e);
-    return fraction_hist[e & TIM_HIST_MASK];
   endfunction
 
   // symbols the canceller error of cycle e is taken back by
@@ -201,10 +291,10 @@ class apd_model_timing;
   // replica from the selected replica sums in the residual stage of cycle e
   function int interpolate(input int e, input int sums [TIM_TAPS]);
     longint acc;
-    int     row;
-    row = fraction_at(e - TIM_SPLIT_LAG) & (TIM_CODES - 1);
-    acc = longint'(1) <<< (TIM_COEF_FRAC - 1);
-    for (int i = 0; i < TIM_TAPS; i++) acc += longint'(coef_rows[row][i]) * longint'(sums[i]);
+    int     slot;
+    slot = (e - TIM_COEF_LAG) & TIM_HIST_MASK;
+    acc  = longint'(1) <<< (TIM_COEF_FRAC - 1);
+    for (int i = 0; i < TIM_TAPS; i++) acc += longint'(coef_hist[slot][i]) * longint'(sums[i]);
     return int'(sat_signed(acc >>> TIM_COEF_FRAC, RES_W));
   endfunction
 
@@ -235,25 +325,21 @@ class apd_model_timing;
     int     signed_sum;
     int     dwell;
     int     difference;
-    int     whole;
     int     new_accumulator;
     bit     clearing;
     longint next;
-    phi   = ctrl.cycle & (FRAME_CYCLES - 1);
-    state = ctrl.train_state;
+    phi           = ctrl.cycle & (FRAME_CYCLES - 1);
+    state         = ctrl.train_state;
+    walk_hold_now = ctrl.walk_held();
 
-    // split of the D held in this cycle
-    difference = phase_count - phase_ref;
-    whole      = (difference + TIM_CODES / 2) >>> 7;
-    if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
-      split_origin   = (whole > 0) ? TIM_ORIGIN_MAX : -TIM_ORIGIN_MAX;
-      split_fraction = (whole > 0) ? TIM_CODES / 2 - 1 : -TIM_CODES / 2;
-      range_sticky   = 1;
+    // coefficient, row and split registers from the values held in this cycle
+    blend(coef);
+    difference = (phase_count <<< TIM_SUB_BITS) - phase_ref;
+    if (tim_split(difference, split_origin, split_fraction)) begin
+      range_sticky      = 1;
       status_set_now[0] = 1;
-    end else begin
-      split_origin   = whole;
-      split_fraction = difference - TIM_CODES * whole;
     end
+    load_rows(split_fraction);
 
     // loop filter over three cycles
     step = 0;
@@ -309,15 +395,14 @@ class apd_model_timing;
       phase_ref   = 0;
       walk_count  = 0;
     end else begin
-      if (phi == 4) begin
+      if (phi == 4 && !walk_hold_now) begin
         dwell = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? int'(walk_word[15:0]) :
                                                                        int'(walk_word[31:16]);
         if (dwell == 0) begin
           walk_count = 0;
         end else if (walk_count + 1 >= dwell) begin
           walk_count = 0;
-          if (phase_count > phase_ref) phase_ref++;
-          else if (phase_count < phase_ref) phase_ref--;
+          phase_ref  = tim_walk_move(phase_count, phase_ref);
         end else begin
           walk_count++;
         end
@@ -351,11 +436,21 @@ class apd_model_timing;
   endfunction
 
   static function bit reg_readable(input int unsigned addr);
-    return addr >= REG_ADDR_TIM_CTRL && addr <= REG_ADDR_TIM_STATUS && addr % 4 == 0;
+    return (addr >= REG_ADDR_TIM_CTRL && addr <= REG_ADDR_TIM_STATUS && addr % 4 == 0) ||
+           addr == REG_ADDR_TIM_REF;
   endfunction
 
   function int unsigned step_word();
     return (step_request > 0) ? 1 : (step_request < 0) ? 2 : 0;
+  endfunction
+
+  function int unsigned phase_word();
+    return (((phase_ref >>> TIM_SUB_BITS) & 'hFFFF) << 16) | (phase_count & 'hFFFF);
+  endfunction
+
+  function int unsigned split_word();
+    return (tim_row_weight(split_fraction) << 16) | ((tim_row_index(split_fraction) & 'h7F) << 8) |
+           (split_origin & 'hF);
   endfunction
 
   function int unsigned read_reg(input int unsigned addr);
@@ -364,10 +459,11 @@ class apd_model_timing;
       REG_ADDR_TIM_WALK:   return walk_word;
       REG_ADDR_TIM_STEP:   return step_word();
       REG_ADDR_TIM_CODE:   return ((wrap_count & 'hFF) << 8) | code;
-      REG_ADDR_TIM_PHASE:  return ((phase_ref & 'hFFFF) << 16) | (phase_count & 'hFFFF);
-      REG_ADDR_TIM_SPLIT:  return ((split_fraction & 'h7F) << 8) | (split_origin & 'hF);
+      REG_ADDR_TIM_PHASE:  return phase_word();
+      REG_ADDR_TIM_SPLIT:  return split_word();
       REG_ADDR_TIM_INTEG:  return integrator;
       REG_ADDR_TIM_STATUS: return {30'd0, phase_sat_sticky, range_sticky};
+      REG_ADDR_TIM_REF:    return phase_ref;
       default:             return 0;
     endcase
   endfunction
@@ -403,6 +499,7 @@ class apd_model_timing;
     walk_count     = 0;
     split_origin   = saved_origin;
     split_fraction = 0;
+    load_rows(0);
   endfunction
 
   // PI_CODE loads the code; a step of the same clock is dropped
@@ -439,30 +536,27 @@ class apd_real_timing;
   int  phase_count;
   int  phase_ref;
   int  walk_count;
+  bit  walk_hold_now;
   int  split_origin;
   int  split_fraction;
+  real row_low       [TIM_TAPS];
+  real row_high      [TIM_TAPS];
+  int  row_weight;
+  real coef          [TIM_TAPS];
   int  origin_hist   [TIM_HIST];
-  int  fraction_hist [TIM_HIST];
-  real coef_rows     [TIM_CODES][TIM_TAPS];
+  real coef_hist     [TIM_HIST][TIM_TAPS];
+  real table_rows    [TIM_ROWS][TIM_TAPS];
 
   // configuration from the register copy of a bit-exact timing unit
   function new(apd_model_ctrl ctrl, apd_model_timing regs);
     this.ctrl   = ctrl;
     this.regs   = regs;
     this.follow = null;
-    for (int f = -TIM_CODES / 2; f < TIM_CODES / 2; f++) begin
+    for (int f = TIM_ROW_FIRST; f < TIM_ROW_FIRST + TIM_ROWS; f++) begin
       real g [TIM_TAPS];
-      real sum;
-      real t;
-      t   = real'(f) / 128.0;
-      sum = 0.0;
-      for (int i = 0; i < TIM_TAPS; i++) begin
-        real x;
-        x    = t - real'(i + TIM_TAP_FIRST);
-        g[i] = tim_sinc(x) * (0.5 + 0.5 * $cos(3.141592653589793 * x / 4.5));
-        sum += g[i];
-      end
-      for (int i = 0; i < TIM_TAPS; i++) coef_rows[f & (TIM_CODES - 1)][i] = g[i] / sum;
+      real gain_sum;
+      tim_row_gains(f, g, gain_sum);
+      for (int i = 0; i < TIM_TAPS; i++) table_rows[f - TIM_ROW_FIRST][i] = g[i] / gain_sum;
     end
     clear();
   endfunction
@@ -479,17 +573,37 @@ class apd_real_timing;
     phase_count    = 0;
     phase_ref      = 0;
     walk_count     = 0;
+    walk_hold_now  = 0;
     split_origin   = 0;
     split_fraction = 0;
-    foreach (origin_hist[i]) begin
-      origin_hist[i]   = 0;
-      fraction_hist[i] = 0;
+    load_rows(0);
+    blend(coef);
+    foreach (origin_hist[e]) begin
+      origin_hist[e] = 0;
+      for (int i = 0; i < TIM_TAPS; i++) coef_hist[e][i] = coef[i];
     end
   endfunction
 
+  // same registers as the bit-exact unit, the interpolation left unrounded
+  function void load_rows(input int fraction);
+    int index;
+    index = tim_row_index(fraction) - TIM_ROW_FIRST;
+    for (int i = 0; i < TIM_TAPS; i++) begin
+      row_low[i]  = table_rows[index][i];
+      row_high[i] = table_rows[index + 1][i];
+    end
+    row_weight = tim_row_weight(fraction);
+  endfunction
+
+  function void blend(output real result [TIM_TAPS]);
+    for (int i = 0; i < TIM_TAPS; i++)
+      result[i] = row_low[i] + real'(row_weight) * (row_high[i] - row_low[i]) /
+                               real'(1 << TIM_SUB_BITS);
+  endfunction
+
   function void hold_split(input int e);
-    origin_hist[e & TIM_HIST_MASK]   = split_origin;
-    fraction_hist[e & TIM_HIST_MASK] = split_fraction;
+    origin_hist[e & TIM_HIST_MASK] = split_origin;
+    for (int i = 0; i < TIM_TAPS; i++) coef_hist[e & TIM_HIST_MASK][i] = coef[i];
   endfunction
 
   function int error_delay(input int e);
@@ -508,10 +622,10 @@ class apd_real_timing;
 
   function real interpolate(input int e, input real sums [TIM_TAPS]);
     real acc;
-    int  row;
-    row = fraction_hist[(e - TIM_SPLIT_LAG) & TIM_HIST_MASK] & (TIM_CODES - 1);
-    acc = 0.0;
-    for (int i = 0; i < TIM_TAPS; i++) acc += coef_rows[row][i] * sums[i];
+    int  slot;
+    slot = (e - TIM_COEF_LAG) & TIM_HIST_MASK;
+    acc  = 0.0;
+    for (int i = 0; i < TIM_TAPS; i++) acc += coef_hist[slot][i] * sums[i];
     return acc;
   endfunction
 
@@ -530,8 +644,6 @@ class apd_real_timing;
     int  state;
     int  step;
     int  dwell;
-    int  difference;
-    int  whole;
     real signed_sum;
     real integ_limit;
     real acc_high;
@@ -541,17 +653,13 @@ class apd_real_timing;
     integ_limit = 2.0 ** (TIM_INTEG_W - 1);
     acc_high    = real'(TIM_ACC_LIMIT - 1);
     acc_low     = -real'(TIM_ACC_LIMIT);
+    // the real-valued model has no save store, so it takes the hold of the unit it follows
+    walk_hold_now = (follow != null) ? follow.walk_hold_now : ctrl.walk_held();
 
-    // split of the D held in this cycle
-    difference = phase_count - phase_ref;
-    whole      = (difference + TIM_CODES / 2) >>> 7;
-    if (whole > TIM_ORIGIN_MAX || whole < -TIM_ORIGIN_MAX) begin
-      split_origin   = (whole > 0) ? TIM_ORIGIN_MAX : -TIM_ORIGIN_MAX;
-      split_fraction = (whole > 0) ? TIM_CODES / 2 - 1 : -TIM_CODES / 2;
-    end else begin
-      split_origin   = whole;
-      split_fraction = difference - TIM_CODES * whole;
-    end
+    // coefficient, row and split registers from the values held in this cycle
+    blend(coef);
+    void'(tim_split((phase_count <<< TIM_SUB_BITS) - phase_ref, split_origin, split_fraction));
+    load_rows(split_fraction);
 
     // loop filter over three cycles
     step = 0;
@@ -595,15 +703,14 @@ class apd_real_timing;
       phase_ref   = 0;
       walk_count  = 0;
     end else begin
-      if (phi == 4) begin
+      if (phi == 4 && !walk_hold_now) begin
         dwell = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? int'(regs.walk_word[15:0]) :
                                                                        int'(regs.walk_word[31:16]);
         if (dwell == 0) begin
           walk_count = 0;
         end else if (walk_count + 1 >= dwell) begin
           walk_count = 0;
-          if (phase_count > phase_ref) phase_ref++;
-          else if (phase_count < phase_ref) phase_ref--;
+          phase_ref  = tim_walk_move(phase_count, phase_ref);
         end else begin
           walk_count++;
         end
