@@ -797,8 +797,7 @@ outputs up to four positions after the slicer turns on.
 The lag origin, the window start lags and the shadow moves act on the
 sequences at the port, so every rule that Sections 11 and 15.6 give for the
 error of a cycle applies to g and h, and the filter follows them 16 cycles
-later. The shadow difference of Section 11.3 still leaves out the origin
-select and the interpolator.
+later.
 
 FFE and AGC
 ===========
@@ -1072,27 +1071,51 @@ request), when the placer is disabled, and when a copy, clear or placer
 placement of the shadow or the victim is taken. The shadow then keeps its
 lag and coefficients.
 
-The shadow error of symbol n is
+The shadow error models the main path from the replica to the slicer. The
+difference of the shadow and victim outputs passes the pair's origin select
+and interpolator, a reduced copy of the FFE and the digital gain, so the
+shadow converges to the taps that are right after the swap whatever the
+origin, the fraction and the gain. For every symbol m of the pair
 
-   e_s[n] = sat8( e_q[n] - w[n] )
+   D[m]  = Y_shadow[m] - Y_victim[m]       (0 while no move is in flight or the shadow settles)
+   Dq[m] = sat8( D[m] >>> 6 )
+   Di[m] = sat8( ( sum_{j=-3..4} Cq[j] Dq[m + k + j] + 2^6 ) >>> 7 ),   Cq[j] = sat9( (C[j] + 2^6) >>> 7 )
+   t[m]  = sum_{i=0..7} fq_i Di[m + 4 - i],   fq_i = f_i >>> 8
+   w[m]  = sat8( (t[m] Gq + 2^9) >>> 10 ),    Gq = G >>> 6
 
-where e_q is the canceller error of Section 7.3 and w is the shadow
-difference after a reduced copy of the FFE:
+D[m] is taken in the cycle in which the replica sum adds the engine outputs
+of symbol m, with the roles, the move and the settle flags held in that
+cycle, at the fast-FIR output LSB of 2^-8 ADC code, so Dq has an LSB of 2^-2
+ADC code. The origin k and the coefficients C[j] of Di[m] are exactly those
+that form the replica r[m] of Section 5.5 (Section 15.4), so Di[m] follows
+the replica of symbol m through every change of origin, fraction or
+coefficients. The copy of the interpolator uses the coefficients rounded to
+9 bits at an LSB of 2^-7, so the unit centre tap becomes 128 and, with k = 0
+and that tap, Di[m] = Dq[m] exactly. Its products are exact (8 by 9 bits),
+and the sum of the 8 products and 2^6 is exact in 20 bits before the shift
+and the saturation. For every row of the table the error that the rounding
+adds to the response is more than 40 dB below the response, in mean square
+up to 0.95 of Nyquist.
 
-   D[n]  = Y_shadow[n] - Y_victim[n]       (0 while no move is in flight or the shadow settles)
-   Dq[n] = sat8( D[n] >>> 6 )
-   t[n]  = sum_{k=0..7} fq_k Dq[n + 4 - k],  fq_k = f_k >>> 8
-   w[n]  = sat8( (t[n] Gq + 2^9) >>> 10 ),    Gq = G >>> 6
+The FFE coefficients f_i (filter value, 16 bits) and the gain G of w[m] are
+those held in enabled cycle floor(m/2) + 4. The copy covers the FFE taps 0
+to 7 (four precursors, the main tap and three postcursors) at 8 bits,
+because the far postcursors change the shadow error by less than its
+quantization. The products of t[m] (8 by 8 bits) and their sum are exact,
+and so is t[m] Gq before the rounding.
 
-D is taken in the cycle in which the replica sum adds the engine outputs of
-symbol n, at the fast-FIR output LSB of 2^-8 ADC code. The FFE coefficients f_k (filter value, 16 bits) and the gain G are
-those held in enabled cycle floor(n/2) + 4. The copy covers the FFE taps 0 to
-7 (four precursors, the main tap and three postcursors) at 8 bits, because
-the far postcursors change the shadow error by less than its quantization.
-e_s reaches the engine with e_q in cycle floor(n/2) + 20 and passes the
-shadow back-filter of Section 7.7 (ebs) before the shadow lanes take it. In
-the echo-only and crosstalk states the placer places directly and the shadow
-does not update.
+The shadow error is formed on the canceller error port of Section 15.6. In
+enabled cycle E the port carries on lane parity par the canceller error
+e_q[n'] of Section 7.3 for the symbol n' = 2(E - 20) + par - d, with the
+origin delay d of k_E, and the shadow error in the same position is
+
+   e_s = sat8( e_q[n'] - w[n'] )
+
+so e_q and w always belong to one symbol, and with k_E = 0 e_s reaches the
+engine in cycle floor(n'/2) + 20. It passes the shadow back-filter of
+Section 7.7 (h and ebs) before the shadow lanes take it. In the echo-only
+and crosstalk states the placer places directly and the shadow does not
+update.
 
 Window LMS Lanes
 ----------------
@@ -1783,9 +1806,11 @@ cycle E is the chain's output b + 1 when k_E < 0 and output b otherwise, in
 the echo-only and crosstalk states. From the equalizer state on the error
 passes the back-filter of Section 7.7, which takes the origin of cycle
 E - 16 instead. The dense echo, NEXT, window and shadow lanes and the placer
-all take these. The shadow difference D of Section 11.3 is formed at fixed lag and is not moved by the origin, so a
-shadow move made while k is not 0 adapts on a mismatched error. FFE, DFE and
-FEXT lanes are unchanged.
+all take these. The shadow error of Section 11.3 pairs the error of symbol
+n' with the shadow difference of the same symbol after the origin select
+and the interpolator of its replica, so a shadow move made while k is not 0
+learns the taps that are right after the swap. FFE, DFE and FEXT lanes are
+unchanged.
 
 Registers and Status
 --------------------
