@@ -288,13 +288,16 @@ class apd_model_timing;
     return origin_at(e - TIM_ORIGIN_LAG) < 0;
   endfunction
 
+  // coefficient i of the products in the residual stage of cycle e
+  function int coef_at(input int e, input int i);
+    return coef_hist[(e - TIM_COEF_LAG) & TIM_HIST_MASK][i];
+  endfunction
+
   // replica from the selected replica sums in the residual stage of cycle e
   function int interpolate(input int e, input int sums [TIM_TAPS]);
     longint acc;
-    int     slot;
-    slot = (e - TIM_COEF_LAG) & TIM_HIST_MASK;
-    acc  = longint'(1) <<< (TIM_COEF_FRAC - 1);
-    for (int i = 0; i < TIM_TAPS; i++) acc += longint'(coef_hist[slot][i]) * longint'(sums[i]);
+    acc = longint'(1) <<< (TIM_COEF_FRAC - 1);
+    for (int i = 0; i < TIM_TAPS; i++) acc += longint'(coef_at(e, i)) * longint'(sums[i]);
     return int'(sat_signed(acc >>> TIM_COEF_FRAC, RES_W));
   endfunction
 

@@ -37,6 +37,9 @@ localparam int SHADOW_FFE_DROP    = 8;
 localparam int SHADOW_GAIN_DROP   = 6;
 localparam int SHADOW_OUT_DROP    = 10;
 localparam int SHADOW_LOOKAHEAD   = 4;
+// interpolator copy: coefficients at 2^-7 in 9 bits
+localparam int SHADOW_COEF_DROP   = TIM_COEF_FRAC - 7;
+localparam int SHADOW_COEF_W      = 9;
 // cycles from the replica sum of a symbol's engine outputs back to the symbol index
 localparam int REPLICA_SUM_LAG    = 5;
 localparam int SHADOW_COPY_LAG    = 4;
@@ -89,8 +92,9 @@ class apd_model_window;
   int dac          [NUM_PAIRS][WIN_HIST];
   int chain        [NUM_PAIRS][WIN_CHAIN];
 
-  // shadow difference, reduced FFE copy and canceller errors
+  // shadow difference, interpolator and reduced FFE copies, canceller errors
   int diff_q       [NUM_PAIRS][SYM_RING];
+  int diff_i       [NUM_PAIRS][SYM_RING];
   int shadow_fb    [NUM_PAIRS][SYM_RING];
   int err_code     [NUM_PAIRS][LANES];
   int lane_code    [NUM_PAIRS][LANES];
@@ -181,6 +185,7 @@ class apd_model_window;
       end
       foreach (diff_q[p][n]) begin
         diff_q[p][n]            = 0;
+        diff_i[p][n]            = 0;
         shadow_fb[p][n]         = 0;
         back_shadow[p][n]       = 0;
         back_shadow_exact[p][n] = 0.0;
@@ -333,18 +338,40 @@ class apd_model_window;
     end
   endfunction
 
-  // reduced FFE copy with the FFE taps and gain held now
+  // Di of symbol m with the origin and coefficients that form the replica of m
+  function int shadow_interp(input int p, input int m);
+    int     e;
+    int     origin;
+    int     coef_q;
+    longint total;
+    e      = (m >>> 1) + 1;
+    origin = model.tim.select_origin(e);
+    total  = 64'sd1 <<< (SHADOW_COEF_DROP - 1);
+    for (int i = 0; i < TIM_TAPS; i++) begin
+      coef_q = (model.tim.coef_at(e, i) + (1 << (SHADOW_COEF_DROP - 1))) >>> SHADOW_COEF_DROP;
+      coef_q = int'(sat_signed(longint'(coef_q), SHADOW_COEF_W));
+      total += longint'(coef_q) * diff_q[p][(m + origin + TIM_TAP_FIRST + i) & SYM_MASK];
+    end
+    return int'(sat_signed(total >>> SHADOW_COEF_DROP, ERRQ_W));
+  endfunction
+
+  // interpolator copy ahead of the reduced FFE copy, with the FFE taps and gain held now
   function void stage_shadow_copy(input int p);
     int     n;
     int     gain_q;
     longint total;
+    for (int l = 0; l < LANES; l++) begin
+      n = 2 * (model.cycle - SHADOW_COPY_LAG) + SHADOW_LOOKAHEAD + l;
+      diff_i[p][n & SYM_MASK] = shadow_interp(p, n);
+    end
+
     gain_q = model.gain[p] >>> SHADOW_GAIN_DROP;
     for (int l = 0; l < LANES; l++) begin
       n     = 2 * (model.cycle - SHADOW_COPY_LAG) + l;
       total = 0;
       for (int k = 0; k < SHADOW_FFE_TAPS; k++)
         total += longint'(model.ffe_coef[p][k] >>> (COEF_XFRAC + SHADOW_FFE_DROP)) *
-                 diff_q[p][(n + SHADOW_LOOKAHEAD - k) & SYM_MASK];
+                 diff_i[p][(n + SHADOW_LOOKAHEAD - k) & SYM_MASK];
       shadow_fb[p][n & SYM_MASK] = int'(sat_signed(
           (total * gain_q + (64'sd1 <<< (SHADOW_OUT_DROP - 1))) >>> SHADOW_OUT_DROP, ERRQ_W));
     end
@@ -370,16 +397,20 @@ class apd_model_window;
     return lane_ok[p][par] && !model.freeze && !model.clip_open(p);
   endfunction
 
-  // shadow error e_s of the port error held now
+  // shadow error e_s of the port error held now, both of symbol n'
+  function int shadow_symbol(input int par);
+    return 2 * (model.cycle - CANC_ERR_LAT) + par - model.tim.error_delay(model.cycle);
+  endfunction
+
   function int shadow_error(input int p, input int par);
     int n;
-    n = 2 * (model.cycle - CANC_ERR_LAT) + par;
+    n = shadow_symbol(par);
     return int'(sat_signed(longint'(err_code[p][par] - shadow_fb[p][n & SYM_MASK]), ERRQ_W));
   endfunction
 
   function real shadow_error_exact(input int p, input int par);
     int n;
-    n = 2 * (model.cycle - CANC_ERR_LAT) + par;
+    n = shadow_symbol(par);
     return err_exact[p][par] - real'(shadow_fb[p][n & SYM_MASK]);
   endfunction
 
