@@ -3,14 +3,16 @@
 # gen_interp_table.py : write the interpolator coefficient table module
 # =============================================================================
 """Writes rtl/timing/apd_interp_table.sv, the windowed-sinc table of the
-replica interpolator. Row f (-64 to 63) delays by t = f / 128 UI, taps
-j = -3 to 4, LSB 2^-14, and every row sums to exactly 2^14.
+replica interpolator. Row f (-64 to 64) delays by t = f / 128 UI, taps
+j = -3 to 4, LSB 2^-14, and every row sums to exactly 2^14. Row 64 is read
+only as the upper row of the interpolation between rows 63 and 64.
 """
 import argparse
 import math
 import pathlib
 
-FRACTIONS = range(-64, 64)
+FRACTIONS = range(-64, 65)
+INDEX_W = 8
 TAPS = range(-3, 5)
 ONE = 1 << 14
 HALF_SPAN = 4.5
@@ -50,22 +52,23 @@ def render(name):
         f"module {name}",
         "  import apd_pkg::*;",
         "(",
-        "    input  logic signed [TIM_FRAC_W-1:0]                     i_fraction,",
-        "    output interp_coef_t [INTERP_TAPS-1:0] o_coef",
+        "    input  logic signed  [INTERP_INDEX_W-1:0] i_row,",
+        "    output interp_coef_t [   INTERP_TAPS-1:0] o_coef",
         ");",
         "",
-        "  // taps j = -3 to 4 in entries 0 to 7, fraction in two's complement",
+        "  // taps j = -3 to 4 in entries 0 to 7, row index in two's complement",
         "  always_comb begin",
-        "    case (i_fraction)",
+        "    unique case (i_row)",
     ]
     for fraction in FRACTIONS:
         coef = row(fraction)
         assert sum(coef) == ONE
         assert all(-(1 << (COEF_W - 1)) <= c < (1 << (COEF_W - 1)) for c in coef)
-        label = f"7'h{fraction & 0x7F:02X}"
+        label = f"{INDEX_W}'h{fraction & ((1 << INDEX_W) - 1):02X}"
         entries = ", ".join(literal(c) for c in reversed(coef))
         lines.append(f"      {label}: o_coef = {{{entries}}};")
     lines += [
+        "      default: o_coef = '0;",
         "    endcase",
         "  end",
         "",

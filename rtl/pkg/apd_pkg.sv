@@ -77,7 +77,11 @@ package apd_pkg;
   localparam int TIM_INTEG_W     = 24;
   localparam int TIM_ORIGIN_W    = 4;
   localparam int TIM_WRAP_W      = 8;
-  localparam int TIM_FRAC_W      = 7;
+  // reference and fraction carry sixteenths of a code below the whole codes
+  localparam int TIM_SUB_W       = 4;
+  localparam int TIM_REF_W       = TIM_PHASE_W + TIM_SUB_W;
+  localparam int TIM_FRAC_W      = TIM_CODE_W + TIM_SUB_W;
+  localparam int TIM_ROW_W       = TIM_CODE_W;
   localparam int TIM_ORIGIN_MAX  = 4;
   localparam int TIM_SHIFT_W     = 5;
   localparam int TIM_DWELL_W     = 16;
@@ -101,6 +105,9 @@ package apd_pkg;
   localparam int INTERP_PRE      = 3;
   localparam int INTERP_COEF_W   = 16;
   localparam int INTERP_SHIFT    = 14;
+  // table rows f = -64 to 64, indexed in two's complement
+  localparam int INTERP_ROWS     = TIM_CODES + 1;
+  localparam int INTERP_INDEX_W  = TIM_ROW_W + 1;
 
   typedef logic signed [INTERP_COEF_W-1:0] interp_coef_t;
 
@@ -108,7 +115,7 @@ package apd_pkg;
     logic [TIM_CODE_W-1:0]          pi_code;
     logic signed [TIM_WRAP_W-1:0]   wrap_count;
     logic signed [TIM_PHASE_W-1:0]  phase_count;
-    logic signed [TIM_PHASE_W-1:0]  ref_phase;
+    logic signed [TIM_REF_W-1:0]    ref_phase;
     logic signed [TIM_ORIGIN_W-1:0] lag_origin;
     logic signed [TIM_INTEG_W-1:0]  integrator;
   } tim_state_t;
@@ -124,6 +131,8 @@ package apd_pkg;
   localparam int STORE_FIELD_W      = 20;
   localparam int STORE_GROUP_W      = 5;
   localparam int STORE_HEADER_WORDS = 3;
+  // packed tim_state_t in bits 78 to 0 of the timing header word
+  localparam int STORE_TIMING_BITS  = 79;
   localparam int STORE_CYCLES_W     = 16;
   localparam int STORE_COUNT_W      = 16;
   localparam logic [STORE_ADDR_W-1:0] STORE_HEADER_ADDR = 8'd248;

@@ -349,6 +349,9 @@ module apd_save_store
   if (STORE_FIELD_W != LMS_COEF_W) begin : g_bad_field
     $error("apd_save_store: a field must hold a stored coefficient");
   end
+  if (TIM_W != STORE_TIMING_BITS || TIM_W > STORE_WORD_W) begin : g_bad_timing
+    $error("apd_save_store: the timing state does not match its header bits");
+  end
 
   a_one_transfer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(save_busy_r && restore_busy_r));

@@ -14,37 +14,40 @@ module apd_phase_track
     input  logic signed  [             1:0] i_step,
     input  logic         [ TIM_DWELL_W-1:0] i_walk_train,
     input  logic         [ TIM_DWELL_W-1:0] i_walk_data,
+    input  logic                            i_walk_hold,
     input  logic                            i_restore,
     input  logic signed  [ TIM_PHASE_W-1:0] i_restore_phase,
-    input  logic signed  [ TIM_PHASE_W-1:0] i_restore_ref,
+    input  logic signed  [   TIM_REF_W-1:0] i_restore_ref,
     input  logic signed  [TIM_ORIGIN_W-1:0] i_restore_origin,
     output logic signed  [ TIM_PHASE_W-1:0] o_phase,
-    output logic signed  [ TIM_PHASE_W-1:0] o_ref_phase,
+    output logic signed  [   TIM_REF_W-1:0] o_ref_phase,
     output logic signed  [TIM_ORIGIN_W-1:0] o_origin,
     output logic signed  [  TIM_FRAC_W-1:0] o_fraction,
+    output logic signed  [  TIM_FRAC_W-1:0] o_fraction_nxt,
     output logic                            o_range_event,
     output logic                            o_phase_sat_event
 );
 
-  localparam int DIFF_W = TIM_PHASE_W + 2;
+  localparam int DIFF_W = TIM_REF_W + 2;
   localparam int WHOLE_W = DIFF_W - TIM_FRAC_W;
-  localparam int CODE_SHIFT = TIM_FRAC_W;
+  localparam int SYMBOL_SHIFT = TIM_FRAC_W;
 
   typedef logic signed [TIM_PHASE_W-1:0] phase_t;
+  typedef logic signed [TIM_REF_W-1:0] ref_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic signed [WHOLE_W-1:0] whole_t;
   typedef logic signed [TIM_FRAC_W-1:0] frac_t;
 
   localparam phase_t PHASE_HI = phase_t'(2 ** (TIM_PHASE_W - 1) - 1);
   localparam phase_t PHASE_LO = -phase_t'(2 ** (TIM_PHASE_W - 1));
-  localparam diff_t HALF_UI = diff_t'(TIM_CODES / 2);
+  localparam diff_t HALF_UI = diff_t'(2 ** (TIM_FRAC_W - 1));
   localparam whole_t ORIGIN_HI = whole_t'(TIM_ORIGIN_MAX);
   localparam whole_t ORIGIN_LO = -whole_t'(TIM_ORIGIN_MAX);
-  localparam frac_t FRAC_HI = frac_t'(TIM_CODES / 2 - 1);
-  localparam frac_t FRAC_LO = -frac_t'(TIM_CODES / 2);
+  localparam frac_t FRAC_HI = frac_t'(2 ** (TIM_FRAC_W - 1) - 1);
+  localparam frac_t FRAC_LO = -frac_t'(2 ** (TIM_FRAC_W - 1));
 
   phase_t                   phase_r;
-  phase_t                   ref_r;
+  ref_t                     ref_r;
   logic   [TIM_DWELL_W-1:0] walk_count_r;
 
   // ===========================================================================
@@ -74,24 +77,28 @@ module apd_phase_track
   assign o_phase_sat_event = i_en && !cleared && !i_restore && phase_at_limit;
 
   // ===========================================================================
-  // Reference walk
+  // Reference walk in sixteenths of a code
   // ===========================================================================
-  logic                     walk_slot;
-  logic   [TIM_DWELL_W-1:0] walk_dwell;
-  logic   [  TIM_DWELL_W:0] walk_next_count;
-  logic                     walk_move;
-  phase_t                   ref_nxt;
+  ref_t                   walk_target;
+  logic                   walk_slot;
+  logic                   walk_run;
+  logic [TIM_DWELL_W-1:0] walk_dwell;
+  logic [  TIM_DWELL_W:0] walk_next_count;
+  logic                   walk_move;
+  ref_t                   ref_nxt;
 
+  assign walk_target = {phase_r, TIM_SUB_W'(0)};
   assign walk_slot = i_en && !cleared && (i_phi == PHASE_W'(TIM_STEP_PHI));
+  assign walk_run = walk_slot && !i_walk_hold;
   assign walk_dwell      = (i_state == ST_EQUALIZER || i_state == ST_DFE_EXPORT) ?
       i_walk_train : i_walk_data;
   assign walk_next_count = {1'b0, walk_count_r} + 1'b1;
-  assign walk_move = walk_slot && (walk_dwell != '0) && (walk_next_count >= {1'b0, walk_dwell});
+  assign walk_move = walk_run && (walk_dwell != '0) && (walk_next_count >= {1'b0, walk_dwell});
 
   always_comb begin
     ref_nxt = ref_r;
-    if (walk_move && phase_r > ref_r) ref_nxt = ref_r + phase_t'(1);
-    if (walk_move && phase_r < ref_r) ref_nxt = ref_r - phase_t'(1);
+    if (walk_move && walk_target > ref_r) ref_nxt = ref_r + ref_t'(1);
+    if (walk_move && walk_target < ref_r) ref_nxt = ref_r - ref_t'(1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -111,7 +118,7 @@ module apd_phase_track
       end else begin
         phase_r <= phase_nxt;
         ref_r   <= ref_nxt;
-        if (walk_slot) begin
+        if (walk_run) begin
           if (walk_dwell == '0 || walk_move) walk_count_r <= '0;
           else walk_count_r <= walk_next_count[TIM_DWELL_W-1:0];
         end
@@ -126,17 +133,34 @@ module apd_phase_track
   diff_t                          rounded;
   whole_t                         whole;
   frac_t                          fraction_raw;
-  logic                           out_of_range;
+  logic                           above_range;
+  logic                           below_range;
+  logic signed [TIM_ORIGIN_W-1:0] origin_nxt;
+  frac_t                          fraction_nxt;
   logic signed [TIM_ORIGIN_W-1:0] origin_r;
   frac_t                          fraction_r;
 
   always_comb begin
-    phase_diff   = diff_t'(phase_r) - diff_t'(ref_r);
+    phase_diff   = diff_t'(walk_target) - diff_t'(ref_r);
     rounded      = phase_diff + HALF_UI;
-    whole        = whole_t'(rounded >>> CODE_SHIFT);
-    // D - 128 k is the low bits of D + 64, less 64
-    fraction_raw = {~rounded[CODE_SHIFT-1], rounded[CODE_SHIFT-2:0]};
-    out_of_range = (whole > ORIGIN_HI) || (whole < ORIGIN_LO);
+    whole        = whole_t'(rounded >>> SYMBOL_SHIFT);
+    // D - 2048 k is the low bits of D + 1024, less 1024
+    fraction_raw = {~rounded[SYMBOL_SHIFT-1], rounded[SYMBOL_SHIFT-2:0]};
+    above_range  = whole > ORIGIN_HI;
+    below_range  = whole < ORIGIN_LO;
+  end
+
+  always_comb begin
+    if (above_range) begin
+      origin_nxt   = TIM_ORIGIN_W'(TIM_ORIGIN_MAX);
+      fraction_nxt = FRAC_HI;
+    end else if (below_range) begin
+      origin_nxt   = -TIM_ORIGIN_W'(TIM_ORIGIN_MAX);
+      fraction_nxt = FRAC_LO;
+    end else begin
+      origin_nxt   = TIM_ORIGIN_W'(whole);
+      fraction_nxt = fraction_raw;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -147,24 +171,17 @@ module apd_phase_track
       origin_r   <= i_restore_origin;
       fraction_r <= '0;
     end else if (i_en) begin
-      if (whole > ORIGIN_HI) begin
-        origin_r   <= TIM_ORIGIN_W'(TIM_ORIGIN_MAX);
-        fraction_r <= FRAC_HI;
-      end else if (whole < ORIGIN_LO) begin
-        origin_r   <= -TIM_ORIGIN_W'(TIM_ORIGIN_MAX);
-        fraction_r <= FRAC_LO;
-      end else begin
-        origin_r   <= TIM_ORIGIN_W'(whole);
-        fraction_r <= fraction_raw;
-      end
+      origin_r   <= origin_nxt;
+      fraction_r <= fraction_nxt;
     end
   end
 
-  assign o_range_event = i_en && !i_restore && out_of_range;
-  assign o_phase       = phase_r;
-  assign o_ref_phase   = ref_r;
-  assign o_origin      = origin_r;
-  assign o_fraction    = fraction_r;
+  assign o_range_event  = i_en && !i_restore && (above_range || below_range);
+  assign o_phase        = phase_r;
+  assign o_ref_phase    = ref_r;
+  assign o_origin       = origin_r;
+  assign o_fraction     = fraction_r;
+  assign o_fraction_nxt = fraction_nxt;
 
   // ===========================================================================
   // Assertions
@@ -176,10 +193,26 @@ module apd_phase_track
 
   a_ref_walk_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && !cleared && !i_restore |=> (ref_r - $past(
+      walk_slot && !i_restore |=> (ref_r - $past(
       ref_r
-  )) inside {16'sd0, 16'sd1, -16'sd1})
-  else $error("reference moved by more than one code");
+  )) inside {20'sd0, 20'sd1, -20'sd1})
+  else $error("reference moved by more than one sixteenth of a code");
+
+  a_ref_walk_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && !cleared && !walk_slot && !i_restore |=> $stable(
+      ref_r
+  ))
+  else $error("reference moved outside a walk cycle");
+
+  a_walk_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_slot && i_walk_hold && !i_restore |=> $stable(
+      ref_r
+  ) && $stable(
+      walk_count_r
+  ))
+  else $error("reference walked while a save or restore was pending");
 
   a_phase_step_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

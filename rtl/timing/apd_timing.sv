@@ -27,6 +27,7 @@ module apd_timing
     input  logic         [ TIM_SHIFT_W-1:0]                           i_ki,
     input  logic         [ TIM_DWELL_W-1:0]                           i_walk_train,
     input  logic         [ TIM_DWELL_W-1:0]                           i_walk_data,
+    input  logic                                                      i_walk_hold,
     input  logic                                                      i_manual_up,
     input  logic                                                      i_manual_down,
     output logic                                                      o_manual_taken,
@@ -49,9 +50,10 @@ module apd_timing
   logic signed [  TIM_WRAP_W-1:0] wrap_count;
   logic signed [ TIM_INTEG_W-1:0] integrator;
   logic signed [ TIM_PHASE_W-1:0] phase;
-  logic signed [ TIM_PHASE_W-1:0] ref_phase;
+  logic signed [   TIM_REF_W-1:0] ref_phase;
   logic signed [TIM_ORIGIN_W-1:0] origin;
   logic signed [  TIM_FRAC_W-1:0] fraction;
+  logic signed [  TIM_FRAC_W-1:0] fraction_nxt;
 
   // ===========================================================================
   // Detector and loop
@@ -115,6 +117,7 @@ module apd_timing
       .i_step           (step),
       .i_walk_train     (i_walk_train),
       .i_walk_data      (i_walk_data),
+      .i_walk_hold      (i_walk_hold),
       .i_restore        (i_restore),
       .i_restore_phase  (i_restore_state.phase_count),
       .i_restore_ref    (i_restore_state.ref_phase),
@@ -123,30 +126,96 @@ module apd_timing
       .o_ref_phase      (ref_phase),
       .o_origin         (origin),
       .o_fraction       (fraction),
+      .o_fraction_nxt   (fraction_nxt),
       .o_range_event    (o_range_event),
       .o_phase_sat_event(o_phase_sat_event)
   );
 
   // ===========================================================================
-  // Interpolator coefficients
+  // Row register: table rows fi and fi + 1 and the weight fw
   // ===========================================================================
-  interp_coef_t [INTERP_TAPS-1:0] table_row;
-  interp_coef_t [INTERP_TAPS-1:0] coef_r;
+  typedef logic signed [INTERP_INDEX_W-1:0] row_index_t;
+  typedef logic [TIM_SUB_W-1:0] weight_t;
+
   interp_coef_t [INTERP_TAPS-1:0] unit_row;
+  interp_coef_t [INTERP_TAPS-1:0] first_row;
+  row_index_t                     lower_index;
+  row_index_t                     upper_index;
+  interp_coef_t [INTERP_TAPS-1:0] lower_table;
+  interp_coef_t [INTERP_TAPS-1:0] upper_table;
+  interp_coef_t [INTERP_TAPS-1:0] lower_row_r;
+  interp_coef_t [INTERP_TAPS-1:0] upper_row_r;
+  weight_t                        weight_r;
 
   always_comb begin
     unit_row = '0;
     unit_row[INTERP_PRE] = interp_coef_t'(2 ** INTERP_SHIFT);
   end
 
-  apd_interp_table u_table (
-      .i_fraction(fraction),
-      .o_coef    (table_row)
+  assign lower_index = row_index_t'(fraction_nxt >>> TIM_SUB_W);
+  assign upper_index = lower_index + row_index_t'(1);
+
+  apd_interp_table u_lower_table (
+      .i_row (lower_index),
+      .o_coef(lower_table)
+  );
+
+  apd_interp_table u_upper_table (
+      .i_row (upper_index),
+      .o_coef(upper_table)
+  );
+
+  // row 1 is a constant, the upper row of the reset and restore value
+  apd_interp_table u_first_row (
+      .i_row (row_index_t'(1)),
+      .o_coef(first_row)
   );
 
   always_ff @(posedge i_clk) begin
+    if (!i_dp_rst_n || i_restore) begin
+      lower_row_r <= unit_row;
+      upper_row_r <= first_row;
+      weight_r    <= '0;
+    end else if (i_en) begin
+      lower_row_r <= lower_table;
+      upper_row_r <= upper_table;
+      weight_r    <= weight_t'(fraction_nxt);
+    end
+  end
+
+  // ===========================================================================
+  // Coefficient register: linear interpolation between the rows
+  // ===========================================================================
+  localparam int STEP_W = INTERP_COEF_W + 1;
+  localparam int PROD_W = STEP_W + TIM_SUB_W + 1;
+  localparam int SUM_W = PROD_W + 1;
+
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t WEIGHT_ROUND = sum_t'(2 ** (TIM_SUB_W - 1));
+
+  sum_t         [INTERP_TAPS-1:0] coef_sum;
+  interp_coef_t [INTERP_TAPS-1:0] coef_nxt;
+  interp_coef_t [INTERP_TAPS-1:0] coef_r;
+
+  always_comb begin
+    step_t row_step;
+    prod_t product;
+    sum_t  scaled;
+    for (int t = 0; t < INTERP_TAPS; t++) begin
+      row_step    = step_t'(upper_row_r[t]) - step_t'(lower_row_r[t]);
+      product     = row_step * prod_t'($signed({1'b0, weight_r}));
+      scaled      = (sum_t'(product) + WEIGHT_ROUND) >>> TIM_SUB_W;
+      coef_sum[t] = sum_t'(lower_row_r[t]) + scaled;
+      coef_nxt[t] = interp_coef_t'(coef_sum[t]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) coef_r <= unit_row;
-    else if (i_en) coef_r <= table_row;
+    else if (i_en) coef_r <= coef_nxt;
   end
 
   // ===========================================================================
@@ -187,28 +256,50 @@ module apd_timing
   else $error("code step outside the update cycle of its frame");
 
   a_unit_row_at_zero :
-  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) fraction == '0 |-> table_row == unit_row)
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      lower_index == '0 |-> lower_table == unit_row)
   else $error("table row 0 is not the unit centre tap");
+
+  a_coef_row_at_zero_weight :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      weight_r == '0 |-> coef_nxt == lower_row_r)
+  else $error("coefficients differ from row fi at weight 0");
+
+  for (genvar t = 0; t < INTERP_TAPS; t++) begin : g_coef_check
+    a_coef_fits :
+    assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) coef_sum[t] == sum_t'(coef_nxt[t]))
+    else $error("interpolated coefficient does not fit its width");
+  end
 
   // A PI_CODE write and a restore load the code and are not steps, and a
   // restore wins over a write in the same clock. Otherwise the code moves by
   // one at most, and only in the step cycle of a frame.
   a_code_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_en && i_phi == PHASE_W'(TIM_STEP_PHI)) && !i_code_load && !i_restore |=> $stable(o_pi_code));
+      !(i_en && i_phi == PHASE_W'(TIM_STEP_PHI)) && !i_code_load && !i_restore |=> $stable(
+      o_pi_code
+  ));
 
   a_code_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_en && i_phi == PHASE_W'(TIM_STEP_PHI) && !i_code_load && !i_restore |=>
-      o_pi_code == $past(o_pi_code) || o_pi_code == $past(o_pi_code) + 1'b1 ||
-      o_pi_code == $past(o_pi_code) - 1'b1);
+      o_pi_code == $past(
+      o_pi_code
+  ) || o_pi_code == $past(
+      o_pi_code
+  ) + 1'b1 || o_pi_code == $past(
+      o_pi_code
+  ) - 1'b1);
 
   a_code_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_code_load && !i_restore |=> o_pi_code == $past(i_code_value));
+      i_code_load && !i_restore |=> o_pi_code == $past(
+      i_code_value
+  ));
 
   a_code_restore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restore |=> o_pi_code == $past(i_restore_state.pi_code));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restore |=> o_pi_code == $past(
+      i_restore_state.pi_code
+  ));
 
 endmodule

@@ -859,6 +859,9 @@ module apd_top
   // Timing recovery
   // ===========================================================================
   logic signed [TIM_ORIGIN_W-1:0] lms_origin;
+  logic                           tim_walk_hold;
+
+  assign tim_walk_hold = save_go || save_busy || restore_busy;
 
   apd_timing u_timing (
       .i_clk            (i_clk),
@@ -883,6 +886,7 @@ module apd_top
       .i_ki             (tim_ki),
       .i_walk_train     (tim_walk_train),
       .i_walk_data      (tim_walk_data),
+      .i_walk_hold      (tim_walk_hold),
       .i_manual_up      (tim_step_up),
       .i_manual_down    (tim_step_down),
       .o_manual_taken   (tim_step_taken),

@@ -38,6 +38,7 @@ module tb;
   logic         [TIM_SHIFT_W-1:0]                        ki;
   logic         [TIM_DWELL_W-1:0]                        walk_train;
   logic         [TIM_DWELL_W-1:0]                        walk_data;
+  logic                                                  walk_hold;
   logic                                                  manual_up;
   logic                                                  manual_down;
   logic                                                  manual_taken;
@@ -76,6 +77,7 @@ module tb;
       .i_ki             (ki),
       .i_walk_train     (walk_train),
       .i_walk_data      (walk_data),
+      .i_walk_hold      (walk_hold),
       .i_manual_up      (manual_up),
       .i_manual_down    (manual_down),
       .o_manual_taken   (manual_taken),
@@ -162,8 +164,9 @@ module tb;
     return v;
   endfunction
 
-  // windowed sinc row of the interpolator, from the formulas of the datasheet
-  longint table_row[128][8];
+  // windowed sinc rows f = -64 to 64 of the interpolator, from the formulas
+  // of the datasheet, row f at index f + 64
+  longint table_row[129][8];
 
   function automatic real sinc(input real x);
     if (x == 0.0) return 1.0;
@@ -171,7 +174,7 @@ module tb;
   endfunction
 
   task automatic build_table();
-    for (int f = -64; f < 64; f++) begin
+    for (int f = -64; f <= 64; f++) begin
       real t = real'(f) / 128.0;
       real g[8];
       real total = 0.0;
@@ -209,6 +212,8 @@ module tb;
   int origin_moves = 0;
   int walk_moves = 0;
   int range_hits = 0;
+  int held_walks = 0;
+  int weighted_rows = 0;
   int integrator_active = 0;
   int restores = 0;
   longint previous_origin = 0;
@@ -236,7 +241,10 @@ module tb;
   longint m_walk;
   longint m_origin;
   longint m_fraction;
-  longint m_coef_index;
+  longint m_lower_row;
+  longint m_upper_row;
+  longint m_weight;
+  longint m_coef[8];
   longint m_origin_line[$];
   bit     m_taken;
 
@@ -245,6 +253,15 @@ module tb;
     if (pam16) return value;
     return (value < 0) ? -8 : 8;
   endfunction
+
+  // coefficient register from the row register held in the cycle
+  task automatic model_coef();
+    for (int j = 0; j < 8; j++) begin
+      longint lower = table_row[m_lower_row+64][j];
+      longint upper = table_row[m_upper_row+64][j];
+      m_coef[j] = lower + ((m_weight * (upper - lower) + 8) >>> 4);
+    end
+  endtask
 
   task automatic model_reset_datapath();
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -265,7 +282,10 @@ module tb;
     m_walk       = 0;
     m_origin     = 0;
     m_fraction   = 0;
-    m_coef_index = 0;
+    m_lower_row  = 0;
+    m_upper_row  = 1;
+    m_weight     = 0;
+    for (int t = 0; t < 8; t++) m_coef[t] = table_row[64][t];
     m_origin_line.delete();
     for (int i = 0; i < TIM_ORIGIN_LAG; i++) m_origin_line.push_back(0);
   endtask
@@ -376,12 +396,15 @@ module tb;
     if (restore) begin
       m_origin_line.push_front(m_origin);
       void'(m_origin_line.pop_back());
-      m_coef_index = m_fraction;
-      m_phase      = longint'(restore_state.phase_count);
-      m_ref        = longint'(restore_state.ref_phase);
-      m_walk       = 0;
-      m_origin     = longint'(restore_state.lag_origin);
-      m_fraction   = 0;
+      model_coef();
+      m_phase       = longint'(restore_state.phase_count);
+      m_ref         = longint'(restore_state.ref_phase);
+      m_walk        = 0;
+      m_origin      = longint'(restore_state.lag_origin);
+      m_fraction    = 0;
+      m_lower_row   = 0;
+      m_upper_row   = 1;
+      m_weight      = 0;
       restores++;
       return;
     end
@@ -391,20 +414,23 @@ module tb;
     ref_hold   = m_ref;
     m_origin_line.push_front(m_origin);
     void'(m_origin_line.pop_back());
-    m_coef_index = m_fraction;
+    model_coef();
 
-    diff  = phase_hold - ref_hold;
-    whole = (diff + 64) >>> 7;
+    diff  = 16 * phase_hold - ref_hold;
+    whole = (diff + 1024) >>> 11;
     if (whole > 4) begin
       m_origin   = 4;
-      m_fraction = 63;
+      m_fraction = 1023;
     end else if (whole < -4) begin
       m_origin   = -4;
-      m_fraction = -64;
+      m_fraction = -1024;
     end else begin
       m_origin   = whole;
-      m_fraction = diff - 128 * whole;
+      m_fraction = diff - 2048 * whole;
     end
+    m_lower_row = m_fraction >>> 4;
+    m_upper_row = m_lower_row + 1;
+    m_weight    = m_fraction & 15;
 
     cleared = !master || state inside {ST_SILENT, ST_ECHO, ST_XTALK};
     if (cleared) begin
@@ -415,13 +441,14 @@ module tb;
       if (step != 0 && phase_hold + step <= 32767 && phase_hold + step >= -32768) begin
         m_phase = phase_hold + step;
       end
-      if (phi == 4) begin
+      if (phi == 4 && walk_hold) held_walks++;
+      if (phi == 4 && !walk_hold) begin
         dwell = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? walk_train : walk_data;
         if (dwell == 0) m_walk = 0;
         else if (m_walk + 1 >= dwell) begin
           m_walk = 0;
-          if (phase_hold > ref_hold) m_ref = ref_hold + 1;
-          if (phase_hold < ref_hold) m_ref = ref_hold - 1;
+          if (16 * phase_hold > ref_hold) m_ref = ref_hold + 1;
+          if (16 * phase_hold < ref_hold) m_ref = ref_hold - 1;
         end else m_walk = m_walk + 1;
       end
     end
@@ -438,7 +465,7 @@ module tb;
     check("fraction", longint'(fraction), m_fraction);
     check("lms_origin", longint'(lms_origin), m_origin_line[TIM_ORIGIN_LAG-1]);
     for (int t = 0; t < INTERP_TAPS; t++) begin
-      check($sformatf("coef[%0d]", t), longint'(coef[t]), table_row[m_coef_index+64][t]);
+      check($sformatf("coef[%0d]", t), longint'(coef[t]), m_coef[t]);
     end
   endtask
 
@@ -578,6 +605,7 @@ module tb;
 
   task automatic drive_clock();
     code_load = (pick(0, 3999) == 0);
+    if (pick(0, 199) == 0) walk_hold = !walk_hold;
     code_value = 7'($urandom);
     if (m_taken) begin
       manual_up   = 1'b0;
@@ -616,7 +644,7 @@ module tb;
     restore_state.pi_code     = 7'($urandom);
     restore_state.wrap_count  = 8'($urandom);
     restore_state.phase_count = 16'(pick(-700, 700));
-    restore_state.ref_phase   = 16'(pick(-700, 700));
+    restore_state.ref_phase   = 20'(pick(-11200, 11200));
     restore_state.lag_origin  = 4'(pick(-4, 4));
     restore_state.integrator  = 24'($urandom);
 
@@ -625,7 +653,7 @@ module tb;
     if (pick(0, 3) == 0) interp_sum[0] = (pick(0, 1) == 0) ? 18'sh1FFFF : -18'sh20000;
     if (en && pick(0, 15) == 0) interp_origin = 4'(pick(-4, 4));
     if (en && pick(0, 7) == 0) begin
-      int row = pick(0, 127);
+      int row = pick(0, 128);
       for (int t = 0; t < 8; t++) interp_coef[t] = 16'(table_row[row][t]);
     end
   endtask
@@ -640,6 +668,7 @@ module tb;
     if (m_wrap != previous_wrap) wraps++;
     if (m_integ != 0) integrator_active++;
     if (range_event) range_hits++;
+    if (m_weight != 0) weighted_rows++;
     previous_origin = m_origin;
     previous_ref    = m_ref;
     previous_wrap   = m_wrap;
@@ -679,6 +708,7 @@ module tb;
     code_value    = '0;
     restore       = 1'b0;
     restore_state = '0;
+    walk_hold     = 1'b0;
     origin_err    = '0;
     origin_valid  = '0;
     origin_res    = '0;
@@ -725,8 +755,11 @@ module tb;
              manual_steps, wraps, origin_moves);
     $display("activity: %0d walk moves, %0d range cycles, %0d integrator cycles, %0d restores",
              walk_moves, range_hits, integrator_active, restores);
+    $display("activity: %0d held walk cycles, %0d cycles with a nonzero weight", held_walks,
+             weighted_rows);
     if (loop_steps < 100 || manual_steps < 10 || wraps < 2 || origin_moves < 10 || walk_moves < 100 ||
-        range_hits == 0 || integrator_active < 1000 || restores < 10) begin
+        range_hits == 0 || integrator_active < 1000 || restores < 10 || held_walks < 100 ||
+        weighted_rows < 1000) begin
       errors++;
       $display("FAIL timing: the run did not reach every case above");
     end
