@@ -370,9 +370,9 @@
 #define APD_TIM_CTRL_KI_SHIFT                 16u
 #define APD_TIM_CTRL_KI_MASK                  0x001F0000u
 
-/* reference walk dwell in frames, 0 stops the walk */
+/* reference walk dwell in frames per sixteenth of a code, 0 stops the walk */
 #define APD_TIM_WALK_OFFSET                   0x384u
-#define APD_TIM_WALK_RESET                    0x01000010u
+#define APD_TIM_WALK_RESET                    0x00100001u
 #define APD_TIM_WALK_TRAIN_SHIFT              0u
 #define APD_TIM_WALK_TRAIN_MASK               0x0000FFFFu
 #define APD_TIM_WALK_DATA_SHIFT               16u
@@ -396,6 +396,7 @@
 #define APD_TIM_PHASE_OFFSET                  0x390u
 #define APD_TIM_PHASE_PHASE_SHIFT             0u
 #define APD_TIM_PHASE_PHASE_MASK              0x0000FFFFu
+/* REF holds the whole codes of the reference */
 #define APD_TIM_PHASE_REF_SHIFT               16u
 #define APD_TIM_PHASE_REF_MASK                0xFFFF0000u
 
@@ -404,6 +405,8 @@
 #define APD_TIM_SPLIT_ORIGIN_MASK             0x0000000Fu
 #define APD_TIM_SPLIT_FRACTION_SHIFT          8u
 #define APD_TIM_SPLIT_FRACTION_MASK           0x00007F00u
+#define APD_TIM_SPLIT_SUB_SHIFT               16u
+#define APD_TIM_SPLIT_SUB_MASK                0x000F0000u
 
 /* integrator in 2^-16 code per frame, sign-extended */
 #define APD_TIM_INTEG_OFFSET                  0x398u
@@ -415,6 +418,10 @@
 #define APD_TIM_STATUS_RANGE_MASK             0x00000001u
 #define APD_TIM_STATUS_PHASE_SAT_SHIFT        1u
 #define APD_TIM_STATUS_PHASE_SAT_MASK         0x00000002u
+
+/* reference in sixteenths of a code, sign-extended */
+#define APD_TIM_REF_OFFSET                    0x3A0u
+#define APD_TIM_REF_MASK                      0x000FFFFFu
 
 /* =============================================================================
  * Save store and fast retrain

@@ -49,6 +49,7 @@ module apd_regs_timing
   localparam logic [INDEX_W-1:0] IDX_TIM_SPLIT  = INDEX_W'('h394 >> 2);
   localparam logic [INDEX_W-1:0] IDX_TIM_INTEG  = INDEX_W'('h398 >> 2);
   localparam logic [INDEX_W-1:0] IDX_TIM_STATUS = INDEX_W'('h39C >> 2);
+  localparam logic [INDEX_W-1:0] IDX_TIM_REF    = INDEX_W'('h3A0 >> 2);
   // verilog_format: on
 
   // ===========================================================================
@@ -58,8 +59,8 @@ module apd_regs_timing
   localparam logic [NUM_PAIRS-1:0]   PAIRS_RESET      = '1;
   localparam logic [TIM_SHIFT_W-1:0] KP_RESET         = 5'd2;
   localparam logic [TIM_SHIFT_W-1:0] KI_RESET         = 5'd10;
-  localparam logic [TIM_DWELL_W-1:0] WALK_TRAIN_RESET = 16'd16;
-  localparam logic [TIM_DWELL_W-1:0] WALK_DATA_RESET  = 16'd256;
+  localparam logic [TIM_DWELL_W-1:0] WALK_TRAIN_RESET = 16'd1;
+  localparam logic [TIM_DWELL_W-1:0] WALK_DATA_RESET  = 16'd16;
   // verilog_format: on
 
   // ===========================================================================
@@ -99,13 +100,20 @@ module apd_regs_timing
   logic [           31:0] code_word;
   logic [           31:0] phase_word;
   logic [           31:0] split_word;
+  logic [           31:0] ref_word;
+  logic [  TIM_ROW_W-1:0] row_index;
+  logic [  TIM_SUB_W-1:0] row_weight;
+
+  assign row_index  = i_fraction[TIM_FRAC_W-1:TIM_SUB_W];
+  assign row_weight = i_fraction[TIM_SUB_W-1:0];
 
   always_comb begin
     ctrl_word  = {11'd0, ki_r, 3'd0, kp_r, pairs_r, 1'b0, invert_r, freeze_r, enable_r};
     walk_word  = {walk_data_r, walk_train_r};
     code_word  = {16'd0, i_state.wrap_count, 1'b0, i_state.pi_code};
-    phase_word = {i_state.ref_phase, i_state.phase_count};
-    split_word = {17'd0, i_fraction, 4'd0, i_state.lag_origin};
+    phase_word = {i_state.ref_phase[TIM_REF_W-1:TIM_SUB_W], i_state.phase_count};
+    split_word = {12'd0, row_weight, 1'b0, row_index, 4'd0, i_state.lag_origin};
+    ref_word   = 32'(i_state.ref_phase);
   end
 
   // ===========================================================================
@@ -134,6 +142,10 @@ module apd_regs_timing
       end
       IDX_TIM_INTEG: begin
         o_read_word = 32'(i_state.integrator);
+        o_read_only = 1'b1;
+      end
+      IDX_TIM_REF: begin
+        o_read_word = ref_word;
         o_read_only = 1'b1;
       end
       default: o_mapped = 1'b0;

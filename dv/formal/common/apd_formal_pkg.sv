@@ -40,7 +40,7 @@ package apd_formal_pkg;
         (offset >= 12'h084 && offset <= 12'h090) || (offset >= 12'h0A0 && offset <= 12'h0BC) ||
         (offset >= 12'h100 && offset <= 12'h1FC) || (offset >= 12'h228 && offset <= 12'h230) ||
         (offset >= 12'h340 && offset <= 12'h35C) || (offset >= 12'h38C && offset <= 12'h398) ||
-        offset == 12'h3CC || offset == 12'h3D0) begin
+        offset == 12'h3A0 || offset == 12'h3CC || offset == 12'h3D0) begin
       return '{mapped: 1'b1, read_only: 1'b1};
     end
     // placer bins of each pair

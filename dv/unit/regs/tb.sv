@@ -52,7 +52,11 @@ module tb;
   localparam bit [11:0] A_LANE_MAP = 12'h07C;
   localparam bit [11:0] A_TIM_STEP = 12'h388;
   localparam bit [11:0] A_TIM_BASE = 12'h380;
-  localparam bit [11:0] A_TIM_END = 12'h3A0;
+  localparam bit [11:0] A_TIM_WALK = 12'h384;
+  localparam bit [11:0] A_TIM_PHASE = 12'h390;
+  localparam bit [11:0] A_TIM_SPLIT = 12'h394;
+  localparam bit [11:0] A_TIM_REF = 12'h3A0;
+  localparam bit [11:0] A_TIM_END = 12'h3A4;
 
   localparam bit [31:0] GO = 32'h8000_0000;
 
@@ -191,6 +195,8 @@ module tb;
   logic                                               tim_step_up;
   logic                                               tim_step_down;
   logic                                               tim_step_taken;
+  tim_state_t                                         tim_state;
+  logic signed  [     TIM_FRAC_W-1:0]                 tim_fraction;
 
   // window pair stand-in: random pulses ORed with directed ones
   logic         [            3:0][         4:0]       manual_taken_rand;
@@ -388,7 +394,9 @@ module tb;
       .i_hdr_lane_map       ('0),
       .o_tim_step_up        (tim_step_up),
       .o_tim_step_down      (tim_step_down),
-      .i_tim_step_taken     (tim_step_taken)
+      .i_tim_step_taken     (tim_step_taken),
+      .i_tim_state          (tim_state),
+      .i_tim_fraction       (tim_fraction)
   );
 
   // ===========================================================================
@@ -2057,6 +2065,50 @@ module tb;
 
   // ===========================================================================
   // Sequence
+  // TIM_WALK resets to one frame per sixteenth in training and 16 in data
+  // mode. TIM_PHASE returns the whole codes of the reference, TIM_REF all of
+  // it sign-extended, and TIM_SPLIT the row index fi = f >>> 4 and the weight
+  // fw = f AND 15 of the fraction f in sixteenths.
+  task automatic expect_timing_words(input int phase, input int ref_phase, input int origin,
+                                     input int fraction);
+    bit [31:0] phase_word;
+    bit [31:0] split_word;
+    bit [31:0] data;
+    bit        err;
+    tim_state             = '0;
+    tim_state.phase_count = 16'(phase);
+    tim_state.ref_phase   = 20'(ref_phase);
+    tim_state.lag_origin  = 4'(origin);
+    tim_fraction          = 11'(fraction);
+    phase_word            = {16'(ref_phase >>> 4), 16'(phase)};
+    split_word            = {12'd0, 4'(fraction & 15), 1'b0, 7'(fraction >>> 4), 4'd0, 4'(origin)};
+    rd_expect(A_TIM_PHASE, phase_word);
+    rd_expect(A_TIM_SPLIT, split_word);
+    rd_expect(A_TIM_REF, 32'(ref_phase));
+    apb(1, A_TIM_REF, $urandom, 4'hF, data, err);
+    if (!err) fail("write of the read-only TIM_REF gave no PSLVERR");
+    rd_expect(A_TIM_REF, 32'(ref_phase));
+  endtask
+
+  task automatic test_timing_fields();
+    idle(2);
+    check_en = 0;
+    rd_expect(A_TIM_WALK, 32'h0010_0001);
+    expect_timing_words(0, 0, 0, 0);
+    expect_timing_words(5, 79, 0, 1);
+    expect_timing_words(-3, -49, -1, -15);
+    expect_timing_words(32767, 524287, 4, 1023);
+    expect_timing_words(-32768, -524288, -4, -1024);
+    for (int i = 0; i < 40; i++) begin
+      expect_timing_words($urandom_range(65535) - 32768, $urandom_range(1048575) - 524288,
+                          $urandom_range(8) - 4, $urandom_range(2047) - 1024);
+    end
+    tim_state    = '0;
+    tim_fraction = '0;
+    idle(4);
+    check_en = 1;
+  endtask
+
   // ===========================================================================
   initial begin
     int seed;
@@ -2086,6 +2138,8 @@ module tb;
     move_done_dir     = '0;
     move_cancel_dir   = '0;
     tim_step_taken    = 0;
+    tim_state         = '0;
+    tim_fraction      = '0;
     rst_n             = 0;
     psel              = 0;
     penable           = 0;
@@ -2111,6 +2165,7 @@ module tb;
     test_windows();
     test_monitor();
     test_timing_step();
+    test_timing_fields();
     soak();
     idle(50);
 
