@@ -828,6 +828,12 @@ class apd_model extends apd_model_ctrl;
     return tim.regressor_shift(cycle) ? 1 : 0;
   endfunction
 
+  // precursor taps held on the slave while the timing loop runs
+  function bit ffe_tap_held(input int tap);
+    return tap < FFE_PRE && !master && tim.enable_bit() && !tim.freeze_bit() &&
+           train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+  endfunction
+
   function void stage_lms();
     int  canc_phase;
     int  canc_frame;
@@ -922,7 +928,7 @@ class apd_model extends apd_model_ctrl;
             lane_update(FFE_CLASS, p, 0, tap, eq_code, eq_exact,
                         gained_code[p][(eq_frame - b) & FRAME_MASK],
                         gained_exact[p][(eq_frame - b) & FRAME_MASK], LANE_BASE_FFE + 2 * b + par,
-                        eq_ok && class_enabled(FFE_CLASS));
+                        eq_ok && class_enabled(FFE_CLASS) && !ffe_tap_held(tap));
         end
 
         tap       = 2 * eq_phase + par;

@@ -727,6 +727,12 @@ class apd_real_model extends apd_model_ctrl;
     return tim.regressor_shift(cycle) ? 1 : 0;
   endfunction
 
+  // precursor taps held on the slave while the timing loop runs
+  function bit ffe_tap_held(input int tap);
+    return tap < FFE_PRE && !master && tim_regs.enable_bit() && !tim_regs.freeze_bit() &&
+           train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+  endfunction
+
   function void stage_lms();
     int  canc_phase;
     int  canc_frame;
@@ -792,7 +798,8 @@ class apd_real_model extends apd_model_ctrl;
           tap = BLOCK_TAPS * b + 2 * eq_phase + par;
           if (tap < FFE_TAPS)
             lane_update(FFE_CLASS, p, 0, tap, eq_err, gained_regr[p][(eq_frame - b) & FRAME_MASK],
-                        mu_shift(FFE_CLASS), eq_ok && class_enabled(FFE_CLASS));
+                        mu_shift(FFE_CLASS),
+                        eq_ok && class_enabled(FFE_CLASS) && !ffe_tap_held(tap));
         end
 
         tap       = 2 * eq_phase + par;
