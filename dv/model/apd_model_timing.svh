@@ -28,7 +28,6 @@ localparam int TIM_TAPS         = 8;
 localparam int TIM_TAP_FIRST    = -3;
 localparam int TIM_COEF_FRAC    = 14;
 localparam int TIM_COEF_W       = 16;
-localparam int TIM_REF_W        = 20;
 localparam int TIM_ACC_LIMIT    = 1 << 16;
 localparam int TIM_HIST         = 64;
 localparam int TIM_HIST_MASK    = TIM_HIST - 1;
