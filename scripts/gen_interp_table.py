@@ -17,6 +17,7 @@ TAPS = range(-3, 5)
 ONE = 1 << 14
 HALF_SPAN = 4.5
 COEF_W = 16
+STEP_W = 9
 
 
 def sinc(x):
@@ -60,6 +61,9 @@ def render(name):
         "  always_comb begin",
         "    unique case (i_row)",
     ]
+    for fraction in FRACTIONS[:-1]:
+        for lower, upper in zip(row(fraction), row(fraction + 1)):
+            assert -(1 << (STEP_W - 1)) <= upper - lower < (1 << (STEP_W - 1))
     for fraction in FRACTIONS:
         coef = row(fraction)
         assert sum(coef) == ONE

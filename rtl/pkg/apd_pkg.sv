@@ -108,6 +108,8 @@ package apd_pkg;
   // table rows f = -64 to 64, indexed in two's complement
   localparam int INTERP_ROWS     = TIM_CODES + 1;
   localparam int INTERP_INDEX_W  = TIM_ROW_W + 1;
+  // adjacent rows differ by at most 176, checked by the table generator
+  localparam int INTERP_STEP_W   = 9;
 
   typedef logic signed [INTERP_COEF_W-1:0] interp_coef_t;
 

@@ -186,29 +186,30 @@ module apd_timing
   // ===========================================================================
   // Coefficient register: linear interpolation between the rows
   // ===========================================================================
-  localparam int STEP_W = INTERP_COEF_W + 1;
-  localparam int PROD_W = STEP_W + TIM_SUB_W + 1;
-  localparam int SUM_W = PROD_W + 1;
+  localparam int PROD_W = INTERP_STEP_W + TIM_SUB_W + 1;
+  localparam int SUM_W = INTERP_COEF_W + 2;
 
-  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [INTERP_STEP_W-1:0] step_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  localparam sum_t WEIGHT_ROUND = sum_t'(2 ** (TIM_SUB_W - 1));
+  localparam prod_t WEIGHT_ROUND = prod_t'(2 ** (TIM_SUB_W - 1));
 
+  // Adjacent rows differ by less than 2^(INTERP_STEP_W - 1), so the low bits
+  // of the two rows give the exact difference.
+  step_t        [INTERP_TAPS-1:0] row_step;
   sum_t         [INTERP_TAPS-1:0] coef_sum;
   interp_coef_t [INTERP_TAPS-1:0] coef_nxt;
   interp_coef_t [INTERP_TAPS-1:0] coef_r;
 
   always_comb begin
-    step_t row_step;
     prod_t product;
-    sum_t  scaled;
+    prod_t scaled;
     for (int t = 0; t < INTERP_TAPS; t++) begin
-      row_step    = step_t'(upper_row_r[t]) - step_t'(lower_row_r[t]);
-      product     = row_step * prod_t'($signed({1'b0, weight_r}));
-      scaled      = (sum_t'(product) + WEIGHT_ROUND) >>> TIM_SUB_W;
-      coef_sum[t] = sum_t'(lower_row_r[t]) + scaled;
+      row_step[t] = step_t'(upper_row_r[t]) - step_t'(lower_row_r[t]);
+      product     = prod_t'(row_step[t]) * prod_t'($signed({1'b0, weight_r}));
+      scaled      = (product + WEIGHT_ROUND) >>> TIM_SUB_W;
+      coef_sum[t] = sum_t'(lower_row_r[t]) + sum_t'(scaled);
       coef_nxt[t] = interp_coef_t'(coef_sum[t]);
     end
   end
@@ -266,6 +267,11 @@ module apd_timing
   else $error("coefficients differ from row fi at weight 0");
 
   for (genvar t = 0; t < INTERP_TAPS; t++) begin : g_coef_check
+    a_row_step_fits :
+    assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+        sum_t'(upper_row_r[t]) - sum_t'(lower_row_r[t]) == sum_t'(row_step[t]))
+    else $error("adjacent table rows differ by more than the step width");
+
     a_coef_fits :
     assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) coef_sum[t] == sum_t'(coef_nxt[t]))
     else $error("interpolated coefficient does not fit its width");
