@@ -532,6 +532,7 @@ module apd_top
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] shadow_err;
   errq_t     [NUM_PAIRS-1:0][LANES-1:0] win_err;
   logic      [NUM_PAIRS-1:0][LANES-1:0] win_err_ok;
+  logic signed [TIM_ORIGIN_W-1:0] win_lms_origin;
 
   lms_coef_t [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_rd_coef;
   logic      [NUM_PAIRS-1:0][WIN_ENGINES-1:0][WIN_BLOCKS-1:0][LANES-1:0] win_slot;
@@ -590,6 +591,9 @@ module apd_top
         .o_y              (win_y[pair]),
         .i_ffe_coef       (ffe_coef[pair][SHADOW_FFE_TAPS-1:0]),
         .i_gain           (gain[pair]),
+        .i_origin         (replica_origin),
+        .i_coef           (interp_coef),
+        .i_lms_origin     (win_lms_origin),
         .i_canc_err       (lms_canc_err[pair]),
         .o_shadow_err     (shadow_err[pair]),
         .i_lms_rd_phase   (canc_rd_phase),
@@ -922,6 +926,9 @@ module apd_top
   always_comb begin
     for (int p = 0; p < NUM_PAIRS; p++) lms_regr[p] = origin_regr[p][REGR_BLOCKS-1:0];
   end
+
+  // the shadow error takes its difference from the symbol on the error port
+  assign win_lms_origin = lms_origin;
 
   // ===========================================================================
   // Shared LMS engine

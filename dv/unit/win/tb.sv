@@ -36,6 +36,9 @@ module tb;
   logic         [          LANES-1:0][FFIR_OUT_W-1:0]                              y;
   logic         [SHADOW_FFE_TAPS-1:0][FFE_COEF_W-1:0]                              ffe_coef;
   gain_t                                                                           gain;
+  logic signed  [   TIM_ORIGIN_W-1:0]                                              origin;
+  interp_coef_t [    INTERP_TAPS-1:0]                                              icoef;
+  logic signed  [   TIM_ORIGIN_W-1:0]                                              lms_origin;
   errq_t        [          LANES-1:0]                                              canc_err;
   errq_t        [          LANES-1:0]                                              shadow_err;
   logic         [        PHASE_W-1:0]                                              rd_phase;
@@ -90,6 +93,9 @@ module tb;
       .o_y             (y),
       .i_ffe_coef      (ffe_coef),
       .i_gain          (gain),
+      .i_origin        (origin),
+      .i_coef          (icoef),
+      .i_lms_origin    (lms_origin),
       .i_canc_err      (canc_err),
       .o_shadow_err    (shadow_err),
       .i_lms_rd_phase  (rd_phase),
@@ -140,27 +146,32 @@ module tb;
   win_rng rng;
 
   // control
-  int     m_lag      [  ENG];
+  int     m_lag          [        ENG];
   int     m_shadow;
   int     m_victim;
-  int     m_settle   [  ENG];
-  bit     m_copy     [  ENG];
+  int     m_settle       [        ENG];
+  bit     m_copy         [        ENG];
   int     m_copy_src;
   bit     m_busy;
   int     m_frames;
-  longint m_stored   [  ENG]   [TAPS];
+  longint m_stored       [        ENG] [       TAPS];
 
   // histories by enabled cycle
   longint e_count;
-  longint h_coef     [DEPTH]   [ ENG] [ TAPS];
-  longint h_stream   [DEPTH]   [ ENG] [LANES];
-  bit     h_exact    [DEPTH]   [ ENG];
-  longint h_fq       [DEPTH]   [   8];
-  longint h_gq       [DEPTH];
-  longint x_true     [longint];
-  longint dq_sym     [longint];
-  int     stream_lag [  ENG];
-  longint garbage_end[  ENG];
+  longint h_coef         [      DEPTH] [        ENG] [ TAPS];
+  longint h_stream       [      DEPTH] [        ENG] [LANES];
+  bit     h_exact        [      DEPTH] [        ENG];
+  longint h_fq           [      DEPTH] [          8];
+  longint h_gq           [      DEPTH];
+  longint h_origin       [      DEPTH];
+  longint h_icoef        [      DEPTH] [INTERP_TAPS];
+  longint cur_origin;
+  longint cur_lms_origin;
+  longint cur_icoef      [INTERP_TAPS];
+  longint x_true         [longint];
+  longint dq_sym         [longint];
+  int     stream_lag     [        ENG];
+  longint garbage_end    [        ENG];
 
   // pending lane writes
   typedef struct {
@@ -177,6 +188,8 @@ module tb;
   int     en_percent;
   int     wr_percent;
   int     small_percent;
+  int     origin_percent;
+  int     coef_percent;
   int     rate_manual;
   int     rate_cmd;
   int     rate_place;
@@ -218,6 +231,13 @@ module tb;
   longint cov_w_sat;
   longint cov_es_sat;
   longint cov_clamp;
+  longint cov_origin_nz;
+  longint cov_lms_neg;
+  longint cov_lms_pos;
+  longint cov_cq_sat;
+  longint cov_di_sat;
+  longint cov_unit;
+  longint cov_w_moved;
 
   // ===========================================================================
   // Helpers
@@ -304,6 +324,40 @@ module tb;
 
   function automatic int clamp_lag(input int value);
     return value > WIN_LAG_MAX ? WIN_LAG_MAX : value;
+  endfunction
+
+  // interpolator coefficients: the unit centre tap, table-like rows or any 16-bit word
+  task automatic pick_icoef();
+    int kind;
+    kind = rng.below(4);
+    for (int t = 0; t < INTERP_TAPS; t++) begin
+      case (kind)
+        0: cur_icoef[t] = (t == INTERP_PRE) ? 16384 : 0;
+        1:
+        cur_icoef[t] = (t == INTERP_PRE || t == INTERP_PRE + 1) ? rng.range(6000, 16384) :
+            rng.range(-3000, 3000);
+        2: cur_icoef[t] = rng.range(-32768, 32767);
+        default: cur_icoef[t] = rng.range(-300, 300);
+      endcase
+    end
+  endtask
+
+  // Di of symbol m with the origin and coefficients of its replica
+  function automatic longint di_of(input longint m);
+    longint e;
+    longint k;
+    longint cq[8];
+    longint dq[8];
+    e = m >>> 1;
+    k = h_origin[ring(e-2)];
+    for (int t = 0; t < INTERP_TAPS; t++) begin
+      cq[t] = interp_cq(h_icoef[ring(e-1)][t]);
+      if (cq[t] == 255 || cq[t] == -256) cov_cq_sat++;
+      if (!dq_sym.exists(m + k + t - INTERP_PRE))
+        $fatal(1, "FAIL unit_win: model has no Dq for symbol %0d", m + k + t - INTERP_PRE);
+      dq[t] = dq_sym[m+k+t-INTERP_PRE];
+    end
+    return shadow_di(cq, dq);
   endfunction
 
   function automatic bit eq_state(input train_state_e value);
@@ -406,12 +460,25 @@ module tb;
       gain = gain_t'(want);
       h_gq[ring(t_now)] = want >>> 6;
       for (int lane = 0; lane < LANES; lane++) canc_err[lane] = errq_t'(rng.range(-128, 127));
+      if (rng.chance(origin_percent)) cur_origin = rng.range(-4, 4);
+      if (rng.chance(origin_percent)) cur_lms_origin = rng.range(-4, 4);
+      if (rng.chance(coef_percent)) pick_icoef();
+      origin = TIM_ORIGIN_W'(cur_origin);
+      lms_origin = TIM_ORIGIN_W'(cur_lms_origin);
+      h_origin[ring(t_now)] = cur_origin;
+      for (int t = 0; t < INTERP_TAPS; t++) begin
+        icoef[t] = interp_coef_t'(cur_icoef[t]);
+        h_icoef[ring(t_now)][t] = cur_icoef[t];
+      end
     end else begin
       for (int w = 0; w < ENG; w++)
       for (int lane = 0; lane < LANES; lane++) stream[w][lane] = dac_t'(rng.range(-512, 511));
       for (int k = 0; k < SHADOW_FFE_TAPS; k++) ffe_coef[k] = FFE_COEF_W'($urandom);
-      gain     = gain_t'($urandom);
-      canc_err = 16'($urandom);
+      gain       = gain_t'($urandom);
+      canc_err   = 16'($urandom);
+      origin     = TIM_ORIGIN_W'(rng.range(-4, 4));
+      lms_origin = TIM_ORIGIN_W'(rng.range(-4, 4));
+      for (int t = 0; t < INTERP_TAPS; t++) icoef[t] = interp_coef_t'($urandom);
     end
 
     #1;
@@ -476,7 +543,8 @@ module tb;
     if (move_done !== t_swap) fail($sformatf("move done %b, model %b", move_done, t_swap));
     // only the enable and a manual placement report the end of a move
     if (move_cancelled !== (m_busy && (move_cancel || manual_any)))
-      fail($sformatf("move cancelled %b, model %b", move_cancelled, m_busy && (move_cancel || manual_any)));
+      fail($sformatf(
+           "move cancelled %b, model %b", move_cancelled, m_busy && (move_cancel || manual_any)));
     if (int'(shadow) != m_shadow || int'(victim) != m_victim || move_busy !== m_busy)
       fail($sformatf(
            "shadow %0d victim %0d busy %b, model %0d %0d %b",
@@ -633,16 +701,31 @@ module tb;
         dq_sym[n] = want;
       end
 
-      // shadow error of the symbols whose canceller error arrives now
+      // shadow error of the symbol whose canceller error is on the port now
       p = t_now - CANC_ERR_LAT;
-      if (p - 2 - 7 > -FLUSH + 40) begin
+      if (p - 24 > -FLUSH + 40) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          n = 2 * p + lane;
+          n = 2 * p + lane - (cur_lms_origin < 0 ? FRAME_SYMBOLS + cur_lms_origin : cur_lms_origin);
           for (int k = 0; k < 8; k++) begin
-            fq[k] = h_fq[ring(p+4)][k];
-            dq[k] = dq_sym[n+4-k];
+            fq[k] = h_fq[ring((n>>>1)+4)][k];
+            dq[k] = di_of(n + 4 - k);
+            if (dq[k] == 127 || dq[k] == -128) cov_di_sat++;
           end
-          w_val = shadow_w(fq, dq, h_gq[ring(p+4)]);
+          if (h_origin[ring((n>>>1)-2)] != 0) cov_origin_nz++;
+          if (cur_lms_origin < 0) cov_lms_neg++;
+          if (cur_lms_origin > 0) cov_lms_pos++;
+          if (h_origin[ring(
+                  (n>>>1)-2
+              )] == 0 && h_icoef[ring(
+                  (n>>>1)-1
+              )][INTERP_PRE] == 16384 && h_icoef[ring(
+                  (n>>>1)-1
+              )][0] == 0 && h_icoef[ring(
+                  (n>>>1)-1
+              )][7] == 0)
+            cov_unit++;
+          w_val = shadow_w(fq, dq, h_gq[ring((n>>>1)+4)]);
+          if (w_val != 0 && h_origin[ring((n>>>1)-2)] != 0 && cur_lms_origin != 0) cov_w_moved++;
           if (w_val == 127 || w_val == -128) cov_w_sat++;
           want = sat(longint'(canc_err[lane]) - w_val, 8);
           if (want == 127 || want == -128) cov_es_sat++;
@@ -778,6 +861,9 @@ module tb;
     e_count = -FLUSH;
     x_true.delete();
     dq_sym.delete();
+    cur_origin = 0;
+    cur_lms_origin = 0;
+    for (int t = 0; t < INTERP_TAPS; t++) cur_icoef[t] = (t == INTERP_PRE) ? 16384 : 0;
     for (int t = 0; t < DEPTH; t++) begin
       for (int w = 0; w < ENG; w++) begin
         h_exact[t][w] = 1'b1;
@@ -872,6 +958,9 @@ module tb;
     ffe_coef = '0;
     gain = '0;
     canc_err = '0;
+    origin = '0;
+    icoef = '0;
+    lms_origin = '0;
     wr_en = '0;
     wr_coef = '0;
     manual_lag = '0;
@@ -886,6 +975,8 @@ module tb;
     en_percent = 100;
     wr_percent = 40;
     small_percent = 40;
+    origin_percent = 2;
+    coef_percent = 3;
     rate_manual = 0;
     rate_cmd = 0;
     rate_place = 0;
@@ -959,12 +1050,19 @@ module tb;
     $display(
         "unit_win: shadow difference on %0d, Dq saturated %0d, w saturated %0d, e_s saturated %0d",
         cov_d_on, cov_dq_sat, cov_w_sat, cov_es_sat);
+    $display("unit_win: shadow checks at replica origin not 0 %0d, error origin < 0 %0d, > 0 %0d",
+             cov_origin_nz, cov_lms_neg, cov_lms_pos);
+    $display("unit_win: unit tap at origin 0 %0d, Cq saturated %0d, Di saturated %0d", cov_unit,
+             cov_cq_sat, cov_di_sat);
+    $display("unit_win: w not 0 with both origins not 0 %0d", cov_w_moved);
     if (cov_manual == 0 || cov_copy == 0 || cov_clear == 0 || cov_cmd_err == 0 || cov_place == 0 ||
         cov_move == 0 || cov_swap == 0 || cov_cancel == 0 || cov_acc_blocked == 0 ||
         cov_multi_kind == 0 || cov_force == 0 || cov_garbage_settle == 0 || cov_clamp == 0 ||
         cov_parity[0][0] == 0 || cov_parity[0][1] == 0 || cov_parity[1][0] == 0 ||
         cov_parity[1][1] == 0 || cov_no_slot == 0 || cov_d_on == 0 || cov_dq_sat == 0 ||
-        cov_w_sat == 0 || cov_es_sat == 0)
+        cov_w_sat == 0 || cov_es_sat == 0 || cov_origin_nz == 0 || cov_lms_neg == 0 ||
+        cov_lms_pos == 0 || cov_unit == 0 || cov_cq_sat == 0 || cov_di_sat == 0 ||
+        cov_w_moved == 0)
       $fatal(1, "FAIL unit_win: a case was not reached");
     $display("PASS unit_win: window engines, roles, moves and shadow error match the model");
     $finish;

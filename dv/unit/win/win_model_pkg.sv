@@ -81,11 +81,24 @@ package win_model_pkg;
     return (tp + lag % 2) % 2;
   endfunction
 
-  // e_s = sat8(e_q - sat8((t Gq + 2^9) >>> 10)), t = sum fq_k Dq[n + 4 - k]
-  function automatic longint shadow_w(input longint fq[8], input longint dq[8], input longint gq);
+  // Cq = sat9((C + 2^6) >>> 7)
+  function automatic longint interp_cq(input longint c);
+    return sat((c + 64) >>> 7, 9);
+  endfunction
+
+  // Di = sat8((sum Cq[j] Dq[m + k + j] + 2^6) >>> 7), j = -3 to 4
+  function automatic longint shadow_di(input longint cq[8], input longint dq[8]);
+    longint total;
+    total = 64;
+    for (int t = 0; t < 8; t++) total += cq[t] * dq[t];
+    return sat(total >>> 7, 8);
+  endfunction
+
+  // w = sat8((t Gq + 2^9) >>> 10), t = sum fq_i Di[m + 4 - i]
+  function automatic longint shadow_w(input longint fq[8], input longint di[8], input longint gq);
     longint t;
     t = 0;
-    for (int k = 0; k < 8; k++) t += fq[k] * dq[k];
+    for (int k = 0; k < 8; k++) t += fq[k] * di[k];
     return sat((t * gq + 512) >>> 10, 8);
   endfunction
 
