@@ -1683,14 +1683,61 @@ running (STORE_STATUS.SAVE_BUSY or RESTORE_BUSY set), all as held in that
 cycle, neither the counter nor P_ref changes.
 
 Each move of the reference hands a sixteenth of a code of phase from the
-interpolator to the cancellers, which relearn it at their tracking step. A
-walk faster than the tracking can follow leaves the cancellers behind the
-reference, and the residual then grows as for cancellers that have not moved
-over the same distance. A walk slower than a ramp of P leaves the
-interpolator away from its centre row, where it is least accurate near half a
-UI. TIM_WALK.DATA is therefore chosen from the tracking step of the echo and
-NEXT LMS, and a ramp of P is followed without loss only when it is slower
-than both the walk and the tracking. Note that the cancellers have no tap
+interpolator to the cancellers, which relearn it at their tracking step. In
+the update of Section 7.2 the mean move of an echo or NEXT tap in one frame
+is a fraction 2^-(14+m) G_b X of its distance from the channel's value. Here
+m is the MU_TRACK shift, G_b = G sum_i f_i b_i is the gain in units per ADC
+code from the residual to the back-filtered error (Sections 8.3 and 7.7), and
+X is the mean of x_q x over the DAC words. The tracking time constant is
+
+   tau = 2^(14+m) / (G_b X)     frames
+
+The AGC and the FFE bring the far-end cursor of the default channel, 6 codes,
+to one unit. G_b measured 0.168 at 5 m, 0.18 to 0.20 at 30 m and 0.31 at
+100 m, so the slowest tracking is taken at G_b = 1/6. X is 1,600 for the
+PAM2 training words of 320 codes and 746.7 for data words uniform in -384 to
+383. A move of the reference by four codes at 30 m with MU_TRACK 5 decayed
+with a time constant of 3,200 to 3,840 frames in the fixed-point model and
+3,290 to 3,680 frames in the real-valued model, against 3,470 to 3,920 frames
+from the formula with the G_b of each pair.
+
+A walk of one sixteenth per W frames moves the channel's taps at a steady
+rate, and the cancellers follow it tau / W sixteenths behind. A ramp of one
+code per 400 frames left the taps of the real-valued model 8 codes behind,
+against 8.7 codes from the formula. A lag of L sixteenths leaves the echo
+about 56 - 20 log10(L) dB below its level near Nyquist, and the models
+measured 8 to 10 dB less over the band of the default echo. TIM_WALK.TRAIN
+and TIM_WALK.DATA are therefore set to at least a quarter of the time
+constant of their state, which keeps the lag near a quarter of a code. Its
+residual, 44 dB below the echo near Nyquist, then adds less than 1 dB to the
+data-mode canceller residual of the default channel, which is 39 to 45 dB
+below the echo at 30 m. A phase count that moves faster than the walk leaves
+the reference behind, and the interpolator then works away from its centre
+row, where it is least accurate near half a UI. The fastest master phase
+drift that the data state follows without symbol errors is therefore the
+walk's own rate of one code per 16 TIM_WALK.DATA frames. A drift of one code
+per frame equals 10^6 / 2048 = 488 ppm.
+
+The dwells for the reset tracking shift and for the shift that the testbench
+programs are listed below. The time constant is in frames, the lag in
+sixteenths of a code and the residual in dB below the echo near Nyquist. The
+drift is the fastest one that the data state follows.
+
+========  ========  =====  =======  ============  ===  ========  ===========  =======
+MU_TRACK  State     X      tau      TIM_WALK      Lag  Residual  Codes per    ppm
+                                                                 frame
+========  ========  =====  =======  ============  ===  ========  ===========  =======
+5         Training  1,600  1,966    TRAIN 512     3.8  44.3      --           --
+5         Data      746.7  4,213    DATA 1,024    4.1  43.7      6.10e-5      0.030
+12        Training  1,600  251,658  TRAIN 65,535  3.8  44.3      --           --
+12        Data      746.7  539,268  DATA 65,535   8.2  37.7      9.54e-7      0.00047
+========  ========  =====  =======  ============  ===  ========  ===========  =======
+
+With the reset shift the data state would need a dwell of 134,817 frames,
+more than the field holds, so its lag is 8.2 sixteenths at the largest
+dwell. The reset dwells of 1 and 16 frames walk far faster than either shift
+tracks, so TIM_WALK must be programmed together with MU_TRACK before the
+master leaves the crosstalk state. Note that the cancellers have no tap
 ahead of lag 0. Once the walk has taken P_ref far enough for part of the echo
 to arrive ahead of lag 0 while k is 0, that part stays uncancelled.
 
