@@ -2746,8 +2746,13 @@ class apd_test;
   localparam int TIM_KI_DEFAULT     = 16;
   localparam int TIM_KP_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KP_LSB) & 'h1F;
   localparam int TIM_KI_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KI_LSB) & 'h1F;
-  localparam int TIM_WALK_TRAIN     = 16;
-  localparam int TIM_WALK_DATA      = 8;
+  // walk dwells for the tracking shift of 5, frames per sixteenth of a code
+  localparam int TIM_WALK_TRAIN     = 512;
+  localparam int TIM_WALK_DATA      = 1024;
+  // tim_reset_master moves the reference within a short ramp and catches the
+  // walk counter between two moves
+  localparam int TIM_RESET_WALK_TRAIN = 1;
+  localparam int TIM_RESET_WALK_DATA  = 4;
   localparam int TIM_STEP_LIMIT     = 64;
   localparam int TIM_SETTLE_CYCLES  = 2000;
   localparam int TIM_LOCK_TOLERANCE = 8;
@@ -3347,7 +3352,7 @@ class apd_test;
   // Waits for a walk counter that the next walk cycle leaves above zero, so
   // the counter is not zero when a reset begins in the frame that follows.
   task tim_wait_walk();
-    while (env.sb.model.tim.walk_count == 0 || env.sb.model.tim.walk_count + 2 > TIM_WALK_DATA) tick();
+    while (env.sb.model.tim.walk_count == 0 || env.sb.model.tim.walk_count + 2 > TIM_RESET_WALK_DATA) tick();
     $display("TIM walk counter of the model %0d at cycle %0d", env.sb.model.tim.walk_count, env.cycle);
   endtask
 
@@ -3357,9 +3362,9 @@ class apd_test;
     apd_apb_txn  first;
     apd_apb_txn  release_txn;
 
-    // master in data mode, loop enabled and frozen, walk at 16 and 8 frames
+    // master in data mode, loop enabled and frozen, walk at 1 and 4 frames
     ctrl = CTRL_MASTER | (mode_plusarg() << CTRL_MODE_LSB);
-    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_RESET_WALK_TRAIN, TIM_RESET_WALK_DATA);
     env.afe.hold_far = 1'b1;
     tim_train(plusarg_real("LENGTH", 30.0));
     tim_report("data mode");
@@ -3380,7 +3385,7 @@ class apd_test;
     check_tim_reg("TIM_SPLIT in soft reset", REG_TIM_SPLIT, 0);
     check_tim_reg("TIM_INTEG in soft reset", REG_TIM_INTEG, 0);
     check_tim_reg("TIM_CTRL in soft reset", REG_TIM_CTRL, tim_ctrl_word(1'b1, 1'b1));
-    check_tim_reg("TIM_WALK in soft reset", REG_TIM_WALK, (TIM_WALK_DATA << 16) | TIM_WALK_TRAIN);
+    check_tim_reg("TIM_WALK in soft reset", REG_TIM_WALK, (TIM_RESET_WALK_DATA << 16) | TIM_RESET_WALK_TRAIN);
     check_tim_reg("TIM_STEP in soft reset", REG_TIM_STEP, TIM_STEP_DOWN);
     check_tim_reg("CTRL in soft reset", REG_CTRL, ctrl | CTRL_SOFT_RST);
 
@@ -3434,7 +3439,7 @@ class apd_test;
     // every step, returns with it.
     env.partner_data_time = -1;
     env.afe.far_offset    = 0.0;
-    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_RESET_WALK_TRAIN, TIM_RESET_WALK_DATA);
     wait_live();
     program_training();
     tim_master_data();
