@@ -398,11 +398,11 @@ tim_step             master, loop frozen, no reference walk, weak echo (hybrid 3
                      the partner's delay held while the phase count is stepped to 63, then
                      63 to 64 (origin 0 to 1), 64 to 65 and 16 rounds of jitter across 63 to
                      65, zero symbol errors
-tim_wrap             master as tim_step with the reference walked one code per 8 frames: the
+tim_wrap             master as tim_step with the walk at the derived dwells: the
                      phase count stepped up 160 codes, down 320 and up 160 with the partner's
                      delay held, crossing the code wrap both ways with origins -2 to 1, the
                      elastic buffer moving by at least two words, zero symbol errors
-tim_walk_no_margin   tim_step with the reference walked at the reset dwells (16 and 256
+tim_walk_no_margin   tim_step with the reference walked at the reset dwells (1 and 16
                      frames) and the steps to phase 63 paced one per 1,024 frames, so the
                      reference stays on the phase count through 63 to 64 and 64 to 65,
                      with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
@@ -410,7 +410,7 @@ tim_walk_no_margin   tim_step with the reference walked at the reset dwells (16 
 tim_step_margin      the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
                      the default)
 tim_half             master at 100 m with the loop running from the equalizer state and the
-                     reference walked (16 and 8 frames), the far-end phase offset by
+                     walk at the derived dwells, the far-end phase offset by
                      +FAR_OFFSET (0 by default): the reference within 8 codes of the
                      phase count after 8,000 data cycles, then the echo, NEXT and
                      reflection residual of both models against the channel over 2,000
@@ -436,14 +436,14 @@ tim_reset            slave at 100 ppm (KP 2, KI 10) in the equalizer state: soft
 tim_half_5g          tim_half at 5G. Its data and measurement intervals are counted in clock
                      cycles, so they hold half the symbols of the 10G run
 tim_half_2g5         tim_half at 2.5G, with a quarter of the symbols of the 10G run
-tim_step_5g          tim_step_margin at 5G with the walk in the data state at 128 frames and
+tim_step_5g          tim_step_margin at 5G with the walk in the data state at 8 frames and
                      the steps to phase 63 paced one per 4,096 clock cycles (256 frames at
                      5G), so the ramp stays slower than the walk, zero symbol errors
 tim_reset_master     master at hybrid 30 dB and NEXT 40 dB, loop enabled and frozen, walk at
-                     16 and 8 frames, the partner's delay following every code step: in
+                     1 and 4 frames, the partner's delay following every code step: in
                      data mode 80 to 96 TIM_STEP downs across the code wrap (P the steps
                      taken, P_ref between 0 and P, split non-zero), then a soft reset while
-                     the model's walk counter is 1 to 6. In the reset TIM_CODE (code and wrap
+                     the model's walk counter is 1 or 2. In the reset TIM_CODE (code and wrap
                      count), TIM_CTRL, TIM_WALK, CTRL and a step request made in it are kept
                      and TIM_PHASE, TIM_SPLIT and TIM_INTEG read 0; a TIM_CODE read whose
                      setup phase is the first cycle after the release; the step taken after
@@ -560,19 +560,23 @@ t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2,
                      the DFE-export state, and data mode must run with zero symbol errors
 t5_master_in_span    the same with the block as the master (+MASTER=1, seed 47), so that the
                      local end sends PRBS_M and the monitor detects the partner's PRBS_S
-tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (16
-                     and 256 frames): in data mode a TIM_STEP up and one down written from
+tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (1
+                     and 16 frames): in data mode a TIM_STEP up and one down written from
                      each of the 8 frame phases at phase count 0, the steps to 63 with the
                      partner's delay held, 63 to 64, then 64 to 65 and back from each of the
                      8 frame phases, every phase reached checked, P read back, zero symbol
                      errors
 tim_step_frame_20m   the same at 20 m
-tim_drift            master at 30 m, loop enabled and frozen, walk at the reset dwells, the
-                     partner's delay held: in data mode 140 TIM_STEP ups and 140 downs at one
-                     step per 5 frames (0.2 codes per frame, the fastest whole-frame pacing
-                     within the 0.205 codes per frame that the specification gives for a
-                     100 ppm offset), TIM_CODE.WRAP one up after the ramp up and back after
-                     the ramp down, the elastic buffer moving, zero symbol errors
+tim_drift            master at 30 m, loop enabled and frozen, walk at the derived dwells,
+                     PI_CODE 126 from the silent state and the partner's delay held: in data
+                     mode 3 TIM_STEP ups and 3 downs, one per 16,384 frames (16 times
+                     TIM_WALK.DATA, which is 6.1e-5 codes per frame or 0.030 ppm, the fastest
+                     data-mode drift that the specification gives), each ramp crossing the
+                     code wrap on its second step, 16 P - P_ref read through TIM_PHASE and
+                     TIM_REF within one sixteenth before every step, TIM_CODE.WRAP one up
+                     after the ramp up and back after the ramp down, the elastic buffer
+                     moving, the residual over the last 2,000 cycles of every step, zero
+                     symbol errors
 tim_half_ui_held     tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
                      training shift, so the phase count stays at zero and the FFE alone
                      takes up the half-UI far-end phase, then the checks of tim_half
@@ -606,6 +610,16 @@ window_lag_top       50 m, a reflection 33 dB below the reference with its peak 
                      200 LSB of the channel and each engine within 10 dB of the reflection,
                      then data mode with zero symbol errors
 ===================  ========================================================================
+
+Every walk dwell of the timing tests is given in frames per sixteenth of a
+code. tim_wrap, tim_half, tim_half_ui and tim_drift use the dwells that the
+specification derives for the tracking shift of 5 (512 frames in training and
+1,024 in data mode). tim_step_margin, tim_walk_no_margin, tim_step_5g and
+tim_step_frame keep the rates that they had in frames per code (16 and 256,
+and 16 and 128), so they now write 1 and 16, and 1 and 8. tim_reset_master
+walks at 1 and 4 frames (16 and 64 frames per code). Its earlier data dwell
+of 8 frames per code is faster than the walk can run, and its reference must
+move within a ramp of about 100 frames.
 
 The save and retrain tests take the transfer length T = G + 1 frames from
 the lane count of the build (G = 14, so T = 15 at the reduced size) and
@@ -1207,10 +1221,13 @@ Plusarg             Meaning
 +TIM_INVERT         TIM_CTRL.INVERT of the timing tests
 +FAR_OFFSET         far-end phase of tim_half and tim_half_ui at phase count zero, symbols
 +TIM_WALK_TRAIN     walk dwell of tim_half_ui in the equalizer and DFE-export states, frames
-+TIM_WALK_DATA      walk dwell of tim_half_ui in the data state, frames
+                    per sixteenth of a code
++TIM_WALK_DATA      walk dwell of tim_half_ui in the data state, frames per sixteenth of a
+                    code
 +RAMP               codes of each ramp of tim_wrap
 +RAMP_FRAMES        frames per step of the tim_step and tim_wrap ramps (0, no pause)
-+WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step (0, walk stopped)
++WALK_*             TIM_WALK TRAIN and DATA dwells of tim_step, frames per sixteenth of a
+                    code (0, walk stopped)
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (2)
 +TIM_HOLD           1 freezes the loop of tim_half_ui, so the phase count stays at zero

@@ -79,46 +79,90 @@
   endtask
 
   // ===========================================================================
-  // Master: ramp across the code wrap at the drift of a 100 ppm offset
+  // Master: ramp across the code wrap at the fastest data-mode drift
   // ===========================================================================
-  // An offset of 100 ppm moves the phase by 0.205 codes per frame, so one
-  // step every 5 frames is the fastest whole-frame pacing within it.
-  localparam int DRIFT_FRAMES = 5;
-  localparam int DRIFT_CODES  = 140;
+  // One code per 16 TIM_WALK.DATA frames is the walk's own rate. The code
+  // starts two below the wrap, so each ramp crosses it on its second step.
+  localparam int DRIFT_FRAMES = 16 * TIM_WALK_DATA;
+  localparam int DRIFT_CODES  = 3;
+  localparam int DRIFT_START  = 126;
+
+  int drift_worst;
+
+  // D = 16 P - P_ref read through TIM_PHASE and TIM_REF
+  task tim_drift_distance(output int distance);
+    int unsigned phase;
+    int unsigned reference;
+    read_reg(REG_TIM_PHASE, phase, 0);
+    read_reg(REG_TIM_REF, reference, 0);
+    distance = TIM_SUB_PER_CODE * field(phase, 0, 16) - field(reference, 0, TIM_REF_BITS);
+  endtask
+
+  // One step per DRIFT_FRAMES frames, the residual measured over the last
+  // cycles of each. The walk must keep pace, so before every step the
+  // reference is within one sixteenth of 16 P. It can be one short because
+  // the move that closes the gap may fall in the cycle of the next step.
+  task tim_drift_ramp(string label, int direction);
+    for (int i = 0; i < DRIFT_CODES; i++) begin
+      longint start;
+      int     distance;
+      start = env.cycle;
+      tim_drift_distance(distance);
+      if (distance > 1 || distance < -1)
+        env.sb.fail(env.cycle, $sformatf("16 P - P_ref before step %0d of the %s", i + 1, label),
+                    "within one sixteenth", $sformatf("%0d", distance));
+      tim_step_once(direction);
+      tim_drift_distance(distance);
+      if (distance > drift_worst) drift_worst = distance;
+      if (-distance > drift_worst) drift_worst = -distance;
+      run(DRIFT_FRAMES * FRAME_CYCLES - TIM_SETTLE_CYCLES - (env.cycle - start));
+      tim_residual($sformatf("%s, end of step %0d", label, i + 1), TIM_SETTLE_CYCLES);
+    end
+    tim_report(label);
+  endtask
 
   task test_tim_drift();
     int unsigned code_word;
     int          wrap_start;
     int          wrap_up;
     int          wrap_end;
-    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_RESET_VALUE & 'hFFFF, TIM_WALK_RESET_VALUE >> 16);
-    tim_train(plusarg_real("LENGTH", 30.0));
+    drift_worst = 0;
+    tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
+    setup_channel(30.0);
+    wait_live();
+    write_reg(REG_PI_CODE, DRIFT_START, 4'hF, 0);
+    program_training();
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT * (1 << mode_plusarg()));
+    run(EXPORT_CYCLES);
+    export_dfe();
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
     tim_report("data mode");
     read_reg(REG_TIM_CODE, code_word, 0);
     wrap_start = field(code_word, 8, 8);
+    $display("FIGURE tim_drift %0d frames per code, %0.3g codes per frame, %0.4f ppm", DRIFT_FRAMES,
+             1.0 / real'(DRIFT_FRAMES), 1.0e6 / 2048.0 / real'(DRIFT_FRAMES));
 
     // the partner's delay follows, so only the echo path moves
     env.afe.hold_far = 1'b1;
-    tim_ramp(DRIFT_CODES, 1, DRIFT_FRAMES);
-    tim_report("ramp up");
+    tim_drift_ramp("ramp up", 1);
     read_reg(REG_TIM_CODE, code_word, 0);
     wrap_up = field(code_word, 8, 8);
     if (wrap_up != wrap_start + 1)
       env.sb.fail(env.cycle, "TIM_CODE.WRAP after the ramp up", $sformatf("%0d", wrap_start + 1),
                   $sformatf("%0d", wrap_up));
-    tim_residual("after the ramp up", TIM_SETTLE_CYCLES);
 
-    tim_ramp(DRIFT_CODES, -1, DRIFT_FRAMES);
-    tim_report("ramp down");
+    tim_drift_ramp("ramp down", -1);
     read_reg(REG_TIM_CODE, code_word, 0);
     wrap_end = field(code_word, 8, 8);
     if (wrap_end != wrap_start)
       env.sb.fail(env.cycle, "TIM_CODE.WRAP after the ramp down", $sformatf("%0d", wrap_start),
                   $sformatf("%0d", wrap_end));
-    tim_residual("at the end", TIM_SETTLE_CYCLES);
     expect_phase_count("at the end", 0);
     if (env.afe.elastic_high == env.afe.elastic_low)
       env.sb.fail(env.cycle, "elastic buffer fill range over the ramp", "one word or more", "none");
+    $display("FIGURE tim_drift largest 16 P - P_ref after a step %0d sixteenths", drift_worst);
     report_symbols(1'b1);
   endtask
 
