@@ -1729,40 +1729,49 @@ rate, and the cancellers follow it tau / W sixteenths behind. A ramp of one
 code per 400 frames left the taps of the real-valued model 8 codes behind,
 against 8.7 codes from the formula. A lag of L sixteenths leaves the echo
 about 56 - 20 log10(L) dB below its level near Nyquist, and the models
-measured 8 to 10 dB less over the band of the default echo. TIM_WALK.TRAIN
-and TIM_WALK.DATA are therefore set to at least a quarter of the time
-constant of their state, which keeps the lag near a quarter of a code. Its
-residual, 44 dB below the echo near Nyquist, then adds less than 1 dB to the
-data-mode canceller residual of the default channel, which is 39 to 45 dB
-below the echo at 30 m. A phase count that moves faster than the walk leaves
-the reference behind, and the interpolator then works away from its centre
-row, where it is least accurate near half a UI. The fastest master phase
-drift that the data state follows without symbol errors is therefore the
-walk's own rate of one code per 16 TIM_WALK.DATA frames. A drift of one code
-per frame equals 10^6 / 2048 = 488 ppm.
+measured 8 to 10 dB less over the band of the default echo. TIM_WALK.DATA
+is therefore set to at least a quarter of the data-state time constant,
+which keeps the lag near a quarter of a code. Its residual, 44 dB below the
+echo near Nyquist, then adds less than 1 dB to the data-mode canceller
+residual of the default channel, which is 39 to 45 dB below the echo at
+30 m. A phase count that moves faster than the walk leaves the reference
+behind, and the interpolator then works away from its centre row, where it
+is least accurate near half a UI. The fastest master phase drift that the
+data state follows without symbol errors is therefore the walk's own rate of
+one code per 16 TIM_WALK.DATA frames. A drift of one code per frame equals
+10^6 / 2048 = 488 ppm.
 
-The dwells for the reset tracking shift and for the shift that the testbench
-programs are listed below. The time constant is in frames, the lag in
-sixteenths of a code and the residual in dB below the echo near Nyquist. The
-drift is the fastest one that the data state follows.
+The data-state dwells for the reset tracking shift and for the shift that
+the testbench programs are listed below. The time constant is in frames, the
+lag in sixteenths of a code and the residual in dB below the echo near
+Nyquist. The drift is the fastest one that the data state follows.
 
-========  ========  =====  =======  ============  ===  ========  ===========  =======
-MU_TRACK  State     X      tau      TIM_WALK      Lag  Residual  Codes per    ppm
-                                                                 frame
-========  ========  =====  =======  ============  ===  ========  ===========  =======
-5         Training  1,600  1,966    TRAIN 512     3.8  44.3      --           --
-5         Data      746.7  4,213    DATA 1,024    4.1  43.7      6.10e-5      0.030
-12        Training  1,600  251,658  TRAIN 65,535  3.8  44.3      --           --
-12        Data      746.7  539,268  DATA 65,535   8.2  37.7      9.54e-7      0.00047
-========  ========  =====  =======  ============  ===  ========  ===========  =======
+========  =======  =============  ===  ========  ===============  =======
+MU_TRACK  tau      TIM_WALK.DATA  Lag  Residual  Codes per frame  ppm
+========  =======  =============  ===  ========  ===============  =======
+5         4,213    1,024          4.1  43.7      6.10e-5          0.030
+12        539,268  65,535         8.2  37.7      9.54e-7          0.00047
+========  =======  =============  ===  ========  ===============  =======
 
 With the reset shift the data state would need a dwell of 134,817 frames,
 more than the field holds, so its lag is 8.2 sixteenths at the largest
-dwell. The reset dwells of 1 and 16 frames walk far faster than either shift
-tracks, so TIM_WALK must be programmed together with MU_TRACK before the
-master leaves the crosstalk state. Note that the cancellers have no tap
-ahead of lag 0. Once the walk has taken P_ref far enough for part of the echo
-to arrive ahead of lag 0 while k is 0, that part stays uncancelled.
+dwell. The reset DATA dwell of 16 frames walks far faster than either shift
+tracks, so TIM_WALK.DATA must be programmed together with MU_TRACK before
+the master reaches the data state.
+
+TIM_WALK.TRAIN follows another rule. In the equalizer state the loop moves P
+by up to 63 codes while it acquires the far-end phase, and the walk must
+bring P_ref onto 16 P within the equalizer dwell, so TRAIN may be at most
+the dwell divided by 16 x 63 frames. At the equalizer dwell of 2,500 frames
+that the testbench programs this allows 1 or 2, and the reset value of 1
+walks 63 codes in 1,008 frames. The cancellers then trail the walk, because
+their time constant in training is 1,966 frames at MU_TRACK 5 (X = 1,600).
+PAM2 decisions leave 18 dB more room for that residual than PAM16 data,
+because their distance to the threshold is 8 units instead of 1.
+
+Note that the cancellers have no tap ahead of lag 0. Once the walk has taken
+P_ref far enough for part of the echo to arrive ahead of lag 0 while k is 0,
+that part stays uncancelled.
 
 Split, Select and Interpolator
 ------------------------------
