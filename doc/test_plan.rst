@@ -612,14 +612,17 @@ window_lag_top       50 m, a reflection 33 dB below the reference with its peak 
 ===================  ========================================================================
 
 Every walk dwell of the timing tests is given in frames per sixteenth of a
-code. tim_wrap, tim_half, tim_half_ui and tim_drift use the dwells that the
-specification derives for the tracking shift of 5 (512 frames in training and
-1,024 in data mode). tim_step_margin, tim_walk_no_margin, tim_step_5g and
-tim_step_frame keep the rates that they had in frames per code (16 and 256,
-and 16 and 128), so they now write 1 and 16, and 1 and 8. tim_reset_master
-walks at 1 and 4 frames (16 and 64 frames per code). Its earlier data dwell
-of 8 frames per code is faster than the walk can run, and its reference must
-move within a ramp of about 100 frames.
+code. tim_wrap, tim_half, tim_half_ui and tim_drift use the derived dwells,
+which are the training dwell of 1 frame (16 frames per code, the rate these
+tests had before) and the data dwell of 1,024 frames that the specification
+derives for the tracking shift of 5. Their earlier data dwell of 8 frames per
+code is faster than the walk can run. tim_step_margin, tim_walk_no_margin,
+tim_step_5g and tim_step_frame keep the rates that they had in frames per
+code (16 and 256, and 16 and 128), so they now write 1 and 16, and 1 and 8.
+tim_reset_master walks at 1 and 4 frames (16 and 64 frames per code),
+because its reference must move within a ramp of about 100 frames and its
+walk counter must be caught between two moves, which a dwell of 1 never
+allows.
 
 The save and retrain tests take the transfer length T = G + 1 frames from
 the lane count of the build (G = 14, so T = 15 at the reduced size) and

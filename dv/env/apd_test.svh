@@ -2746,8 +2746,10 @@ class apd_test;
   localparam int TIM_KI_DEFAULT     = 16;
   localparam int TIM_KP_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KP_LSB) & 'h1F;
   localparam int TIM_KI_RESET       = (TIM_CTRL_RESET_VALUE >> TIM_KI_LSB) & 'h1F;
-  // walk dwells for the tracking shift of 5, frames per sixteenth of a code
-  localparam int TIM_WALK_TRAIN     = 512;
+  // Walk dwells in frames per sixteenth of a code. The training walk takes
+  // half a UI inside the equalizer dwell, the data walk suits a tracking
+  // shift of 5.
+  localparam int TIM_WALK_TRAIN     = 1;
   localparam int TIM_WALK_DATA      = 1024;
   // tim_reset_master moves the reference within a short ramp and catches the
   // walk counter between two moves
