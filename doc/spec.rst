@@ -1724,12 +1724,13 @@ with a time constant of 3,200 to 3,840 frames in the fixed-point model and
 3,290 to 3,680 frames in the real-valued model, against 3,470 to 3,920 frames
 from the formula with the G_b of each pair.
 
-A walk of one sixteenth per W frames moves the channel's taps at a steady
-rate, and the cancellers follow it tau / W sixteenths behind. A ramp of one
+A walk of one sixteenth per W frames moves the taps that the cancellers must
+reach at a steady rate, and the cancellers follow them tau / W sixteenths
+behind. A ramp of one
 code per 400 frames left the taps of the real-valued model 8 codes behind,
 against 8.7 codes from the formula. A lag of L sixteenths leaves the echo
 about 56 - 20 log10(L) dB below its level near Nyquist, and the models
-measured 8 to 10 dB less over the band of the default echo. TIM_WALK.DATA
+measured it 8 to 10 dB further down over the band of the default echo. TIM_WALK.DATA
 is therefore set to at least a quarter of the data-state time constant,
 which keeps the lag near a quarter of a code. Its residual, 44 dB below the
 echo near Nyquist, then adds less than 1 dB to the data-mode canceller
