@@ -1718,16 +1718,75 @@ running (STORE_STATUS.SAVE_BUSY or RESTORE_BUSY set), all as held in that
 cycle, neither the counter nor P_ref changes.
 
 Each move of the reference hands a sixteenth of a code of phase from the
-interpolator to the cancellers, which relearn it at their tracking step. A
-walk faster than the tracking can follow leaves the cancellers behind the
-reference, and the residual then grows as for cancellers that have not moved
-over the same distance. A walk slower than a ramp of P leaves the
-interpolator away from its centre row, where it is least accurate near half a
-UI. TIM_WALK.DATA is therefore chosen from the tracking step of the echo and
-NEXT LMS, and a ramp of P is followed without loss only when it is slower
-than both the walk and the tracking. Note that the cancellers have no tap
-ahead of lag 0. Once the walk has taken P_ref far enough for part of the echo
-to arrive ahead of lag 0 while k is 0, that part stays uncancelled.
+interpolator to the cancellers, which relearn it at their tracking step. In
+the update of Section 7.2 the mean move of an echo or NEXT tap in one frame
+is a fraction 2^-(14+m) G_b X of its distance from the channel's value. Here
+m is the MU_TRACK shift, G_b = G sum_i f_i b_i is the gain in units per ADC
+code from the residual to the back-filtered error (Sections 8.3 and 7.7), and
+X is the mean of x_q x over the DAC words. The tracking time constant is
+
+   tau = 2^(14+m) / (G_b X)     frames
+
+The AGC and the FFE bring the far-end cursor of the default channel, 6 codes,
+to one unit. G_b measured 0.168 at 5 m, 0.18 to 0.20 at 30 m and 0.31 at
+100 m, so the slowest tracking is taken at G_b = 1/6. X is 1,600 for the
+PAM2 training words of 320 codes and 746.7 for data words uniform in -384 to
+383. A move of the reference by four codes at 30 m with MU_TRACK 5 decayed
+with a time constant of 3,200 to 3,840 frames in the fixed-point model and
+3,290 to 3,680 frames in the real-valued model, against 3,470 to 3,920 frames
+from the formula with the G_b of each pair.
+
+A walk of one sixteenth per W frames moves the taps that the cancellers must
+reach at a steady rate, and the cancellers follow them tau / W sixteenths
+behind. A ramp of one
+code per 400 frames left the taps of the real-valued model 8 codes behind,
+against 8.7 codes from the formula. A lag of L sixteenths leaves the echo
+about 56 - 20 log10(L) dB below its level near Nyquist, and the models
+measured it 8 to 10 dB further down over the band of the default echo. TIM_WALK.DATA
+is therefore set to at least a quarter of the data-state time constant,
+which keeps the lag near a quarter of a code. Its residual, 44 dB below the
+echo near Nyquist, then adds less than 1 dB to the data-mode canceller
+residual of the default channel, which is 39 to 45 dB below the echo at
+30 m. A phase count that moves faster than the walk leaves the reference
+behind, and the interpolator then works away from its centre row, where it
+is least accurate near half a UI. The fastest master phase drift that the
+data state follows without symbol errors is therefore the walk's own rate of
+one code per 16 TIM_WALK.DATA frames. A drift of one code per frame equals
+10^6 / 2048 = 488 ppm. At one code per 16,384 frames, three codes across the
+code wrap and back at 30 m kept the residual 43 to 48 dB below the echo, and
+no symbol error was made in 1.57 million symbols per pair.
+
+The data-state dwells for the reset tracking shift and for the shift that
+the testbench programs are listed below. The time constant is in frames, the
+lag in sixteenths of a code and the residual in dB below the echo near
+Nyquist. The drift is the fastest one that the data state follows.
+
+========  =======  =============  ===  ========  ===============  =======
+MU_TRACK  tau      TIM_WALK.DATA  Lag  Residual  Codes per frame  ppm
+========  =======  =============  ===  ========  ===============  =======
+5         4,213    1,024          4.1  43.7      6.10e-5          0.030
+12        539,268  65,535         8.2  37.7      9.54e-7          0.00047
+========  =======  =============  ===  ========  ===============  =======
+
+With the reset shift the data state would need a dwell of 134,817 frames,
+more than the field holds, so its lag is 8.2 sixteenths at the largest
+dwell. The reset DATA dwell of 16 frames walks far faster than either shift
+tracks, so TIM_WALK.DATA must be programmed together with MU_TRACK before
+the master reaches the data state.
+
+TIM_WALK.TRAIN follows another rule. In the equalizer state the loop moves P
+by up to 63 codes while it acquires the far-end phase, and the walk must
+bring P_ref onto 16 P within the equalizer dwell, so TRAIN may be at most
+the dwell divided by 16 x 63 frames. At the equalizer dwell of 2,500 frames
+that the testbench programs this allows 1 or 2, and the reset value of 1
+walks 63 codes in 1,008 frames. The cancellers then trail the walk, because
+their time constant in training is 1,966 frames at MU_TRACK 5 (X = 1,600).
+PAM2 decisions leave 18 dB more room for that residual than PAM16 data,
+because their distance to the threshold is 8 units instead of 1.
+
+Note that the cancellers have no tap ahead of lag 0. Once the walk has taken
+P_ref far enough for part of the echo to arrive ahead of lag 0 while k is 0,
+that part stays uncancelled.
 
 Split, Select and Interpolator
 ------------------------------
