@@ -331,8 +331,13 @@ rule they need is in the plan but not yet in the functional specification.
        tim_step_frame_100m and tim_step_frame_20m (steps at phase count 0 and
        64 to 65 with the walk at its reset dwells), tim_drift (140 codes up
        and down across the code wrap at one step per 5 frames)
-     - not built; tim_step, tim_wrap, tim_step_frame_100m,
-       tim_step_frame_20m and tim_drift are known failures
+     - built (specification, Phase Count and Reference, and Split, Select
+       and Interpolator), with the walk dwells and the fastest data-mode
+       drift derived there from the tracking step; tim_drift (3 codes up
+       and 3 down across the code wrap at that drift, one code per 16,384
+       frames) and tim_wrap pass. tim_step, tim_step_frame_100m and
+       tim_step_frame_20m ramp far faster than the walk follows and remain
+       known failures
    * - T4
      - serious
      - Slave at 100 m: the loop and the adapting FFE drift together and the
@@ -342,8 +347,11 @@ rule they need is in the plan but not yet in the functional specification.
      - slave at 100 m at +100, 0 and -100 ppm in data mode:
        tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow, with
        tim_slave_1m and tim_slave_60m beside them
-     - not built; the three 100 m tests are known failures, the 1 m and
-       60 m tests pass
+     - built: the four FFE precursor taps are held on the slave while the
+       loop runs, and the loop gains are given per role (specification, FFE
+       Constraint, and Loop Filter and Code Update); the three 100 m tests
+       pass with zero symbol errors, and the 1 m, 30 m and 60 m slave tests
+       pass with the hold
    * - T5
      - serious
      - With one training PRBS at both ends, the ends start at an arbitrary
@@ -370,9 +378,12 @@ rule they need is in the plan but not yet in the functional specification.
      - a one-code register step at every cycle offset in a frame:
        tim_step_frame_100m and tim_step_frame_20m write TIM_STEP from each of
        the 8 frame phases at phase count 0 and at 64 to 65
-     - not built; both tests stay bit-exact and are known failures on their
-       symbol errors, which do not depend on the write's frame phase, because
-       a request is taken at phase 4 whatever phase its write ends in
+     - built: the split, row and coefficient registers follow the phase
+       difference in every enabled cycle, so select, fraction and
+       coefficients change on the same replica; both tests stay bit-exact
+       through every write phase and remain known failures on symbol errors
+       that do not depend on the write's frame phase (a request is taken at
+       phase 4 whatever phase its write ends in)
    * - T7
      - serious
      - The saved set lacks the canceller reference, so a fast retrain on the
@@ -380,7 +391,8 @@ rule they need is in the plan but not yet in the functional specification.
      - reference with its sub-code bits saved per mode; walk held during a
        save or restore
      - fast retrain with the reference far from zero: retrain_ref_far
-       (reference walked to at least 32 codes before the save)
+       (reference walked to at least 32 codes before the save, TIM_REF read
+       back after the restore and held while a transfer is busy)
      - not built; retrain_ref_far is a known failure, because the steps
        break its link before the save (the T3 case), so the restore is
        reached but not judged
@@ -393,11 +405,11 @@ rule they need is in the plan but not yet in the functional specification.
      - window move onto a strong reflection at a gain of 2 or more, and on a
        master with an origin not zero: window_move_gain (GAIN_INIT 4,096
        held) and window_move_origin (origin 1)
-     - partly built: the shadow error passes the pair's second back-filter;
-       the shadow forward model still leaves out the origin select and the
-       interpolator. Both tests are known failures, because the placer does
-       not find the 30 dB reflection once it has broken the data-mode
-       decisions
+     - built: the shadow difference passes a copy of the pair's origin
+       select and interpolator, the gain and the reduced FFE, then the second
+       back-filter (specification, Shadow Moves); unit_win checks it with
+       non-zero origins. Both tests remain known failures, because the
+       placer puts the move on another bin before the shadow error acts
    * - T9
      - moderate
      - A clock-gated register gets no edge during a reset while its enable
