@@ -575,7 +575,18 @@ tim_drift            master at 30 m, loop enabled and frozen, walk at the reset 
                      the ramp down, the elastic buffer moving, zero symbol errors
 tim_half_ui_held     tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
                      training shift, so the phase count stays at zero and the FFE alone
-                     takes up the half-UI far-end phase, then the checks of tim_half
+                     takes up the half-UI far-end phase. The echo, NEXT and reflection
+                     residual of each model is measured per pair over the first 2,000
+                     cycles of the equalizer state, then over every later 2,000 cycles of
+                     that state and of 10,000 data-mode cycles, and it must never fall
+                     more than 1 dB below its first value (+RESIDUAL_ONLY=1). The symbol
+                     errors, the data-mode slicer SNR of both models and the decisions
+                     against the sent symbols one and two symbols either side of the
+                     meter's alignment are logged
+tim_half_ui_held_errors
+                     the same run with the checks of tim_half_ui instead: the reference
+                     within 8 codes of the phase count, the residual within 0.5 dB of the
+                     real-valued model and zero symbol errors
 tim_half_tenth       tim_half with the far-end phase a tenth of a UI from the training
                      phase (+FAR_OFFSET=0.1)
 tim_half_tenth_5g    tim_half_tenth at 5G
@@ -585,10 +596,16 @@ tim_slave_100m_slow  tim_slave at 100 m with the partner 100 ppm slow
 tim_slave_1m         tim_slave at 1 m, 100 ppm fast
 tim_slave_60m        tim_slave at 60 m, 100 ppm slow
 retrain_loop_default retrain_loop at the default hybrid and NEXT levels
-retrain_ref_far      retrain_loop at the default levels with the reference walked one code
-                     per 8 frames in the data state (+REF_WALK=8): P_ref at least 32 codes
-                     when the save is taken, and after the restore P as saved and P_ref
-                     between the saved value and the walk's reach since the save
+retrain_ref_far      retrain_loop at the default levels with the reference walked one
+                     sixteenth of a code per frame in the data state (+REF_WALK=1): P_ref
+                     at least 32 codes when the save is taken. TIM_REF is read from the
+                     SAVE_GO write to the end of the save and through the restore, and
+                     every read while STORE_CMD or STORE_STATUS still shows the save
+                     pending or running must agree, as must every read in frame 0 of the
+                     restore. Every read after the header and before RESTORE_BUSY clears
+                     must equal the saved value. After the dwell of state 6, P is as saved
+                     and TIM_REF lies between the saved value and the training walk's
+                     reach over the dwell
 window_move_gain     window_move with the reflection 30 dB below the reference, the
                      strongest of the channel class, and GAIN_INIT 4,096 held by
                      AGC_DWELL 0 (twice the reset gain), every GAINp at least 4,096 in data
@@ -1214,7 +1231,10 @@ Plusarg             Meaning
 +MEASURE_CYCLES     cycles of each echo-residual measurement of tim_half and tim_half_ui
 +AFE_EXTRA          symbols by which the testbench AFE places the echo behind L_AFE (2)
 +TIM_HOLD           1 freezes the loop of tim_half_ui, so the phase count stays at zero
-+REF_WALK           walk dwell of retrain_loop in the data state, frames (0, walk stopped)
++RESIDUAL_ONLY      1 makes tim_half_ui check only that the residual holds within 1 dB of its
+                    value at the start of the equalizer state
++REF_WALK           walk dwell of retrain_loop in the data state, frames per sixteenth of a
+                    code (0, walk stopped)
 +GAIN_INIT          GAIN_INIT of window_move, loaded by a soft reset before training
 +ORIGIN_STEPS       TIM_STEP ups of window_move as a master before the reflection (0, slave)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)

@@ -2804,9 +2804,9 @@ class apd_test;
     read_reg(REG_TIM_PHASE, phase, 0);
     read_reg(REG_TIM_SPLIT, split, 0);
     read_reg(REG_TIM_INTEG, integ, 0);
-    $display("TIM %s cycle %0d: code %0d wrap %0d P %0d P_ref %0d k %0d f %0d I %0d AFE phase %0d fill %0d (%0d to %0d) errors %0d",
+    $display("TIM %s cycle %0d: code %0d wrap %0d P %0d P_ref %0d k %0d f %0d fw %0d I %0d AFE phase %0d fill %0d (%0d to %0d) errors %0d",
              label, env.cycle, code & 'h7F, field(code, 8, 8), field(phase, 0, 16), field(phase, 16, 16),
-             field(split, 0, 4), field(split, 8, 7), int'(integ), env.afe.phase_codes,
+             field(split, 0, 4), field(split, 8, 7), (split >> 16) & 'hF, int'(integ), env.afe.phase_codes,
              env.afe.elastic_fill, env.afe.elastic_low, env.afe.elastic_high, env.meter.total_errors());
   endtask
 
@@ -2978,16 +2978,16 @@ class apd_test;
   // ===========================================================================
   // Master: loop acquisition far from the training phase, reference walk
   // ===========================================================================
-  // echo, NEXT and reflection residual of both models against the channel
-  task tim_echo_residual(string name, bit check);
-    real    fixed_power [NUM_PAIRS];
-    real    real_power  [NUM_PAIRS];
-    real    echo_power  [NUM_PAIRS];
-    real    fixed_total;
-    real    real_total;
-    real    echo_total;
-    real    excess;
-    longint count;
+  // echo, NEXT and reflection residual of both models against the channel,
+  // dB below the echo per pair and over all pairs
+  task tim_measure_residual(output real fixed_db [NUM_PAIRS], output real real_db [NUM_PAIRS],
+                            output real fixed_all, output real real_all, output longint count);
+    real fixed_power [NUM_PAIRS];
+    real real_power  [NUM_PAIRS];
+    real echo_power  [NUM_PAIRS];
+    real fixed_total;
+    real real_total;
+    real echo_total;
     foreach (echo_power[p]) begin
       fixed_power[p] = 0.0;
       real_power[p]  = 0.0;
@@ -2996,6 +2996,7 @@ class apd_test;
     count = 0;
     repeat (plusarg_int("MEASURE_CYCLES", TIM_SETTLE_CYCLES)) begin
       tick();
+      align_observe();
       if (!env.out_strobe) continue;
       if (env.sb.real_model.tim.phase_count != env.sb.model.tim.phase_count ||
           env.sb.real_model.tim.phase_ref != env.sb.model.tim.phase_ref)
@@ -3026,18 +3027,117 @@ class apd_test;
     real_total  = 0.0;
     echo_total  = 0.0;
     foreach (echo_power[p]) begin
-      if (check)
-        $display("FIGURE %s echo residual pair %0d: bit-exact %0.2f dB, real-valued %0.2f dB below the echo",
-                 name, p, 10.0 * $log10(echo_power[p] / fixed_power[p]),
-                 10.0 * $log10(echo_power[p] / real_power[p]));
+      fixed_db[p]  = 10.0 * $log10(echo_power[p] / fixed_power[p]);
+      real_db[p]   = 10.0 * $log10(echo_power[p] / real_power[p]);
       fixed_total += fixed_power[p];
       real_total  += real_power[p];
       echo_total  += echo_power[p];
     end
-    excess = 10.0 * $log10(fixed_total / real_total);
+    fixed_all = 10.0 * $log10(echo_total / fixed_total);
+    real_all  = 10.0 * $log10(echo_total / real_total);
+    foreach (echo_power[p]) begin
+      residual_rms[p][0] = $sqrt(fixed_power[p] / real'(count));
+      residual_rms[p][1] = $sqrt(real_power[p] / real'(count));
+    end
+  endtask
+
+  // rms residual of the last window per pair, bit-exact and real-valued, ADC codes
+  real residual_rms [NUM_PAIRS][2];
+
+  // Decisions against the partner's symbols at the meter's alignment and
+  // one and two symbols either side of it, in data mode
+  localparam int ALIGN_SPAN = 2;
+  bit     align_on;
+  longint align_total;
+  longint align_match [2 * ALIGN_SPAN + 1];
+
+  function void align_observe();
+    longint previous;
+    if (!align_on || !env.out_valid || env.enabled <= 0 || env.model_state != ST_DATA ||
+        env.partner.mode != TX_DATA)
+      return;
+    previous = env.enabled - 1;
+    for (int i = 0; i < NUM_PAIRS; i++) begin
+      int pair;
+      pair = env.lane_map_reg[i];
+      for (int l = 0; l < LANES; l++) begin
+        longint n;
+        longint sent_time;
+        int     level;
+        n = 2 * (previous - (RX_LATENCY - 1)) + l - env.deskew_reg[pair];
+        sent_time = n + env.time_at_e0 - FAR_PRE - env.channel.skew[pair] + env.far_slip;
+        if (n < 0 || sent_time < env.partner.data_start + DATA_GUARD_SYMBOLS + ALIGN_SPAN) continue;
+        level = 2 * env.out_hard[i][l] - PAM16_MAX;
+        align_total++;
+        for (int d = -ALIGN_SPAN; d <= ALIGN_SPAN; d++)
+          if (env.partner.data_symbol(env.channel.pair_source[pair], sent_time + d) == level)
+            align_match[d + ALIGN_SPAN]++;
+      end
+    end
+  endfunction
+
+  // Canceller taps of both models against the channel per path (echo, then
+  // NEXT from each disturber), as dB below the pair's echo and NEXT taps
+  function void tim_class_report(string label);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real   total;
+      real   fixed_error [4];
+      real   real_error  [4];
+      string line;
+      total = 0.0;
+      for (int path = 0; path < 4; path++) begin
+        int taps;
+        taps              = (path == 0) ? echo_taps : next_taps;
+        fixed_error[path] = 0.0;
+        real_error[path]  = 0.0;
+        for (int k = 0; k < taps; k++) begin
+          real truth;
+          truth              = channel_tap(p, path, k);
+          total             += truth * truth;
+          fixed_error[path] += (real'(env.sb.model.canc_coef[p][path][k]) / real'(1 << COEF_XFRAC) - truth) ** 2;
+          real_error[path]  += (env.sb.real_model.canc_coef[p][path][k] / real'(1 << COEF_XFRAC) - truth) ** 2;
+        end
+      end
+      line = "";
+      for (int path = 0; path < 4; path++)
+        line = {line, $sformatf(" %0.1f/%0.1f", 10.0 * $log10(total / (fixed_error[path] + 1.0e-30)),
+                                10.0 * $log10(total / (real_error[path] + 1.0e-30)))};
+      $display("TIM tim_half_ui class residual %s pair %0d, taps against the channel dB below its taps, echo then NEXT 1 to 3, bit-exact/real-valued:%s",
+               label, p, line);
+    end
+  endfunction
+
+  function void tim_ffe_report(string label);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      string fixed_line;
+      string real_line;
+      fixed_line = "";
+      real_line  = "";
+      for (int k = 0; k < FFE_TAPS; k++) begin
+        fixed_line = {fixed_line, $sformatf(" %0.3f", real'(env.sb.model.ffe_coef[p][k]) / FFE_STORED_SCALE)};
+        real_line  = {real_line, $sformatf(" %0.3f", env.sb.real_model.ffe_coef[p][k] / FFE_STORED_SCALE)};
+      end
+      $display("TIM tim_half_ui FFE %s pair %0d bit-exact:%s", label, p, fixed_line);
+      $display("TIM tim_half_ui FFE %s pair %0d real-valued:%s", label, p, real_line);
+    end
+  endfunction
+
+  task tim_echo_residual(string name, bit check);
+    real    fixed_db [NUM_PAIRS];
+    real    real_db  [NUM_PAIRS];
+    real    fixed_all;
+    real    real_all;
+    real    excess;
+    longint count;
+    tim_measure_residual(fixed_db, real_db, fixed_all, real_all, count);
+    if (check)
+      foreach (fixed_db[p])
+        $display("FIGURE %s echo residual pair %0d: bit-exact %0.2f dB, real-valued %0.2f dB below the echo",
+                 name, p, fixed_db[p], real_db[p]);
+    excess = real_all - fixed_all;
     $display("%s %s echo residual cycle %0d: bit-exact %0.2f dB, real-valued %0.2f dB below the echo over %0d samples per pair, excess %0.2f dB (limit %0.1f dB)",
-             check ? "FIGURE" : "TIM", name, env.cycle, 10.0 * $log10(echo_total / fixed_total),
-             10.0 * $log10(echo_total / real_total), count, excess, TIM_ECHO_MARGIN_DB);
+             check ? "FIGURE" : "TIM", name, env.cycle, fixed_all, real_all, count, excess,
+             TIM_ECHO_MARGIN_DB);
     if (check && excess > TIM_ECHO_MARGIN_DB)
       env.sb.fail(env.cycle, "echo residual against the real-valued model",
                   $sformatf("within %0.1f dB", TIM_ECHO_MARGIN_DB), $sformatf("%0.2f dB above", excess));
@@ -3096,14 +3196,64 @@ class apd_test;
   // ===========================================================================
   // Master: equalizer state settles half a UI from the training phase
   // ===========================================================================
+  // The residual of each model must not fall by more than this below its
+  // value over the first window of the equalizer state.
+  localparam real TIM_HOLD_FALL_DB = 1.0;
+
+  real   hold_start_fixed [NUM_PAIRS];
+  real   hold_start_real  [NUM_PAIRS];
+  real   hold_fall;
+  string hold_worst;
+
+  // one residual window of both models, the first one taken as the start
+  task tim_hold_window(string label, bit first);
+    real    fixed_db [NUM_PAIRS];
+    real    real_db  [NUM_PAIRS];
+    real    fixed_all;
+    real    real_all;
+    longint count;
+    string  line;
+    tim_measure_residual(fixed_db, real_db, fixed_all, real_all, count);
+    line = "";
+    foreach (fixed_db[p]) line = {line, $sformatf(" %0.2f/%0.2f", fixed_db[p], real_db[p])};
+    $display("TIM tim_half_ui residual %s cycle %0d P %0d, dB below the echo per pair, bit-exact/real-valued:%s, all %0.2f/%0.2f, rms codes %0.2f/%0.2f %0.2f/%0.2f %0.2f/%0.2f %0.2f/%0.2f",
+             label, env.cycle, env.sb.model.tim.phase_count, line, fixed_all, real_all,
+             residual_rms[0][0], residual_rms[0][1], residual_rms[1][0], residual_rms[1][1],
+             residual_rms[2][0], residual_rms[2][1], residual_rms[3][0], residual_rms[3][1]);
+    if (first) begin
+      hold_start_fixed = fixed_db;
+      hold_start_real  = real_db;
+      hold_fall        = -99.0;
+      hold_worst       = "none";
+      $display("FIGURE tim_half_ui residual at the start of the equalizer state, bit-exact/real-valued:%s", line);
+      return;
+    end
+    foreach (fixed_db[p]) begin
+      if (hold_start_fixed[p] - fixed_db[p] > hold_fall) begin
+        hold_fall  = hold_start_fixed[p] - fixed_db[p];
+        hold_worst = $sformatf("bit-exact pair %0d %s cycle %0d, %0.2f dB from %0.2f dB", p, label,
+                               env.cycle, fixed_db[p], hold_start_fixed[p]);
+      end
+      if (hold_start_real[p] - real_db[p] > hold_fall) begin
+        hold_fall  = hold_start_real[p] - real_db[p];
+        hold_worst = $sformatf("real-valued pair %0d %s cycle %0d, %0.2f dB from %0.2f dB", p, label,
+                               env.cycle, real_db[p], hold_start_real[p]);
+      end
+    end
+  endtask
+
   // +TIM_HOLD=1 freezes the loop, so the phase count stays at zero and the
-  // equalizer alone takes up the far-end phase
+  // equalizer alone takes up the far-end phase. +RESIDUAL_ONLY=1 checks only
+  // that the residual of both models holds, and logs the symbol errors.
   task test_tim_half_ui();
     apd_ref_link ref_link;
     int unsigned phase;
     int          moved;
+    int          windows;
     bit          hold;
-    hold     = plusarg_int("TIM_HOLD", 0) != 0;
+    bit          residual_only;
+    hold          = plusarg_int("TIM_HOLD", 0) != 0;
+    residual_only = plusarg_int("RESIDUAL_ONLY", 0) != 0;
     ref_link = tim_real_link();
     tim_setup(1'b1, 1'b1, hold, plusarg_int("TIM_WALK_TRAIN", TIM_WALK_TRAIN),
               plusarg_int("TIM_WALK_DATA", TIM_WALK_DATA));
@@ -3115,12 +3265,17 @@ class apd_test;
     tim_report("equalizer entry");
 
     // the loop moves the phase count while the equalizer trains
+    windows = 0;
     while (env.model_state == ST_EQUALIZER) begin
-      tim_echo_residual("equalizer", 1'b0);
+      tim_hold_window("equalizer", windows == 0);
+      if (windows == 0) tim_class_report("at the start");
       tim_report("equalizer");
+      windows++;
     end
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
     tim_report("equalizer end");
+    tim_class_report("at the end of the equalizer state");
+    tim_ffe_report("at the end of the equalizer state");
     read_reg(REG_TIM_PHASE, phase, 0);
     moved = field(phase, 0, 16);
     $display("FIGURE tim_half_ui phase count at the end of the equalizer state: %0d codes", moved);
@@ -3130,10 +3285,35 @@ class apd_test;
       env.sb.fail(env.cycle, "phase count moved in the equalizer state",
                   $sformatf("at least %0d codes", TIM_HALF_UI_MOVE), $sformatf("%0d codes", moved));
 
+    // data mode in residual windows
+    env.meter.model_on = 1'b1;
+    align_on           = 1'b1;
+    align_total        = 0;
+    foreach (align_match[d]) align_match[d] = 0;
     tim_go_data(ref_link);
     tim_report("data mode");
-    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
+    windows = plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES) /
+              plusarg_int("MEASURE_CYCLES", TIM_SETTLE_CYCLES);
+    for (int i = 0; i < windows + residual_only; i++) tim_hold_window("data", 1'b0);
+    run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES) -
+        windows * plusarg_int("MEASURE_CYCLES", TIM_SETTLE_CYCLES));
     tim_report("after the walk");
+    tim_class_report("in data mode");
+    for (int p = 0; p < NUM_PAIRS; p++)
+      $display("FIGURE tim_half_ui data-mode slicer SNR pair %0d: bit-exact %0.2f dB, real-valued %0.2f dB",
+               p, env.meter.model_snr(p), env.meter.real_snr(p));
+    $display("FIGURE tim_half_ui data-mode decisions equal to the sent symbol at offsets -2 to 2 (far slip %0d): %0d %0d %0d %0d %0d of %0d",
+             env.far_slip, align_match[0], align_match[1], align_match[2], align_match[3], align_match[4],
+             align_total);
+    $display("FIGURE tim_half_ui largest residual fall from the start of the equalizer state: %0.2f dB (limit %0.1f dB), %s",
+             hold_fall, TIM_HOLD_FALL_DB, hold_worst);
+    if (residual_only) begin
+      report_symbols(1'b0);
+      if (hold_fall > TIM_HOLD_FALL_DB)
+        env.sb.fail(env.cycle, "echo residual from the start of the equalizer state",
+                    $sformatf("within %0.1f dB", TIM_HOLD_FALL_DB), hold_worst);
+      return;
+    end
     tim_check_walk();
     tim_echo_residual("tim_half_ui", 1'b1);
     tim_report("end");

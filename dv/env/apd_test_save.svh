@@ -659,6 +659,100 @@
   // Fast retrain from 10G to 5G with a phase count and lag origin in the set
   // ===========================================================================
   localparam int REF_FAR_CODES = 32;
+  localparam int unsigned TIM_REF_ADDR  = 32'h3A0;
+  localparam int          TIM_REF_WIDTH = 20;
+  localparam int          SUBCODE_STEPS = 16;
+
+  // TIM_REF in sixteenths of a code
+  task read_tim_ref(output int value);
+    int unsigned data;
+    read_reg(TIM_REF_ADDR, data, 0);
+    value = field(data, 0, TIM_REF_WIDTH);
+  endtask
+
+  // A save with TIM_REF polled from the SAVE_GO write to the completion. A
+  // read counts as held when the STORE_CMD and STORE_STATUS reads after it
+  // still show the save pending or running, and every held read must agree.
+  task save_bank_held_ref(int mode, output int saved_ref);
+    int unsigned command;
+    int unsigned status;
+    int          value;
+    int          held_reads;
+    bit          pending;
+    longint      start;
+    write_reg(REG_STORE_CMD, SAVE_GO, 4'h8, 0);
+    start      = env.cycle;
+    held_reads = 0;
+    saved_ref  = 0;
+    pending    = 1'b1;
+    while (pending) begin
+      read_tim_ref(value);
+      read_reg(REG_STORE_CMD, command, 0);
+      read_reg(REG_STORE_STATUS, status, 0);
+      pending = (command & SAVE_GO) != 0 || (status & STORE_BUSY_SAVE) != 0;
+      if (pending) begin
+        if (held_reads == 0) saved_ref = value;
+        else if (value != saved_ref)
+          env.sb.fail(env.cycle, "TIM_REF while the save is pending or running",
+                      $sformatf("%0d as first read", saved_ref), $sformatf("%0d", value));
+        held_reads++;
+      end
+      if (env.cycle - start > TRANSFER_LIMIT)
+        env.sb.fail(env.cycle, "save", "completed", "still running");
+    end
+    if (held_reads < 2)
+      env.sb.fail(env.cycle, "TIM_REF reads while the save is pending or running", "2 or more",
+                  $sformatf("%0d", held_reads));
+    $display("FIGURE retrain_ref_far TIM_REF %0d sixteenths in %0d reads while the save was pending or running",
+             saved_ref, held_reads);
+    expect_store("VALID after the save", 32'h7 & (1 << mode), 1 << mode);
+    read_reg(REG_STORE_CYCLES, status, 0);
+    expect_field("SAVE_CYCLES", status & 'hFFFF, 8 * transfer_frames() * mode_period(mode) + 2);
+  endtask
+
+  // TIM_REF polled through a restore. Reads in frame 0 must keep the value
+  // ahead of the restore, reads after the header the saved one.
+  task restore_held_ref(int saved_ref);
+    int unsigned status;
+    int          value;
+    int          before_ref;
+    int          early_reads;
+    int          late_reads;
+    bit          late;
+    bit          running;
+    longint      start;
+    start       = env.cycle;
+    early_reads = 0;
+    late_reads  = 0;
+    before_ref  = 0;
+    running     = 1'b1;
+    while (running) begin
+      late = env.sb.model.store.restoring && env.sb.model.store.restore_frame > 0;
+      read_tim_ref(value);
+      read_reg(REG_STORE_STATUS, status, 0);
+      running = (status & STORE_BUSY_RESTORE) != 0;
+      if (running && late) begin
+        if (value != saved_ref)
+          env.sb.fail(env.cycle, "TIM_REF after the header of the restore", $sformatf("%0d", saved_ref),
+                      $sformatf("%0d", value));
+        late_reads++;
+      end else if (running) begin
+        if (early_reads == 0) before_ref = value;
+        else if (value != before_ref)
+          env.sb.fail(env.cycle, "TIM_REF in frame 0 of the restore",
+                      $sformatf("%0d as first read", before_ref), $sformatf("%0d", value));
+        early_reads++;
+      end
+      if (env.cycle - start > TRANSFER_LIMIT)
+        env.sb.fail(env.cycle, "restore", "completed", "still running");
+    end
+    read_tim_ref(value);
+    $display("FIGURE retrain_ref_far TIM_REF %0d before the header (%0d reads), %0d after it (%0d reads), %0d once the restore completed",
+             before_ref, early_reads, saved_ref, late_reads, value);
+    if (late_reads < 2)
+      env.sb.fail(env.cycle, "TIM_REF reads after the header of the restore", "2 or more",
+                  $sformatf("%0d", late_reads));
+  endtask
 
   // +REF_WALK walks the reference in the data state one code per that many
   // frames (0, stopped), so the save takes a reference far from zero. The
@@ -677,6 +771,9 @@
     int unsigned saved_split;
     int unsigned saved_deskew;
     int unsigned data;
+    int          saved_ref;
+    int          train_dwell;
+    int          ref_now;
     longint      entry_cycle;
     longint      entry_enabled;
     longint      boundary;
@@ -731,7 +828,8 @@
     if (ref_walk != 0 && field(saved_phase, 16, 16) < REF_FAR_CODES)
       env.sb.fail(env.cycle, "TIM_PHASE.P_REF before the save", $sformatf(">= %0d", REF_FAR_CODES),
                   $sformatf("%0d", field(saved_phase, 16, 16)));
-    save_bank(MODE_5G);
+    if (ref_walk == 0) save_bank(MODE_5G);
+    else save_bank_held_ref(MODE_5G, saved_ref);
 
     // 10G on the same coefficients, the code back at the training phase
     // Every PI_CODE move stays below half a UI, because the testbench AFE
@@ -770,6 +868,7 @@
     entry_cycle   = env.cycle;
     entry_enabled = env.enabled - 1;
     write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    if (ref_walk != 0) restore_held_ref(saved_ref);
     data_after_restore(RETRAIN_DWELL, boundary);
     env.meter.clear();
     retrain_cycles = env.cycle - entry_cycle;
@@ -790,14 +889,20 @@
       read_reg(REG_TIM_SPLIT, data, 0);
       expect_field("TIM_SPLIT after the restore", data, saved_split);
     end else begin
-      // the walk goes on from the saved reference through the restore and the dwell
-      walk_bound = field(saved_phase, 16, 16) + (frames + RETRAIN_DWELL) / ref_walk + 2;
-      if (walk_bound > steps) walk_bound = steps;
+      // The walk goes on from the saved reference through the dwell at the
+      // training dwell, because state 6 acts as the DFE-export state.
       expect_field("TIM_PHASE.P after the restore", field(data, 0, 16), steps);
-      if (field(data, 16, 16) < field(saved_phase, 16, 16) || field(data, 16, 16) > walk_bound)
-        env.sb.fail(env.cycle, "TIM_PHASE.P_REF after the restore",
-                    $sformatf("%0d to %0d", field(saved_phase, 16, 16), walk_bound),
-                    $sformatf("%0d", field(data, 16, 16)));
+      read_reg(REG_TIM_WALK, data, 0);
+      train_dwell = data & 'hFFFF;
+      walk_bound  = saved_ref;
+      if (train_dwell != 0) walk_bound += RETRAIN_DWELL / train_dwell + 2;
+      if (walk_bound > SUBCODE_STEPS * steps) walk_bound = SUBCODE_STEPS * steps;
+      read_tim_ref(ref_now);
+      $display("FIGURE retrain_ref_far TIM_REF %0d sixteenths after the dwell, saved %0d, bound %0d",
+               ref_now, saved_ref, walk_bound);
+      if (ref_now < saved_ref || ref_now > walk_bound)
+        env.sb.fail(env.cycle, "TIM_REF after the dwell of state 6",
+                    $sformatf("%0d to %0d", saved_ref, walk_bound), $sformatf("%0d", ref_now));
     end
     read_reg(REG_PI_CODE, data, 0);
     expect_field("PI_CODE after the restore", data, saved_code & 'h7F);
