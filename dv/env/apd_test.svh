@@ -3050,6 +3050,7 @@ class apd_test;
   bit     align_on;
   longint align_total;
   longint align_match [2 * ALIGN_SPAN + 1];
+  real    align_power [2 * ALIGN_SPAN + 1];
 
   function void align_observe();
     longint previous;
@@ -3069,9 +3070,12 @@ class apd_test;
         if (n < 0 || sent_time < env.partner.data_start + DATA_GUARD_SYMBOLS + ALIGN_SPAN) continue;
         level = 2 * env.out_hard[i][l] - PAM16_MAX;
         align_total++;
-        for (int d = -ALIGN_SPAN; d <= ALIGN_SPAN; d++)
-          if (env.partner.data_symbol(env.channel.pair_source[pair], sent_time + d) == level)
-            align_match[d + ALIGN_SPAN]++;
+        for (int d = -ALIGN_SPAN; d <= ALIGN_SPAN; d++) begin
+          int sent;
+          sent = env.partner.data_symbol(env.channel.pair_source[pair], sent_time + d);
+          if (sent == level) align_match[d + ALIGN_SPAN]++;
+          align_power[d + ALIGN_SPAN] += (real'(env.out_soft[i][l]) / 4.0 - real'(sent)) ** 2;
+        end
       end
     end
   endfunction
@@ -3289,7 +3293,10 @@ class apd_test;
     env.meter.model_on = 1'b1;
     align_on           = 1'b1;
     align_total        = 0;
-    foreach (align_match[d]) align_match[d] = 0;
+    foreach (align_match[d]) begin
+      align_match[d] = 0;
+      align_power[d] = 0.0;
+    end
     tim_go_data(ref_link);
     tim_report("data mode");
     windows = plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES) /
@@ -3305,6 +3312,13 @@ class apd_test;
     $display("FIGURE tim_half_ui data-mode decisions equal to the sent symbol at offsets -2 to 2 (far slip %0d): %0d %0d %0d %0d %0d of %0d",
              env.far_slip, align_match[0], align_match[1], align_match[2], align_match[3], align_match[4],
              align_total);
+    if (align_total > 0)
+      $display("FIGURE tim_half_ui data-mode SNR of the port soft symbols against the sent symbol at offsets -2 to 2: %0.2f %0.2f %0.2f %0.2f %0.2f dB",
+               apd_measure::snr_of_mse(align_power[0] / real'(align_total)),
+               apd_measure::snr_of_mse(align_power[1] / real'(align_total)),
+               apd_measure::snr_of_mse(align_power[2] / real'(align_total)),
+               apd_measure::snr_of_mse(align_power[3] / real'(align_total)),
+               apd_measure::snr_of_mse(align_power[4] / real'(align_total)));
     $display("FIGURE tim_half_ui largest residual fall from the start of the equalizer state: %0.2f dB (limit %0.1f dB), %s",
              hold_fall, TIM_HOLD_FALL_DB, hold_worst);
     if (residual_only) begin

@@ -754,10 +754,10 @@
                   $sformatf("%0d", late_reads));
   endtask
 
-  // +REF_WALK walks the reference in the data state one code per that many
-  // frames (0, stopped), so the save takes a reference far from zero. The
-  // symbol errors ahead of the retrain are then logged and not counted, so
-  // that a link the steps have broken still reaches the restore.
+  // +REF_WALK walks the reference in the data state one sixteenth of a code
+  // per that many frames (0, stopped), so the save takes a reference far from
+  // zero. The symbol errors ahead of the retrain are then logged and not
+  // counted, so that a link the steps have broken still reaches the restore.
   task test_retrain_loop();
     int          skew [NUM_PAIRS];
     int          ref_walk;
