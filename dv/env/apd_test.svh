@@ -3071,10 +3071,13 @@ class apd_test;
         level = 2 * env.out_hard[i][l] - PAM16_MAX;
         align_total++;
         for (int d = -ALIGN_SPAN; d <= ALIGN_SPAN; d++) begin
-          int sent;
-          sent = env.partner.data_symbol(env.channel.pair_source[pair], sent_time + d);
+          int  sent;
+          real error;
+          sent  = env.partner.data_symbol(env.channel.pair_source[pair], sent_time + d);
+          error = real'(env.out_soft[i][l]) / 4.0 - real'(sent);
+          error -= THP_MODULO * $floor(error / THP_MODULO + 0.5);
           if (sent == level) align_match[d + ALIGN_SPAN]++;
-          align_power[d + ALIGN_SPAN] += (real'(env.out_soft[i][l]) / 4.0 - real'(sent)) ** 2;
+          align_power[d + ALIGN_SPAN] += error * error;
         end
       end
     end
@@ -3313,7 +3316,7 @@ class apd_test;
              env.far_slip, align_match[0], align_match[1], align_match[2], align_match[3], align_match[4],
              align_total);
     if (align_total > 0)
-      $display("FIGURE tim_half_ui data-mode SNR of the port soft symbols against the sent symbol at offsets -2 to 2: %0.2f %0.2f %0.2f %0.2f %0.2f dB",
+      $display("FIGURE tim_half_ui data-mode SNR of the port soft symbols against the sent symbol at offsets -2 to 2, modulo 32: %0.2f %0.2f %0.2f %0.2f %0.2f dB",
                apd_measure::snr_of_mse(align_power[0] / real'(align_total)),
                apd_measure::snr_of_mse(align_power[1] / real'(align_total)),
                apd_measure::snr_of_mse(align_power[2] / real'(align_total)),
