@@ -659,15 +659,12 @@
   // Fast retrain from 10G to 5G with a phase count and lag origin in the set
   // ===========================================================================
   localparam int REF_FAR_CODES = 32;
-  localparam int unsigned TIM_REF_ADDR  = 32'h3A0;
-  localparam int          TIM_REF_WIDTH = 20;
-  localparam int          SUBCODE_STEPS = 16;
 
   // TIM_REF in sixteenths of a code
   task read_tim_ref(output int value);
     int unsigned data;
-    read_reg(TIM_REF_ADDR, data, 0);
-    value = field(data, 0, TIM_REF_WIDTH);
+    read_reg(REG_TIM_REF, data, 0);
+    value = field(data, 0, TIM_REF_BITS);
   endtask
 
   // A save with TIM_REF polled from the SAVE_GO write to the completion. A
@@ -896,7 +893,7 @@
       train_dwell = data & 'hFFFF;
       walk_bound  = saved_ref;
       if (train_dwell != 0) walk_bound += RETRAIN_DWELL / train_dwell + 2;
-      if (walk_bound > SUBCODE_STEPS * steps) walk_bound = SUBCODE_STEPS * steps;
+      if (walk_bound > TIM_SUB_PER_CODE * steps) walk_bound = TIM_SUB_PER_CODE * steps;
       read_tim_ref(ref_now);
       $display("FIGURE retrain_ref_far TIM_REF %0d sixteenths after the dwell, saved %0d, bound %0d",
                ref_now, saved_ref, walk_bound);
