@@ -560,12 +560,12 @@ t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2,
                      the DFE-export state, and data mode must run with zero symbol errors
 t5_master_in_span    the same with the block as the master (+MASTER=1, seed 47), so that the
                      local end sends PRBS_M and the monitor detects the partner's PRBS_S
-tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (16
-                     and 256 frames): in data mode a TIM_STEP up and one down written from
-                     each of the 8 frame phases at phase count 0, the steps to 63 with the
-                     partner's delay held, 63 to 64, then 64 to 65 and back from each of the
-                     8 frame phases, every phase reached checked, P read back, zero symbol
-                     errors
+tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (1
+                     and 16 frames per sixteenth of a code): in data mode a TIM_STEP up and
+                     one down written from each of the 8 frame phases at phase count 0, the
+                     steps to 63 with the partner's delay held, 63 to 64, then 64 to 65 and
+                     back from each of the 8 frame phases, every phase reached checked, P
+                     read back, zero symbol errors
 tim_step_frame_20m   the same at 20 m
 tim_drift            master at 30 m, loop enabled and frozen, walk at the reset dwells, the
                      partner's delay held: in data mode 140 TIM_STEP ups and 140 downs at one
