@@ -708,14 +708,20 @@
   endtask
 
   // TIM_REF polled through a restore. Reads in frame 0 must keep the value
-  // ahead of the restore, reads after the header the saved one.
+  // ahead of the restore, reads after the header the saved one, and a read
+  // that the header boundary falls in is not judged.
+  function bit restore_header_done();
+    return env.sb.model.store.restoring && env.sb.model.store.restore_frame > 0;
+  endfunction
+
   task restore_held_ref(int saved_ref);
     int unsigned status;
     int          value;
     int          before_ref;
     int          early_reads;
     int          late_reads;
-    bit          late;
+    bit          late_before;
+    bit          late_after;
     bit          running;
     longint      start;
     start       = env.cycle;
@@ -724,16 +730,17 @@
     before_ref  = 0;
     running     = 1'b1;
     while (running) begin
-      late = env.sb.model.store.restoring && env.sb.model.store.restore_frame > 0;
+      late_before = restore_header_done();
       read_tim_ref(value);
+      late_after = restore_header_done();
       read_reg(REG_STORE_STATUS, status, 0);
       running = (status & STORE_BUSY_RESTORE) != 0;
-      if (running && late) begin
+      if (running && late_before) begin
         if (value != saved_ref)
           env.sb.fail(env.cycle, "TIM_REF after the header of the restore", $sformatf("%0d", saved_ref),
                       $sformatf("%0d", value));
         late_reads++;
-      end else if (running) begin
+      end else if (running && !late_after) begin
         if (early_reads == 0) before_ref = value;
         else if (value != before_ref)
           env.sb.fail(env.cycle, "TIM_REF in frame 0 of the restore",
@@ -751,13 +758,16 @@
                   $sformatf("%0d", late_reads));
   endtask
 
-  // +REF_WALK walks the reference in the data state one sixteenth of a code
-  // per that many frames (0, stopped), so the save takes a reference far from
-  // zero. The symbol errors ahead of the retrain are then logged and not
-  // counted, so that a link the steps have broken still reaches the restore.
+  // +REF_WALK runs the walk with that data dwell (0, stopped), so the save
+  // takes a reference far from zero. The symbol errors ahead of the retrain
+  // are then logged and not counted, so that a link the steps have broken
+  // still reaches the restore. +REF_TRAIN=1 takes the steps at the start of
+  // the equalizer state instead, where the walk follows them at its training
+  // dwell, and the link must then be clean before the save.
   task test_retrain_loop();
     int          skew [NUM_PAIRS];
     int          ref_walk;
+    bit          ref_train;
     int          walk_bound;
     int          start_pi;
     int          steps;
@@ -784,7 +794,8 @@
     env.follow_lanes = 1'b1;
     env.check_pi_on  = 1'b1;
     frames = transfer_frames();
-    ref_walk = plusarg_int("REF_WALK", 0);
+    ref_walk  = plusarg_int("REF_WALK", 0);
+    ref_train = plusarg_int("REF_TRAIN", 0) != 0;
 
     // 5G link with skew, timing unit enabled and frozen, walk as asked
     write_reg(REG_CTRL, CTRL_MASTER | (MODE_5G << CTRL_MODE_LSB), 4'hF, 0);
@@ -796,22 +807,40 @@
     start_pi = plusarg_int("PI_CODE", env.rng_test.range(-24, 24) & 127);
     write_reg(REG_PI_CODE, start_pi, 4'hF, 0);
     $display("PI code %0d from the silent state", start_pi);
-    cold_start_to_data(SAVE_DATA_CYCLES);
-    report_symbols(1'b1);
+    if (ref_train) begin
+      // the steps in the equalizer state, the walk behind them at its training dwell
+      steps = plusarg_int("STEPS", env.rng_test.range(112, 120));
+      program_training();
+      wait_state(ST_EQUALIZER, STATE_LIMIT * 4);
+      env.afe.hold_far = 1'b1;
+      for (int i = 0; i < steps; i++) tim_step_once(1);
+      tim_report("after the steps");
+      wait_state(ST_DFE_EXPORT, STATE_LIMIT * 4);
+      tim_report("equalizer end");
+      run(EXPORT_CYCLES * mode_period(env.sb.model.mode_active));
+      export_dfe();
+      go_data();
+      env.meter.clear();
+      run(SAVE_DATA_CYCLES);
+      report_symbols(1'b1);
+    end else begin
+      cold_start_to_data(SAVE_DATA_CYCLES);
+      report_symbols(1'b1);
 
-    // phase count close to one UI, so the origin is 1 and the fraction small
-    // The partner's delay follows every code change from here on, so only
-    // the echo and NEXT paths move with the code.
-    steps = plusarg_int("STEPS", env.rng_test.range(112, 120));
-    env.afe.hold_far = 1'b1;
-    env.meter.clear();
-    for (int i = 0; i < steps; i++) tim_step_once(1);
-    run(TIM_SETTLE_CYCLES);
-    tim_report("after the steps");
-    report_symbols(1'b0);
-    env.meter.clear();
-    run(SAVE_DATA_CYCLES);
-    report_symbols(ref_walk == 0);
+      // phase count close to one UI, so the origin is 1 and the fraction small
+      // The partner's delay follows every code change from here on, so only
+      // the echo and NEXT paths move with the code.
+      steps = plusarg_int("STEPS", env.rng_test.range(112, 120));
+      env.afe.hold_far = 1'b1;
+      env.meter.clear();
+      for (int i = 0; i < steps; i++) tim_step_once(1);
+      run(TIM_SETTLE_CYCLES);
+      tim_report("after the steps");
+      report_symbols(1'b0);
+      env.meter.clear();
+      run(SAVE_DATA_CYCLES);
+      report_symbols(ref_walk == 0);
+    end
 
     // timing registers as the save takes them
     read_reg(REG_TIM_CODE, saved_code, 0);
