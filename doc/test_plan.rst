@@ -600,16 +600,18 @@ tim_slave_100m_slow  tim_slave at 100 m with the partner 100 ppm slow
 tim_slave_1m         tim_slave at 1 m, 100 ppm fast
 tim_slave_60m        tim_slave at 60 m, 100 ppm slow
 retrain_loop_default retrain_loop at the default hybrid and NEXT levels
-retrain_ref_far      retrain_loop at the default levels with the reference walked one
-                     sixteenth of a code per frame in the data state (+REF_WALK=1): P_ref
-                     at least 32 codes when the save is taken. TIM_REF is read from the
-                     SAVE_GO write to the end of the save and through the restore, and
-                     every read while STORE_CMD or STORE_STATUS still shows the save
-                     pending or running must agree, as must every read in frame 0 of the
-                     restore. Every read after the header and before RESTORE_BUSY clears
+retrain_ref_far      retrain_loop at the default levels with its 112 to 120 TIM_STEP ups
+                     taken at the start of the equalizer state (+REF_TRAIN=1), so the walk
+                     follows them at its training dwell of one frame per sixteenth of a code,
+                     and with the data dwell of the other timing tests (+REF_WALK=1024): P_ref
+                     at least 32 codes and zero symbol errors before the save. TIM_REF is
+                     read from the SAVE_GO write to the end of the save and through the
+                     restore, and every read while STORE_CMD or STORE_STATUS still shows the
+                     save pending or running must agree, as must every read in frame 0 of
+                     the restore. Every read after the header and before RESTORE_BUSY clears
                      must equal the saved value. After the dwell of state 6, P is as saved
-                     and TIM_REF lies between the saved value and the training walk's
-                     reach over the dwell
+                     and TIM_REF lies between the saved value and the training walk's reach
+                     over the dwell
 window_move_gain     window_move with the reflection 30 dB below the reference, the
                      strongest of the channel class, and GAIN_INIT 4,096 held by
                      AGC_DWELL 0 (twice the reset gain), every GAINp at least 4,096 in data
@@ -1255,6 +1257,7 @@ Plusarg             Meaning
                     value at the start of the equalizer state
 +REF_WALK           walk dwell of retrain_loop in the data state, frames per sixteenth of a
                     code (0, walk stopped)
++REF_TRAIN          1 takes the steps of retrain_loop in the equalizer state
 +GAIN_INIT          GAIN_INIT of window_move, loaded by a soft reset before training
 +ORIGIN_STEPS       TIM_STEP ups of window_move as a master before the reflection (0, slave)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)
