@@ -659,6 +659,8 @@
   // Fast retrain from 10G to 5G with a phase count and lag origin in the set
   // ===========================================================================
   localparam int REF_FAR_CODES = 32;
+  localparam int REF_TRAIN_MIN = 40;
+  localparam int REF_TRAIN_MAX = 56;
 
   // TIM_REF in sixteenths of a code
   task read_tim_ref(output int value);
@@ -808,8 +810,9 @@
     write_reg(REG_PI_CODE, start_pi, 4'hF, 0);
     $display("PI code %0d from the silent state", start_pi);
     if (ref_train) begin
-      // the steps in the equalizer state, the walk behind them at its training dwell
-      steps = plusarg_int("STEPS", env.rng_test.range(112, 120));
+      // The steps in the equalizer state, the walk behind them at its training
+      // dwell. They stay within the 63 codes that the training walk follows.
+      steps = plusarg_int("STEPS", env.rng_test.range(REF_TRAIN_MIN, REF_TRAIN_MAX));
       program_training();
       wait_state(ST_EQUALIZER, STATE_LIMIT * 4);
       env.afe.hold_far = 1'b1;
