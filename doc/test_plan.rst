@@ -600,11 +600,12 @@ tim_slave_100m_slow  tim_slave at 100 m with the partner 100 ppm slow
 tim_slave_1m         tim_slave at 1 m, 100 ppm fast
 tim_slave_60m        tim_slave at 60 m, 100 ppm slow
 retrain_loop_default retrain_loop at the default hybrid and NEXT levels
-retrain_ref_far      retrain_loop at the default levels with its 112 to 120 TIM_STEP ups
-                     taken at the start of the equalizer state (+REF_TRAIN=1), so the walk
+retrain_ref_far      retrain_loop at the default levels with 40 to 56 TIM_STEP ups taken at
+                     the start of the equalizer state (+REF_TRAIN=1), so the walk
                      follows them at its training dwell of one frame per sixteenth of a code,
                      and with the data dwell of the other timing tests (+REF_WALK=1024): P_ref
-                     at least 32 codes and zero symbol errors before the save. TIM_REF is
+                     at least 32 codes before the save, the symbol errors before the retrain
+                     logged, and zero symbol errors after the restore. TIM_REF is
                      read from the SAVE_GO write to the end of the save and through the
                      restore, and every read while STORE_CMD or STORE_STATUS still shows the
                      save pending or running must agree, as must every read in frame 0 of

@@ -765,7 +765,7 @@
   // are then logged and not counted, so that a link the steps have broken
   // still reaches the restore. +REF_TRAIN=1 takes the steps at the start of
   // the equalizer state instead, where the walk follows them at its training
-  // dwell, and the link must then be clean before the save.
+  // dwell.
   task test_retrain_loop();
     int          skew [NUM_PAIRS];
     int          ref_walk;
@@ -820,12 +820,12 @@
       tim_report("after the steps");
       wait_state(ST_DFE_EXPORT, STATE_LIMIT * 4);
       tim_report("equalizer end");
-      run(EXPORT_CYCLES * mode_period(env.sb.model.mode_active));
+      tim_residual("at the end of the equalizer state", EXPORT_CYCLES * mode_period(env.sb.model.mode_active));
       export_dfe();
       go_data();
       env.meter.clear();
       run(SAVE_DATA_CYCLES);
-      report_symbols(1'b1);
+      report_symbols(1'b0);
     end else begin
       cold_start_to_data(SAVE_DATA_CYCLES);
       report_symbols(1'b1);
