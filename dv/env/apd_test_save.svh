@@ -709,9 +709,10 @@
     expect_field("SAVE_CYCLES", status & 'hFFFF, 8 * transfer_frames() * mode_period(mode) + 2);
   endtask
 
-  // TIM_REF polled through a restore. Reads in frame 0 must keep the value
-  // ahead of the restore, reads after the header the saved one, and a read
-  // that the header boundary falls in is not judged.
+  // TIM_REF polled through a restore up to its last frame, so the caller
+  // still meets the completion. Reads in frame 0 must keep the value ahead
+  // of the restore, reads after the header the saved one, and a read that
+  // the header boundary falls in is not judged.
   function bit restore_header_done();
     return env.sb.model.store.restoring && env.sb.model.store.restore_frame > 0;
   endfunction
@@ -725,13 +726,10 @@
     bit          late_before;
     bit          late_after;
     bit          running;
-    longint      start;
-    start       = env.cycle;
     early_reads = 0;
     late_reads  = 0;
     before_ref  = 0;
-    running     = 1'b1;
-    while (running) begin
+    while (env.sb.model.store.restoring && env.sb.model.store.restore_frame < env.sb.model.store.groups) begin
       late_before = restore_header_done();
       read_tim_ref(value);
       late_after = restore_header_done();
@@ -749,12 +747,9 @@
                       $sformatf("%0d as first read", before_ref), $sformatf("%0d", value));
         early_reads++;
       end
-      if (env.cycle - start > TRANSFER_LIMIT)
-        env.sb.fail(env.cycle, "restore", "completed", "still running");
     end
-    read_tim_ref(value);
-    $display("FIGURE retrain_ref_far TIM_REF %0d before the header (%0d reads), %0d after it (%0d reads), %0d once the restore completed",
-             before_ref, early_reads, saved_ref, late_reads, value);
+    $display("FIGURE retrain_ref_far TIM_REF %0d before the header (%0d reads), %0d after it (%0d reads)",
+             before_ref, early_reads, saved_ref, late_reads);
     if (late_reads < 2)
       env.sb.fail(env.cycle, "TIM_REF reads after the header of the restore", "2 or more",
                   $sformatf("%0d", late_reads));
