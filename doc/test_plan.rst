@@ -307,329 +307,329 @@ NEXT_TAPS 16) from one build, with assertions on and the random initial
 state of ``+verilator+rand+reset+2``. The bit-exact comparison of Section
 3.1 runs in every cycle of every test. The tests are listed below.
 
-===================  ========================================================================
-Test                 Checks
-===================  ========================================================================
-cold_start_short     5 m channel: every state from silent to data, DFE_TAP readout, THP
-                     data mode, zero symbol errors
-cold_start_long      the same on the 100 m channel
-cold_start_leak      30 m channel with LEAK 14 on every class, so one visit in four of a
-                     tap leaks, which exercises the leak schedule against the model
-cold_start_leak_every  5 m channel with LEAK 12, a leak on every visit
-reset_hard           hard reset of 1 to 6 cycles in the crosstalk state with traffic, a read
-                     whose setup phase is the first cycle after the reset, every register at
-                     its reset value, retraining
-reset_soft           CTRL.SOFT_RST in the equalizer state, configuration kept, COEF_DATA
-                     refused during the soft reset, release followed at once by a COEF_DATA
-                     access (refused in the flush), STATE.FLUSH set, retraining
-apb_regs             reset values, unmapped and unaligned addresses, writes to read-only
-                     registers, random data with random PSTRB on every read-write register,
-                     COEF_ADDR fields, STATUS W1C, CMD_ERR for state 6
-clip_burst           rail burst of 3 to 12 conversions on one pair in the echo-only state,
-                     CLIP_COUNT against the rail cycles the testbench sent, sticky CLIP bit
-                     and its W1C, offset and an echo tap of the pair held inside the window
-coef_sat             COEF_DATA writes of +max, max+1 and min-1 saturate on every class, an
-                     echo beyond the range pushes two taps to the upper and lower limit
-                     under LMS, STATUS.SAT of the echo class
-coef_access          160 random COEF_DATA reads and writes during echo training, including
-                     taps outside the built range and classes 4 and 5
-cadence_5g           MODE 1 taken in the silent state, STATE.MODE_ACTIVE, one strobe in two
-cadence_2g5          MODE 2, one strobe in four
-window_manual        one reflection per pair beyond the dense span (33 dB below the hybrid
-                     reference), a manual placement over it in the silent state, the lag read
-                     back after the settle, and each placed engine within 10 dB of the
-                     reflection taps (read through COEF_DATA) at the end of crosstalk training
-window_cold_start    100 m, one reflection per pair 30 dB below the reference beyond the dense
-                     span and NEXT at 40 dB, the placer enabled after 300 frames of echo-only
-                     training for one sweep pass of 128 frames per bin pair, every reflection
-                     under an active engine and no two active engines overlapping at the end
-                     of the pass, the placer then off, data mode with a symbol error rate
-                     below 1e-3 and the convergence figure of the target runs (under 400,000
-                     symbols)
-window_move          cold start at 100 m without reflections, then in data mode a reflection
-                     40 dB below the reference on one pair and the placer enabled (255 frames
-                     per bin pair, shadow dwell 255 frames): the shadow is placed over it,
-                     trained on the shadow error and swapped in, MOVE_COUNT rises by one, zero
-                     symbol errors from the shadow placement on, and the SNR at the end within
-                     1 dB of the SNR before the reflection (the log gives the three figures
-                     and the symbol errors while the reflection was uncancelled)
-window_meet          fast placer moves in the equalizer state: a swap due while a window
-                     COEF_DATA access is pending waits one boundary, a manual placement
-                     cancels a move in flight (MOVE_CANCEL, shadow lag kept), a copy into the
-                     shadow, a copy into an active engine (CMD_ERR and its W1C), a clear, and
-                     a manual placement and a clear command due at one boundary (manual first)
-fext_entry           100 m with FEXT at 40 dB, cold start and data mode through the FEXT dwell:
-                     SNR of every pair with and without the FEXT term over the 16,384 symbols
-                     after the dwell (gain of 1 dB or more), every path's coefficients read
-                     through COEF_DATA at least 10 dB below the channel's FEXT seen through
-                     the equalizer, zero symbol errors after the dwell
-fext_skew            the same with channel skews 0, 16, 5 and 11 symbols and DESKEW programmed
-                     by hand from them, every path against the channel and the SNR gain
-fext_deskew          the same with skews 0, 6, 0 and 2 (unequal DESKEW on two pairs), every
-                     FEXT, FFE and gain value read twice through the registers against the
-                     model, the taps moving under tracking and within 10 dB at the end
-fext_clip            a rail burst of 8 conversions on one pair in data mode with CLIP_WINDOW
-                     8,000: the taps of the paths from that pair and the pair's own taps read
-                     twice inside the window and unchanged, the other pairs' SNR inside the
-                     window above their SNR without the FEXT term, no symbol error on them
-fext_access          FEXT_CTRL reset value, strobed writes and read-back, 24 class-5 writes
-                     and reads under FREEZE in the data state (in range, above and below the
-                     stored range), PATH 3 and TAP 16 to 1,023 refused with PSLVERR, every tap
-                     zero two frames after leaving the data state
-window_reset         a soft reset and a hard reset while a shadow adapts, each followed by a
-                     read of WIN_CTRL whose setup phase is the first cycle after the reset,
-                     and every window register at its reset value (LOCK and PLACER_CTRL kept
-                     through the soft reset)
-mon_skew_swap        100 m with FEXT at 40 dB, channel skews 6, 0, 16 and 11 symbols and
-                     partner lanes 2, 0, 3, 1 on pairs 0 to 3, MON_CTRL.AUTO with DET_W 10
-                     and DET_START 1,024 frames: MON_STATUS, MON_LANES and MON_SKEW against
-                     the channel, DESKEW and LANE_MAP loaded in the equalizer state, output
-                     lane i carrying partner lane i, then DFE export, data mode through the
-                     FEXT dwell and zero symbol errors over 8,000 cycles
-mon_errors           equalizer state by CMD with a silent near end, DET_W 8: skews 10, 0, 24,
-                     5 (SKEW_ERR), pair 2 inverted (not found, LANE_ERR), pairs 1 and 2 on one
-                     partner lane (LANE_ERR), each with DESKEW and LANE_MAP left alone; a
-                     swap without AUTO (nothing loaded), the same with AUTO restarted in its
-                     fourth dwell (applied), and a detection abandoned by a command to the
-                     DFE-export state; back-to-back reads of MON_STATUS and DESKEW around
-                     the result load and the apply; again at 5G (mon_errors_5g)
-tim_step             master, loop frozen, no reference walk, weak echo (hybrid 30 dB, NEXT
-                     40 dB): in data mode one TIM_STEP up and 8 down-up pairs at fraction 1,
-                     the partner's delay held while the phase count is stepped to 63, then
-                     63 to 64 (origin 0 to 1), 64 to 65 and 16 rounds of jitter across 63 to
-                     65, zero symbol errors
-tim_wrap             master as tim_step with the walk at the derived dwells: the
-                     phase count stepped up 160 codes, down 320 and up 160 with the partner's
-                     delay held, crossing the code wrap both ways with origins -2 to 1, the
-                     elastic buffer moving by at least two words, zero symbol errors
-tim_walk_no_margin   tim_step with the reference walked at the reset dwells (1 and 16
-                     frames) and the steps to phase 63 paced one per 1,024 frames, so the
-                     reference stays on the phase count through 63 to 64 and 64 to 65,
-                     with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
-                     errors
-tim_step_margin      the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
-                     the default)
-tim_half             master at 100 m with the loop running from the equalizer state and the
-                     walk at the derived dwells, the far-end phase offset by
-                     +FAR_OFFSET (0 by default): the reference within 8 codes of the
-                     phase count after 8,000 data cycles, then the echo, NEXT and
-                     reflection residual of both models against the channel over 2,000
-                     cycles, the bit-exact residual within 0.5 dB of the real-valued
-                     model, zero symbol errors
-tim_half_ui          tim_half with the far-end phase half a UI from the training phase
-                     (FAR_OFFSET -0.5), loop shift KP 2 and FFE training shift 3, so that
-                     the loop rather than the FFE takes up the phase: the phase count and
-                     the residual of both models every 2,000 cycles of the equalizer
-                     state, a phase count at least 56 codes from zero at its end, then
-                     the checks of tim_half
-tim_slave_fast       slave, partner 100 ppm fast, loop on from cold start: lock in the
-                     equalizer state, data mode for 8,000 cycles with zero symbol errors
-tim_slave_slow       the same 100 ppm slow, with loop shifts KP 2 and KI 10
-tim_slave_5g         tim_slave_fast at 5G
-tim_slave_2g5        tim_slave_slow at 2.5G
-tim_reset            slave at 100 ppm (KP 2, KI 10) in the equalizer state: soft reset (code and
-                     configuration kept, phase and integrator cleared, a step request made
-                     in the reset taken after the flush), a TIM_CODE read whose setup phase
-                     is the first cycle after the release; hard reset with a TIM_CTRL read in
-                     the first cycle after it, every timing register at its reset value, and
-                     a new lock to data mode with zero symbol errors
-tim_half_5g          tim_half at 5G. Its data and measurement intervals are counted in clock
-                     cycles, so they hold half the symbols of the 10G run
-tim_half_2g5         tim_half at 2.5G, with a quarter of the symbols of the 10G run
-tim_step_5g          tim_step_margin at 5G with the walk in the data state at 8 frames and
-                     the steps to phase 63 paced one per 4,096 clock cycles (256 frames at
-                     5G), so the ramp stays slower than the walk, zero symbol errors
-tim_reset_master     master at hybrid 30 dB and NEXT 40 dB, loop enabled and frozen, walk at
-                     1 and 4 frames, the partner's delay following every code step: in
-                     data mode 80 to 96 TIM_STEP downs across the code wrap (P the steps
-                     taken, P_ref between 0 and P, split non-zero), then a soft reset while
-                     the model's walk counter is 1 or 2. In the reset TIM_CODE (code and wrap
-                     count), TIM_CTRL, TIM_WALK, CTRL and a step request made in it are kept
-                     and TIM_PHASE, TIM_SPLIT and TIM_INTEG read 0; a TIM_CODE read whose
-                     setup phase is the first cycle after the release; the step taken after
-                     the flush and a new training to data mode with zero symbol errors. Then
-                     80 to 96 ups, a hard reset with a TIM_CTRL read in the first cycle after
-                     it, every timing register and CTRL at its reset value, and a new
-                     training from code 0 to data mode with zero symbol errors
-mon_mse              constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 and 65,536
-                     by hand) at MSE_W 4, 2, 9 and 6 with MON_REF 11,115, 1, 2^20 - 1 and 0,
-                     then the partner's PAM2 through the training equalizer at MSE_W 5, 11,
-                     7 and 8; every MARGINp within 3/8 dB of 80 log10(MON_REF / MSE) and
-                     back-to-back reads of MSE0 and MARGIN0 across their loads; again at
-                     2.5G (mon_mse_2g5)
-retrain_10g_5g       20 m on the master with channel skews of 0 to 6 symbols and DESKEW
-                     programmed from them, PI_CODE set in the silent state, cold start at 5G,
-                     zero symbol errors and a save into bank 1 (SAVE_CYCLES against 8T + 2
-                     clock cycles per enabled cycle), the same coefficients to 10G through
-                     the silent state and zero symbol errors there; then, under FREEZE, the
-                     PI code moved by half a UI and wrapped, DESKEW 0 and LANE_MAP 0x1B,
-                     state 6 for 5G with a dwell of 48 frames: the strobe cadence from the
-                     entry boundary, both transmitters on PAM2, data exactly T + 48 frames
-                     after the entry, PI_CODE, o_pi_code, DESKEW and LANE_MAP back at the
-                     saved values, RETRAIN_COUNT, RESTORE_CYCLES and zero symbol errors from
-                     the data-mode entry over 12,000 cycles of data
-retrain_loop         retrain_10g_5g at hybrid 30 dB and NEXT 40 dB with the timing unit
-                     enabled and frozen and the reference walk stopped: at 5G, 112 to 119
-                     TIM_STEP ups in data mode with the partner's delay held (origin 1,
-                     fraction -16 to -9), zero symbol errors over 6,000 cycles from 2,000
-                     cycles after the last step, TIM_CODE, TIM_PHASE and TIM_SPLIT read
-                     and a save into bank 1; the 10G link with the code back at the
-                     training phase and zero symbol errors; under FREEZE the code 49 to 63
-                     codes below the saved one, DESKEW 0 and LANE_MAP 0x1B, state 6 for 5G
-                     with a dwell of 48 frames: data exactly T + 48 frames after the entry,
-                     TIM_CODE, TIM_PHASE, TIM_SPLIT and PI_CODE at the values read before
-                     the save, DESKEW and LANE_MAP restored and zero symbol errors from the
-                     data-mode entry over 12,000 cycles of data
-save_window          fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
-                     swap falls due and a copy command into the shadow of another pair whose
-                     move is in flight: the swap and the copy wait until the save completes
-                     and are then taken (the victim becomes the shadow and MOVE_COUNT rises,
-                     the copy takes the source lag and ends the other move without a swap,
-                     with MOVE_COUNT and MOVE_CANCEL unchanged), and a restore of the 10G
-                     bank places every role slot of every pair at the lag read while the save
-                     was pending, with every window, echo, NEXT, FFE, DFE and FEXT tap read
-                     through COEF_DATA
-save_soft_reset      soft reset in mid-save (SAVE_ABORT, the bank invalid, state 6 on it goes
-                     to silent with EMPTY_ERR), soft reset in mid-restore (RESTORE_ABORT, the
-                     bank kept valid, a second restore runs to the end and every third tap is
-                     read), and SAVE_GO written during the soft reset taken after the flush
-save_empty           state 6 by command on an empty bank in the echo-only state (silent,
-                     EMPTY_ERR, no CMD_ERR, 10G cadence kept, RETRAIN_COUNT 0), by schedule on
-                     the empty 5G bank with the 10G bank valid, and state 7 (CMD_ERR)
-save_reset_access    hard reset in mid-save with a STORE_STATUS read whose setup phase is the
-                     first cycle after it (all zero), soft reset in mid-save released with a
-                     STORE_STATUS read in the first cycle after it (SAVE_ABORT) and a
-                     COEF_DATA read behind it (refused in the flush)
-save_coef            COEF_DATA reads of every class and FFE writes while a save runs, each
-                     ending with PSLVERR, and a read whose access phase is the completion
-                     cycle refused as well, the FFE taps unchanged afterwards; a COEF_DATA
-                     read pending at the boundary that takes state 6 (PSLVERR), reads refused
-                     while the restore runs, its last boundary cycle included, and served
-                     after it; a read set up in the last boundary cycle of a second restore
-                     and one set up in the completion cycle of a second save, both served
-s5_lane_delay        30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY=16), so the
-                     NEXT from pair 0 into pair 1 at lag k and the echo of pair 1 at lag
-                     16 + k share one regressor: echo-only training and 600 frames of
-                     crosstalk training, then FREEZE and the 16 coupled tap pairs read
-                     through COEF_DATA against the channel responses; the same channel after
-                     a soft reset with the lanes 4,096 apart. At the short delay the taps
-                     must miss the channel by more than the power of the NEXT path (less
-                     than 0 dB below it) while their sums fit at least 10 dB below it, and
-                     at the normal delay the taps and their sums must fit at least 10 dB
-                     below it (squared tap errors summed over the 16 pairs against the
-                     summed squared NEXT response)
-random_101 to 104    constrained-random batches on a random cable of 5 to 100 m, one
-                     randomize() per batch: commands and schedules for states 0 to 7,
-                     hard and soft resets each followed by an access whose setup phase is
-                     the first cycle after the reset, reads and strobed writes of every
-                     register, COEF_DATA accesses of every class in and out of range with
-                     limit values, saves, state 6 by command and schedule, mode and FREEZE
-                     changes, DESKEW, LANE_MAP, dwell and W1C writes and clip bursts, and
-                     every register read back at the end
-cover_seq            dwell expiry into states 1 to 5, a save and state 6 back to data by its
-                     dwell, a command into every state followed by a soft reset, a schedule
-                     into every state followed by a hard reset, each with an access in the
-                     first cycle after it; a command, a due schedule and an expired dwell
-                     at one boundary and SCHED_CTRL writes meeting a taken schedule, each
-                     tried at every frame phase; CTRL.MODE written in the echo-only state;
-                     DESKEW 0 to 31 and the 24 lane permutations, each over two frames
-cover_sat            taps of one class at a time written to alternate limits with MU_TRAIN
-                     and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
-                     crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
-                     class's STATUS.SAT bit after 600 cycles, then the taps cleared
-cover_sat_no_margin  cover_sat with the echo onset at L_AFE (+AFE_EXTRA=0, no margin),
-                     because with the default margin the DFE class does not set
-                     STATUS.SAT
-cover_tim            master with the loop enabled and frozen and the walk stopped: 8
-                     TIM_STEP ups and 8 downs in the echo-only state, where P must stay
-                     at 0, then in the equalizer state 140 ups, 280 downs and 140 ups,
-                     each taken before the next, with P at 140, -140 and 0 after the
-                     three ramps and TIM_SPLIT read after every step, which must show
-                     all 128 fractions and the origins -1, 0 and 1
-cover_clip           a short burst on every pair in the echo-only state, a single rail
-                     conversion met by a STATUS clear ending 0 to 11 cycles later, and a
-                     burst of 66,000 conversions on one pair with STATUS clears on the way,
-                     CLIP_COUNT at 65,535 at its end
-t5_far_in_span       100 m at the default levels, partner lanes swapped as 0, 2, 1, 3, and
-                     the partner's start chosen so that, were both ends on one polynomial,
-                     the far-end cursor of pairs 0 and 3 would equal the echo regressor of
-                     lag 8 and that of pairs 1 and 2 the NEXT regressor of lag 8 from pairs
-                     2 and 1 (start FAR_PRE - L_AFE - 8 + 2,048 modulo the period). The
-                     monitor must find the lanes and apply them, the four aliased taps must
-                     stay at least 40 dB below the far cursor away from the channel after
-                     the DFE-export state, and data mode must run with zero symbol errors
-t5_master_in_span    the same with the block as the master (+MASTER=1, seed 47), so that the
-                     local end sends PRBS_M and the monitor detects the partner's PRBS_S
-tim_step_frame_100m  master at 100 m, loop enabled and frozen, walk at the reset dwells (1
-                     and 16 frames per sixteenth of a code): in data mode a TIM_STEP up and
-                     one down written from each of the 8 frame phases at phase count 0, the
-                     steps to 63 with the partner's delay held, 63 to 64, then 64 to 65 and
-                     back from each of the 8 frame phases, every phase reached checked, P
-                     read back, zero symbol errors
-tim_step_frame_20m   the same at 20 m
-tim_drift            master at 30 m, loop enabled and frozen, walk at the derived dwells,
-                     PI_CODE 126 from the silent state and the partner's delay held: in data
-                     mode 3 TIM_STEP ups and 3 downs, one per 16,384 frames (16 times
-                     TIM_WALK.DATA, which is 6.1e-5 codes per frame or 0.030 ppm, the fastest
-                     data-mode drift that the specification gives), each ramp crossing the
-                     code wrap on its second step, 16 P - P_ref read through TIM_PHASE and
-                     TIM_REF within one sixteenth before every step, TIM_CODE.WRAP one up
-                     after the ramp up and back after the ramp down, the elastic buffer
-                     moving, the residual over the last 2,000 cycles of every step, zero
-                     symbol errors
-tim_half_ui_held     tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
-                     training shift, so the phase count stays at zero and the FFE alone
-                     takes up the half-UI far-end phase. The echo, NEXT and reflection
-                     residual of each model is measured per pair over the first 2,000
-                     cycles of the equalizer state, then over every later 2,000 cycles of
-                     that state and of 10,000 data-mode cycles, and it must never fall
-                     more than 1 dB below its first value (+RESIDUAL_ONLY=1). The symbol
-                     errors, the data-mode slicer SNR of both models and the decisions
-                     against the sent symbols one and two symbols either side of the
-                     meter's alignment are logged
+=======================  ========================================================================
+Test                     Checks
+=======================  ========================================================================
+cold_start_short         5 m channel: every state from silent to data, DFE_TAP readout, THP
+                         data mode, zero symbol errors
+cold_start_long          the same on the 100 m channel
+cold_start_leak          30 m channel with LEAK 14 on every class, so one visit in four of a
+                         tap leaks, which exercises the leak schedule against the model
+cold_start_leak_every    5 m channel with LEAK 12, a leak on every visit
+reset_hard               hard reset of 1 to 6 cycles in the crosstalk state with traffic, a read
+                         whose setup phase is the first cycle after the reset, every register at
+                         its reset value, retraining
+reset_soft               CTRL.SOFT_RST in the equalizer state, configuration kept, COEF_DATA
+                         refused during the soft reset, release followed at once by a COEF_DATA
+                         access (refused in the flush), STATE.FLUSH set, retraining
+apb_regs                 reset values, unmapped and unaligned addresses, writes to read-only
+                         registers, random data with random PSTRB on every read-write register,
+                         COEF_ADDR fields, STATUS W1C, CMD_ERR for state 6
+clip_burst               rail burst of 3 to 12 conversions on one pair in the echo-only state,
+                         CLIP_COUNT against the rail cycles the testbench sent, sticky CLIP bit
+                         and its W1C, offset and an echo tap of the pair held inside the window
+coef_sat                 COEF_DATA writes of +max, max+1 and min-1 saturate on every class, an
+                         echo beyond the range pushes two taps to the upper and lower limit
+                         under LMS, STATUS.SAT of the echo class
+coef_access              160 random COEF_DATA reads and writes during echo training, including
+                         taps outside the built range and classes 4 and 5
+cadence_5g               MODE 1 taken in the silent state, STATE.MODE_ACTIVE, one strobe in two
+cadence_2g5              MODE 2, one strobe in four
+window_manual            one reflection per pair beyond the dense span (33 dB below the hybrid
+                         reference), a manual placement over it in the silent state, the lag read
+                         back after the settle, and each placed engine within 10 dB of the
+                         reflection taps (read through COEF_DATA) at the end of crosstalk training
+window_cold_start        100 m, one reflection per pair 30 dB below the reference beyond the dense
+                         span and NEXT at 40 dB, the placer enabled after 300 frames of echo-only
+                         training for one sweep pass of 128 frames per bin pair, every reflection
+                         under an active engine and no two active engines overlapping at the end
+                         of the pass, the placer then off, data mode with a symbol error rate
+                         below 1e-3 and the convergence figure of the target runs (under 400,000
+                         symbols)
+window_move              cold start at 100 m without reflections, then in data mode a reflection
+                         40 dB below the reference on one pair and the placer enabled (255 frames
+                         per bin pair, shadow dwell 255 frames): the shadow is placed over it,
+                         trained on the shadow error and swapped in, MOVE_COUNT rises by one, zero
+                         symbol errors from the shadow placement on, and the SNR at the end within
+                         1 dB of the SNR before the reflection (the log gives the three figures
+                         and the symbol errors while the reflection was uncancelled)
+window_meet              fast placer moves in the equalizer state: a swap due while a window
+                         COEF_DATA access is pending waits one boundary, a manual placement
+                         cancels a move in flight (MOVE_CANCEL, shadow lag kept), a copy into the
+                         shadow, a copy into an active engine (CMD_ERR and its W1C), a clear, and
+                         a manual placement and a clear command due at one boundary (manual first)
+fext_entry               100 m with FEXT at 40 dB, cold start and data mode through the FEXT dwell:
+                         SNR of every pair with and without the FEXT term over the 16,384 symbols
+                         after the dwell (gain of 1 dB or more), every path's coefficients read
+                         through COEF_DATA at least 10 dB below the channel's FEXT seen through
+                         the equalizer, zero symbol errors after the dwell
+fext_skew                the same with channel skews 0, 16, 5 and 11 symbols and DESKEW programmed
+                         by hand from them, every path against the channel and the SNR gain
+fext_deskew              the same with skews 0, 6, 0 and 2 (unequal DESKEW on two pairs), every
+                         FEXT, FFE and gain value read twice through the registers against the
+                         model, the taps moving under tracking and within 10 dB at the end
+fext_clip                a rail burst of 8 conversions on one pair in data mode with CLIP_WINDOW
+                         8,000: the taps of the paths from that pair and the pair's own taps read
+                         twice inside the window and unchanged, the other pairs' SNR inside the
+                         window above their SNR without the FEXT term, no symbol error on them
+fext_access              FEXT_CTRL reset value, strobed writes and read-back, 24 class-5 writes
+                         and reads under FREEZE in the data state (in range, above and below the
+                         stored range), PATH 3 and TAP 16 to 1,023 refused with PSLVERR, every tap
+                         zero two frames after leaving the data state
+window_reset             a soft reset and a hard reset while a shadow adapts, each followed by a
+                         read of WIN_CTRL whose setup phase is the first cycle after the reset,
+                         and every window register at its reset value (LOCK and PLACER_CTRL kept
+                         through the soft reset)
+mon_skew_swap            100 m with FEXT at 40 dB, channel skews 6, 0, 16 and 11 symbols and
+                         partner lanes 2, 0, 3, 1 on pairs 0 to 3, MON_CTRL.AUTO with DET_W 10
+                         and DET_START 1,024 frames: MON_STATUS, MON_LANES and MON_SKEW against
+                         the channel, DESKEW and LANE_MAP loaded in the equalizer state, output
+                         lane i carrying partner lane i, then DFE export, data mode through the
+                         FEXT dwell and zero symbol errors over 8,000 cycles
+mon_errors               equalizer state by CMD with a silent near end, DET_W 8: skews 10, 0, 24,
+                         5 (SKEW_ERR), pair 2 inverted (not found, LANE_ERR), pairs 1 and 2 on one
+                         partner lane (LANE_ERR), each with DESKEW and LANE_MAP left alone; a
+                         swap without AUTO (nothing loaded), the same with AUTO restarted in its
+                         fourth dwell (applied), and a detection abandoned by a command to the
+                         DFE-export state; back-to-back reads of MON_STATUS and DESKEW around
+                         the result load and the apply; again at 5G (mon_errors_5g)
+tim_step                 master, loop frozen, no reference walk, weak echo (hybrid 30 dB, NEXT
+                         40 dB): in data mode one TIM_STEP up and 8 down-up pairs at fraction 1,
+                         the partner's delay held while the phase count is stepped to 63, then
+                         63 to 64 (origin 0 to 1), 64 to 65 and 16 rounds of jitter across 63 to
+                         65, zero symbol errors
+tim_wrap                 master as tim_step with the walk at the derived dwells: the
+                         phase count stepped up 160 codes, down 320 and up 160 with the partner's
+                         delay held, crossing the code wrap both ways with origins -2 to 1, the
+                         elastic buffer moving by at least two words, zero symbol errors
+tim_walk_no_margin       tim_step with the reference walked at the reset dwells (1 and 16
+                         frames) and the steps to phase 63 paced one per 1,024 frames, so the
+                         reference stays on the phase count through 63 to 64 and 64 to 65,
+                         with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
+                         errors
+tim_step_margin          the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
+                         the default)
+tim_half                 master at 100 m with the loop running from the equalizer state and the
+                         walk at the derived dwells, the far-end phase offset by
+                         +FAR_OFFSET (0 by default): the reference within 8 codes of the
+                         phase count after 8,000 data cycles, then the echo, NEXT and
+                         reflection residual of both models against the channel over 2,000
+                         cycles, the bit-exact residual within 0.5 dB of the real-valued
+                         model, zero symbol errors
+tim_half_ui              tim_half with the far-end phase half a UI from the training phase
+                         (FAR_OFFSET -0.5), loop shift KP 2 and FFE training shift 3, so that
+                         the loop rather than the FFE takes up the phase: the phase count and
+                         the residual of both models every 2,000 cycles of the equalizer
+                         state, a phase count at least 56 codes from zero at its end, then
+                         the checks of tim_half
+tim_slave_fast           slave, partner 100 ppm fast, loop on from cold start: lock in the
+                         equalizer state, data mode for 8,000 cycles with zero symbol errors
+tim_slave_slow           the same 100 ppm slow, with loop shifts KP 2 and KI 10
+tim_slave_5g             tim_slave_fast at 5G
+tim_slave_2g5            tim_slave_slow at 2.5G
+tim_reset                slave at 100 ppm (KP 2, KI 10) in the equalizer state: soft reset (code and
+                         configuration kept, phase and integrator cleared, a step request made
+                         in the reset taken after the flush), a TIM_CODE read whose setup phase
+                         is the first cycle after the release; hard reset with a TIM_CTRL read in
+                         the first cycle after it, every timing register at its reset value, and
+                         a new lock to data mode with zero symbol errors
+tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
+                         cycles, so they hold half the symbols of the 10G run
+tim_half_2g5             tim_half at 2.5G, with a quarter of the symbols of the 10G run
+tim_step_5g              tim_step_margin at 5G with the walk in the data state at 8 frames and
+                         the steps to phase 63 paced one per 4,096 clock cycles (256 frames at
+                         5G), so the ramp stays slower than the walk, zero symbol errors
+tim_reset_master         master at hybrid 30 dB and NEXT 40 dB, loop enabled and frozen, walk at
+                         1 and 4 frames, the partner's delay following every code step: in
+                         data mode 80 to 96 TIM_STEP downs across the code wrap (P the steps
+                         taken, P_ref between 0 and P, split non-zero), then a soft reset while
+                         the model's walk counter is 1 or 2. In the reset TIM_CODE (code and wrap
+                         count), TIM_CTRL, TIM_WALK, CTRL and a step request made in it are kept
+                         and TIM_PHASE, TIM_SPLIT and TIM_INTEG read 0; a TIM_CODE read whose
+                         setup phase is the first cycle after the release; the step taken after
+                         the flush and a new training to data mode with zero symbol errors. Then
+                         80 to 96 ups, a hard reset with a TIM_CTRL read in the first cycle after
+                         it, every timing register and CTRL at its reset value, and a new
+                         training from code 0 to data mode with zero symbol errors
+mon_mse                  constant ADC words under FREEZE (MSE of 262,144, 16,384, 0 and 65,536
+                         by hand) at MSE_W 4, 2, 9 and 6 with MON_REF 11,115, 1, 2^20 - 1 and 0,
+                         then the partner's PAM2 through the training equalizer at MSE_W 5, 11,
+                         7 and 8; every MARGINp within 3/8 dB of 80 log10(MON_REF / MSE) and
+                         back-to-back reads of MSE0 and MARGIN0 across their loads; again at
+                         2.5G (mon_mse_2g5)
+retrain_10g_5g           20 m on the master with channel skews of 0 to 6 symbols and DESKEW
+                         programmed from them, PI_CODE set in the silent state, cold start at 5G,
+                         zero symbol errors and a save into bank 1 (SAVE_CYCLES against 8T + 2
+                         clock cycles per enabled cycle), the same coefficients to 10G through
+                         the silent state and zero symbol errors there; then, under FREEZE, the
+                         PI code moved by half a UI and wrapped, DESKEW 0 and LANE_MAP 0x1B,
+                         state 6 for 5G with a dwell of 48 frames: the strobe cadence from the
+                         entry boundary, both transmitters on PAM2, data exactly T + 48 frames
+                         after the entry, PI_CODE, o_pi_code, DESKEW and LANE_MAP back at the
+                         saved values, RETRAIN_COUNT, RESTORE_CYCLES and zero symbol errors from
+                         the data-mode entry over 12,000 cycles of data
+retrain_loop             retrain_10g_5g at hybrid 30 dB and NEXT 40 dB with the timing unit
+                         enabled and frozen and the reference walk stopped: at 5G, 112 to 119
+                         TIM_STEP ups in data mode with the partner's delay held (origin 1,
+                         fraction -16 to -9), zero symbol errors over 6,000 cycles from 2,000
+                         cycles after the last step, TIM_CODE, TIM_PHASE and TIM_SPLIT read
+                         and a save into bank 1; the 10G link with the code back at the
+                         training phase and zero symbol errors; under FREEZE the code 49 to 63
+                         codes below the saved one, DESKEW 0 and LANE_MAP 0x1B, state 6 for 5G
+                         with a dwell of 48 frames: data exactly T + 48 frames after the entry,
+                         TIM_CODE, TIM_PHASE, TIM_SPLIT and PI_CODE at the values read before
+                         the save, DESKEW and LANE_MAP restored and zero symbol errors from the
+                         data-mode entry over 12,000 cycles of data
+save_window              fast placer moves in the equalizer state, SAVE_GO 20 cycles before a
+                         swap falls due and a copy command into the shadow of another pair whose
+                         move is in flight: the swap and the copy wait until the save completes
+                         and are then taken (the victim becomes the shadow and MOVE_COUNT rises,
+                         the copy takes the source lag and ends the other move without a swap,
+                         with MOVE_COUNT and MOVE_CANCEL unchanged), and a restore of the 10G
+                         bank places every role slot of every pair at the lag read while the save
+                         was pending, with every window, echo, NEXT, FFE, DFE and FEXT tap read
+                         through COEF_DATA
+save_soft_reset          soft reset in mid-save (SAVE_ABORT, the bank invalid, state 6 on it goes
+                         to silent with EMPTY_ERR), soft reset in mid-restore (RESTORE_ABORT, the
+                         bank kept valid, a second restore runs to the end and every third tap is
+                         read), and SAVE_GO written during the soft reset taken after the flush
+save_empty               state 6 by command on an empty bank in the echo-only state (silent,
+                         EMPTY_ERR, no CMD_ERR, 10G cadence kept, RETRAIN_COUNT 0), by schedule on
+                         the empty 5G bank with the 10G bank valid, and state 7 (CMD_ERR)
+save_reset_access        hard reset in mid-save with a STORE_STATUS read whose setup phase is the
+                         first cycle after it (all zero), soft reset in mid-save released with a
+                         STORE_STATUS read in the first cycle after it (SAVE_ABORT) and a
+                         COEF_DATA read behind it (refused in the flush)
+save_coef                COEF_DATA reads of every class and FFE writes while a save runs, each
+                         ending with PSLVERR, and a read whose access phase is the completion
+                         cycle refused as well, the FFE taps unchanged afterwards; a COEF_DATA
+                         read pending at the boundary that takes state 6 (PSLVERR), reads refused
+                         while the restore runs, its last boundary cycle included, and served
+                         after it; a read set up in the last boundary cycle of a second restore
+                         and one set up in the completion cycle of a second save, both served
+s5_lane_delay            30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY=16), so the
+                         NEXT from pair 0 into pair 1 at lag k and the echo of pair 1 at lag
+                         16 + k share one regressor: echo-only training and 600 frames of
+                         crosstalk training, then FREEZE and the 16 coupled tap pairs read
+                         through COEF_DATA against the channel responses; the same channel after
+                         a soft reset with the lanes 4,096 apart. At the short delay the taps
+                         must miss the channel by more than the power of the NEXT path (less
+                         than 0 dB below it) while their sums fit at least 10 dB below it, and
+                         at the normal delay the taps and their sums must fit at least 10 dB
+                         below it (squared tap errors summed over the 16 pairs against the
+                         summed squared NEXT response)
+random_101               to 104    constrained-random batches on a random cable of 5 to 100 m, one
+                         randomize() per batch: commands and schedules for states 0 to 7,
+                         hard and soft resets each followed by an access whose setup phase is
+                         the first cycle after the reset, reads and strobed writes of every
+                         register, COEF_DATA accesses of every class in and out of range with
+                         limit values, saves, state 6 by command and schedule, mode and FREEZE
+                         changes, DESKEW, LANE_MAP, dwell and W1C writes and clip bursts, and
+                         every register read back at the end
+cover_seq                dwell expiry into states 1 to 5, a save and state 6 back to data by its
+                         dwell, a command into every state followed by a soft reset, a schedule
+                         into every state followed by a hard reset, each with an access in the
+                         first cycle after it; a command, a due schedule and an expired dwell
+                         at one boundary and SCHED_CTRL writes meeting a taken schedule, each
+                         tried at every frame phase; CTRL.MODE written in the echo-only state;
+                         DESKEW 0 to 31 and the 24 lane permutations, each over two frames
+cover_sat                taps of one class at a time written to alternate limits with MU_TRAIN
+                         and MU_TRACK 0 (echo and window in the echo-only state, NEXT in
+                         crosstalk, FFE and then DFE in the equalizer state, FEXT in data), the
+                         class's STATUS.SAT bit after 600 cycles, then the taps cleared
+cover_sat_no_margin      cover_sat with the echo onset at L_AFE (+AFE_EXTRA=0, no margin),
+                         because with the default margin the DFE class does not set
+                         STATUS.SAT
+cover_tim                master with the loop enabled and frozen and the walk stopped: 8
+                         TIM_STEP ups and 8 downs in the echo-only state, where P must stay
+                         at 0, then in the equalizer state 140 ups, 280 downs and 140 ups,
+                         each taken before the next, with P at 140, -140 and 0 after the
+                         three ramps and TIM_SPLIT read after every step, which must show
+                         all 128 fractions and the origins -1, 0 and 1
+cover_clip               a short burst on every pair in the echo-only state, a single rail
+                         conversion met by a STATUS clear ending 0 to 11 cycles later, and a
+                         burst of 66,000 conversions on one pair with STATUS clears on the way,
+                         CLIP_COUNT at 65,535 at its end
+t5_far_in_span           100 m at the default levels, partner lanes swapped as 0, 2, 1, 3, and
+                         the partner's start chosen so that, were both ends on one polynomial,
+                         the far-end cursor of pairs 0 and 3 would equal the echo regressor of
+                         lag 8 and that of pairs 1 and 2 the NEXT regressor of lag 8 from pairs
+                         2 and 1 (start FAR_PRE - L_AFE - 8 + 2,048 modulo the period). The
+                         monitor must find the lanes and apply them, the four aliased taps must
+                         stay at least 40 dB below the far cursor away from the channel after
+                         the DFE-export state, and data mode must run with zero symbol errors
+t5_master_in_span        the same with the block as the master (+MASTER=1, seed 47), so that the
+                         local end sends PRBS_M and the monitor detects the partner's PRBS_S
+tim_step_frame_100m      master at 100 m, loop enabled and frozen, walk at the reset dwells (1
+                         and 16 frames per sixteenth of a code): in data mode a TIM_STEP up and
+                         one down written from each of the 8 frame phases at phase count 0, the
+                         steps to 63 with the partner's delay held, 63 to 64, then 64 to 65 and
+                         back from each of the 8 frame phases, every phase reached checked, P
+                         read back, zero symbol errors
+tim_step_frame_20m       the same at 20 m
+tim_drift                master at 30 m, loop enabled and frozen, walk at the derived dwells,
+                         PI_CODE 126 from the silent state and the partner's delay held: in data
+                         mode 3 TIM_STEP ups and 3 downs, one per 16,384 frames (16 times
+                         TIM_WALK.DATA, which is 6.1e-5 codes per frame or 0.030 ppm, the fastest
+                         data-mode drift that the specification gives), each ramp crossing the
+                         code wrap on its second step, 16 P - P_ref read through TIM_PHASE and
+                         TIM_REF within one sixteenth before every step, TIM_CODE.WRAP one up
+                         after the ramp up and back after the ramp down, the elastic buffer
+                         moving, the residual over the last 2,000 cycles of every step, zero
+                         symbol errors
+tim_half_ui_held         tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
+                         training shift, so the phase count stays at zero and the FFE alone
+                         takes up the half-UI far-end phase. The echo, NEXT and reflection
+                         residual of each model is measured per pair over the first 2,000
+                         cycles of the equalizer state, then over every later 2,000 cycles of
+                         that state and of 10,000 data-mode cycles, and it must never fall
+                         more than 1 dB below its first value (+RESIDUAL_ONLY=1). The symbol
+                         errors, the data-mode slicer SNR of both models and the decisions
+                         against the sent symbols one and two symbols either side of the
+                         meter's alignment are logged
 tim_half_ui_held_errors
-                     the same run with the checks of tim_half_ui instead: the reference
-                     within 8 codes of the phase count, the residual within 0.5 dB of the
-                     real-valued model and zero symbol errors
-tim_half_tenth       tim_half with the far-end phase a tenth of a UI from the training
-                     phase (+FAR_OFFSET=0.1)
-tim_half_tenth_5g    tim_half_tenth at 5G
-tim_slave_100m_fast  tim_slave_fast at 100 m
-tim_slave_100m       tim_slave at 100 m with the partner at 0 ppm
-tim_slave_100m_slow  tim_slave at 100 m with the partner 100 ppm slow
-tim_slave_1m         tim_slave at 1 m, 100 ppm fast
-tim_slave_60m        tim_slave at 60 m, 100 ppm slow
-retrain_loop_default retrain_loop at the default hybrid and NEXT levels
-retrain_ref_far      retrain_loop at the default levels with 40 to 56 TIM_STEP ups taken at
-                     the start of the equalizer state (+REF_TRAIN=1), so the walk
-                     follows them at its training dwell of one frame per sixteenth of a code,
-                     and with the data dwell of the other timing tests (+REF_WALK=1024): P_ref
-                     at least 32 codes before the save, the symbol errors before the retrain
-                     logged, and zero symbol errors after the restore. TIM_REF is
-                     read from the SAVE_GO write to the end of the save and through the
-                     restore, and every read while STORE_CMD or STORE_STATUS still shows the
-                     save pending or running must agree, as must every read in frame 0 of
-                     the restore. Every read after the header and before RESTORE_BUSY clears
-                     must equal the saved value. After the dwell of state 6, P is as saved
-                     and TIM_REF lies between the saved value and the training walk's reach
-                     over the dwell
-window_move_gain     window_move with the reflection 30 dB below the reference, the
-                     strongest of the channel class, and GAIN_INIT 4,096 held by
-                     AGC_DWELL 0 (twice the reset gain), every GAINp at least 4,096 in data
-                     mode; placer dwell 64 frames at shift 5, keep level 4,096, shadow dwell
-                     64 frames
-window_move_origin   window_move with the reflection 30 dB below the reference on a master
-                     whose loop is frozen with the walk stopped, 128 TIM_STEP ups before the
-                     reflection arrives (origin 1, fraction 0, the errors of the ramp logged
-                     and not counted), TIM_SPLIT.ORIGIN non-zero, placer settings as
-                     window_move_gain
-window_lag_top       50 m, a reflection 33 dB below the reference with its peak at lag 1,002
-                     on every pair and one engine per pair placed at start lag 1,000 in the
-                     silent state, each of its 24 taps written 400 LSB off the channel with
-                     alternating sign; at the end of crosstalk training every tap within
-                     200 LSB of the channel and each engine within 10 dB of the reflection,
-                     then data mode with zero symbol errors
-===================  ========================================================================
+                         the same run with the checks of tim_half_ui instead: the reference
+                         within 8 codes of the phase count, the residual within 0.5 dB of the
+                         real-valued model and zero symbol errors
+tim_half_tenth           tim_half with the far-end phase a tenth of a UI from the training
+                         phase (+FAR_OFFSET=0.1)
+tim_half_tenth_5g        tim_half_tenth at 5G
+tim_slave_100m_fast      tim_slave_fast at 100 m
+tim_slave_100m           tim_slave at 100 m with the partner at 0 ppm
+tim_slave_100m_slow      tim_slave at 100 m with the partner 100 ppm slow
+tim_slave_1m             tim_slave at 1 m, 100 ppm fast
+tim_slave_60m            tim_slave at 60 m, 100 ppm slow
+retrain_loop_default     retrain_loop at the default hybrid and NEXT levels
+retrain_ref_far          retrain_loop at the default levels with 40 to 56 TIM_STEP ups taken at
+                         the start of the equalizer state (+REF_TRAIN=1), so the walk
+                         follows them at its training dwell of one frame per sixteenth of a code,
+                         and with the data dwell of the other timing tests (+REF_WALK=1024): P_ref
+                         at least 32 codes before the save, the symbol errors before the retrain
+                         logged, and zero symbol errors after the restore. TIM_REF is
+                         read from the SAVE_GO write to the end of the save and through the
+                         restore, and every read while STORE_CMD or STORE_STATUS still shows the
+                         save pending or running must agree, as must every read in frame 0 of
+                         the restore. Every read after the header and before RESTORE_BUSY clears
+                         must equal the saved value. After the dwell of state 6, P is as saved
+                         and TIM_REF lies between the saved value and the training walk's reach
+                         over the dwell
+window_move_gain         window_move with the reflection 30 dB below the reference, the
+                         strongest of the channel class, and GAIN_INIT 4,096 held by
+                         AGC_DWELL 0 (twice the reset gain), every GAINp at least 4,096 in data
+                         mode; placer dwell 64 frames at shift 5, keep level 4,096, shadow dwell
+                         64 frames
+window_move_origin       window_move with the reflection 30 dB below the reference on a master
+                         whose loop is frozen with the walk stopped, 128 TIM_STEP ups before the
+                         reflection arrives (origin 1, fraction 0, the errors of the ramp logged
+                         and not counted), TIM_SPLIT.ORIGIN non-zero, placer settings as
+                         window_move_gain
+window_lag_top           50 m, a reflection 33 dB below the reference with its peak at lag 1,002
+                         on every pair and one engine per pair placed at start lag 1,000 in the
+                         silent state, each of its 24 taps written 400 LSB off the channel with
+                         alternating sign; at the end of crosstalk training every tap within
+                         200 LSB of the channel and each engine within 10 dB of the reflection,
+                         then data mode with zero symbol errors
+=======================  ========================================================================
 
 Every walk dwell of the timing tests is given in frames per sixteenth of a
 code. tim_wrap, tim_half, tim_half_ui and tim_drift use the derived dwells,
@@ -1127,12 +1127,17 @@ pi_code_step       apd_timing,             The code changes only in the clock af
                                            restore wins in one clock), and a load clock takes
                                            no step, so the code moves by one at most per
                                            frame apart from loads.
+walk_step          apd_phase_track         Outside reset and restore, P_ref holds in a         prove  the split, the row and coefficient   1
+                                           disabled cycle, in an enabled cycle that is not a          registers, the counter's dwell and
+                                           walk cycle (phi = 4) and in a walk cycle while the         the clearing of P and P_ref
+                                           walk is held, and otherwise moves by one
+                                           sixteenth of a code at most, towards 16 P.
 lane_sat           apd_lms_lane, COEF_W    Every write of the lane lies inside the stored      prove  forced writes (FORCE 0), the exact   188
                    12                      width. An update written in E + 2 moves the C read         value of the update, error
                                            in E by at most 898 LSB, the largest step of the           multiples other than those of e_m
-                                           update formula with |x_q| <= 7 and |e_m| <= 2^19,
-                                           so it never wraps, and an update that sets o_sat
-                                           writes a limit.
+                                           update formula with x_q at most 7 and e_m at most
+                                           2^19 in magnitude, so it never wraps, and an
+                                           update that sets o_sat writes a limit.
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times of the first six rows are from a run of 64 s with FORMAL_JOBS = 2,
