@@ -67,10 +67,13 @@ The findings of the first review are listed below.
      - tim_wrap (phase ramp of 160 codes across the code wrap both ways,
        origins 1 to -2), tim_step (one-code steps at fraction 1 and across
        the half-UI point), tim_walk_no_margin and tim_step_margin (paced steps
-       with the reference walked)
+       with the reference walked), tim_drift (ramp across the wrap at the
+       fastest data-mode drift)
      - built; every run is bit-exact across the wraps and steps.
-       tim_step_margin and tim_walk_no_margin pass; tim_wrap and tim_step are
-       known failures on symbol errors (README)
+       tim_wrap, tim_step_margin and tim_walk_no_margin pass, and so does
+       tim_drift (3 codes each way across the wrap at the fastest data-mode
+       drift of the specification); tim_step is a known failure on symbol
+       errors (README)
    * - R4
      - serious
      - Soft reset during an indirect coefficient access leaves the access
@@ -198,17 +201,19 @@ for the plan and is listed below.
      - serious
      - Cancellers trained at one phase and used half a UI away leave the echo
        only 13 dB down after the interpolator, which has a null at Nyquist
-     - the canceller reference phase is walked one code at a time towards
-       the current phase while the cancellers adapt
+     - the canceller reference phase is walked towards the current phase
+       while the cancellers adapt, now a sixteenth of a code per step (T3)
      - tim_half_ui (master at 100 m with the far-end phase half a UI from
-       the training phase, the loop moving the phase count by 63 codes in
-       the equalizer state, echo residual after the walk against the
-       real-valued model with its own interpolator); tim_half (the same 4
-       codes from the training phase)
-     - built; tim_half passes. tim_half_ui reaches the case and is a known
-       failure, with the bit-exact residual within 0.1 dB of the
-       real-valued model but both models 4 dB below the echo after the
-       walk (README)
+       the training phase, the loop moving the phase count by 63 codes or
+       more in the equalizer state, echo residual after the walk against
+       the real-valued model with its own interpolator); tim_half,
+       tim_half_5g and tim_half_2g5 (the same a few codes from the training
+       phase); tim_half_tenth and tim_half_tenth_5g (a tenth of a UI)
+     - built; tim_half_5g passes. tim_half_ui reaches the case and is a
+       known failure with both models 2.8 to 6.6 dB below the echo after
+       the walk; tim_half (17 errors) and tim_half_2g5 (1) fail at the
+       partner starts drawn for their seeds, and the two tenth-UI tests on
+       their residual bound (README)
    * - S2
      - serious
      - Moving the lag origin at the filter inputs leaves stale partial sums
@@ -218,10 +223,13 @@ for the plan and is listed below.
        stay at fixed lags
      - tim_step (phase count 63 to 64 to 65 and jitter across them in data
        mode, reference walk stopped), tim_step_margin (the same steps with
-       the reference walked and the echo 2 symbols behind L_AFE)
-     - built; bit-exact through the 63 to 65 steps and the jitter.
-       tim_step_margin passes with zero symbol errors; tim_step is a known
-       failure on symbol errors at half a UI (README)
+       the reference walked and the echo 2 symbols behind L_AFE),
+       tim_step_frame_100m and tim_step_frame_20m (the steps at the default
+       channel levels, written from every frame phase)
+     - built; bit-exact through the 63 to 65 steps and the jitter in every
+       test. tim_step_margin passes with zero symbol errors; tim_step and
+       the two tim_step_frame tests are known failures on symbol errors at
+       half a UI (README)
    * - S3
      - serious
      - Rounding every update to the coefficient LSB adds a random walk that
@@ -319,8 +327,11 @@ rule they need is in the plan but not yet in the functional specification.
      - tim_half_ui (phase moving) and tim_half_ui_held (loop frozen, phase
        held at the training phase), both at the default channel levels
      - built (specification, Back-Filtered Canceller Error) and checked
-       against its reference in unit_lms and in both models; tim_half_ui and
-       tim_half_ui_held are known failures
+       against its reference in unit_lms and in both models.
+       tim_half_ui_held now checks that each model's residual stays within
+       1 dB of its value at the start of the equalizer state and fails (it
+       falls by up to 10.59 dB), so the fix does not yet meet this case;
+       tim_half_ui and tim_half_ui_held_errors are known failures too
    * - T3
      - serious
      - Every whole-code step of the reference walk moves a strong echo about
@@ -393,9 +404,10 @@ rule they need is in the plan but not yet in the functional specification.
      - fast retrain with the reference far from zero: retrain_ref_far
        (reference walked to at least 32 codes before the save, TIM_REF read
        back after the restore and held while a transfer is busy)
-     - not built; retrain_ref_far is a known failure, because the steps
-       break its link before the save (the T3 case), so the restore is
-       reached but not judged
+     - built; the T7 checks of retrain_ref_far pass (TIM_REF holds 784
+       sixteenths through the save and the restore and reads the saved value
+       after it), and the test is a known failure on the data errors of a
+       link that its steps broke before the save
    * - T8
      - serious
      - The shadow error leaves out the digital gain and the lag origin, so a

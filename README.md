@@ -34,8 +34,8 @@ Built and tested:
 - Floating echo windows: five 24-tap engines per pair (four active, one
   shadow) fed by the history streams at start lags up to 1,000, manual
   placement, copy and clear, and hitless moves by shadow adaptation and a
-  swap at a frame boundary, with the shadow error formed through a reduced
-  copy of the FFE.
+  swap at a frame boundary, with the shadow error formed through copies of
+  the pair's origin select, interpolator, gain and FFE.
 - Window placer: correlation energy search over the span in passes of 32 bin
   pairs, the four strongest uncovered bins, direct placement in the
   echo-only and crosstalk states and shadow moves from the equalizer state
@@ -67,18 +67,22 @@ Built and tested:
 - Timing recovery: Mueller-Muller detector on both symbols of every pair,
   second-order loop with power-of-two gains and an integral gain 8 times
   higher in training, moving the PI code by at most one code per frame,
-  manual step and freeze, slave (both paths) and master (integral held)
-  modes, and on the master the unwrapped phase count with a walked
-  reference, the whole-symbol select of the replica sums (origin up to 4
-  symbols either way), an 8-tap polyphase interpolator from a generated
-  constant table (`scripts/gen_interp_table.py`) and the matching offset of
-  the canceller LMS schedule. The slave locks at +-100 ppm at 10G, 5G and
-  2.5G on 30 m in the tests but does not hold data mode at 100 m, and master
-  phase moves against a strong echo still cost symbols (known issues).
+  manual step and freeze, slave (both paths, FFE precursor taps held while
+  the loop runs) and master (integral held) modes with loop gains per role,
+  and on the master the unwrapped phase count with a reference that walks a
+  sixteenth of a code per step, the whole-symbol select of the replica sums
+  (origin up to 4 symbols either way), an 8-tap polyphase interpolator whose
+  coefficients are interpolated between the rows of a generated constant
+  table (`scripts/gen_interp_table.py`) and the matching offset of the
+  canceller LMS schedule. The slave holds data mode at +-100 ppm from 1 to
+  100 m, and the master follows a ramp across the code wrap at the data-mode
+  drift that the specification derives; faster master phase moves against a
+  strong echo still cost symbols (known issues).
 - Save store and fast retrain: one set per mode in a 256 x 256 SRAM behind the
   RAM wrapper (every coefficient, window lags by role, gain, offset, deskew,
-  lane map and the timing state), saved as a snapshot in 15 to 32 frames and
-  restored at frame boundaries, the fast-retrain state (state 6) with its
+  lane map and the timing state with the reference's sub-code bits), saved
+  as a snapshot in 15 to 32 frames and restored at frame boundaries, with
+  the reference walk held while a transfer is pending, the fast-retrain state (state 6) with its
   cadence change and dwell, bank valid bits, the empty-bank error and the
   aborts on reset.
 
@@ -173,16 +177,16 @@ Failing tests in the list are reported by `make test` without failing it
 | window_cold_start passes at reduced size only at some partner starts | with the LMS update on the error and the partner start fixed, data mode ended with 1,154 symbol errors in 106,972 (limit 1e-3), and at the start drawn for seed 23 it passes (1 error in 26,743 symbols on pair 1). During the 6,000-frame echo-only dwell nothing drifts: the echo taps walk 1.39 to 1.78 LSB rms (at most 4.63) under dithered rounding, flat over the dwell, and the offsets move 12 to 17/64 of a code. The echo residual falls 4 to 8 dB at the entry to the equalizer state in both models, and a doubled equalizer dwell gives 0 errors (see the start-dependent row below) |
 | fext_entry, fext_skew and fext_deskew miss their figures | at the partner starts drawn for their seeds, fext_entry gains 0.33 dB (aim 1 dB), fext_skew -0.12 dB and fext_deskew -0.04 dB on this tree (`dv/tb/known_failures.txt`). The earlier loss of 4 to 7 dB on a pair with a far-end skew of 2 was not the far-lane case of the design review: with drawn starts the loss moves to pairs with no skew, so it is the start-dependent training loss below. The specification (FEXT Canceller, Depth Bound) derives the depth that 16 taps on unfolded decisions can reach with the trained equalizers, 19.2 to 28.8 dB on fext_entry's channel; the block's taps reach 3.0 to 14.9 dB and the real-valued model's 6.8 to 18.3 dB, so the shortfall is in adaptation, not in the tap count |
 | fext_clip fails its zero-error check | at the partner start drawn for its seed it ends with 29 symbol errors on pair 1 around the clip of pair 0 (317 before the back-filter and the frame-summed AGC); it is one of the start-dependent failures below |
-| The slave timing loop does not hold data mode on a 100 m channel | the four tim_slave tests (30 m) now lock at +-100 ppm, and runs of the same test at 1 m and 60 m lock too, but at 100 m the slave makes errors from the first data symbol at +100, 0 and -100 ppm (seeds 62 and 63, +LENGTH=100), with the code running away by up to 2,193 codes. The design before the training gear fails the 0 ppm case as well. With the FFE and DFE held the detector slope at 100 m is normal, so the joint drift of the adapting FFE and the loop is the suspect; not analysed further. tim_slave_100m_fast, tim_slave_100m and tim_slave_100m_slow now cover it and fail from the first data symbol (56,989, 58,057 and 57,713 errors in about 62,100, integrator -16,431, -255,138 and -245,962), while tim_slave_1m and tim_slave_60m pass |
-| A master left at the reset loop shifts does not hold data mode | the reset shifts (KP 2, KI 10) are chosen for the slave. tim_half at KP 2 moves the code 30 codes in training and ends with 34,188 data errors, so the master tests program KP 6 and KI 16, as the specification asks of the master; the cause at KP 2 is not analysed |
-| Master phase steps leave symbol errors (tim_step, tim_wrap) | bit-exact through every step, the half-UI origin change and both code wraps. With the walk stopped the interpolator works at half a UI, where it leaves the echo 11.5 dB down on the worst pair, and tim_step makes 10 errors. In tim_wrap the walk hands codes to the cancellers faster than the data-mode tracking relearns them while it lags the phase count by up to 140 codes, and 343 errors follow. With a slow ramp the walk keeps the reference on the phase count, but part of the echo then arrives ahead of canceller lag 0, where no tap reaches it, and tim_step_walk made 2 errors in 4.2 million symbols before this tree, where it now passes. The same run with the echo placed 2 symbols behind L_AFE, as the interface datasheet now asks of a master integration, makes none (tim_step_margin). An offset or gear of the walk was tried and withdrawn (a walk at 8 frames per code gave 5,542 errors in tim_wrap). The margin is now the testbench default, and the walked test without it, now named tim_walk_no_margin, passes on this tree, as does tim_step_margin. At the default levels with the walk at its reset dwells, tim_step_frame_20m makes no error in 16 steps at phase count 0 to 1 but 28,352 from the ramp to 64 on (residual 11.1 to 16.7 dB below the echo at 64), tim_step_frame_100m makes errors from the first data symbol (47,373), and the write's frame phase changes neither count. tim_drift, 140 codes up and down across the wrap at one code per 5 frames, makes 11,696 |
-| The master half-UI case of the design review fails (tim_half_ui) | bit-exact, and the loop moves the phase count by 63 codes in the equalizer state with the walk keeping the reference within a code of it, but the echo residual of the bit-exact and the real-valued model falls together from 32 dB to about 4 dB below the echo, so data mode fails. With the loop frozen (tim_half_ui_held) the FFE alone does not take up the phase either, and data mode ends with 71,663 errors in 78,220. These figures predate the back-filtered canceller error, which the design review gives as the fix; with it both tests still fail (65,244 and 72,780 errors on this tree), and the echo residual with the phase held was not measured against its value at the start of the equalizer state |
-| The back-filters cost 73 NAND2-eq per canceller tap | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (radix-4 rows on recoded 6-bit coefficients; 56,745 with a plain multiply). Inside the LMS engine they take `make synth` from 1,995.5 to 2,064.6 per tap, which the plan's engine share does not hold. A shorter filter around the FFE main tap or coarser coefficients were not tried |
+| No single set of reset loop gains serves both roles | the specification gives the gains per role with the firmware flow that loads them: the reset shifts (KP 2, KI 10, training gear 8) with the FFE precursor taps held serve the slave from 1 to 100 m, and the master is programmed with KP 6. tim_half at KP 2 on the master moved the code 30 codes in training and ended with 34,188 data errors before the hold existed, and holding the precursor taps on the master as well left the echo residual of a 100 m half-UI master 1.42 dB (KP 6) and 3.72 dB (KP 2) short of the real-valued model, so the hold is slave-only; the cause at KP 2 is not analysed |
+| Master phase moves faster than the walk leave symbol errors (tim_step, tim_step_frame_100m, tim_step_frame_20m) | every run is bit-exact through every step, the half-UI origin change and the code wraps. The reference now walks a sixteenth of a code per step, and the specification (Phase Count and Reference) derives from the tracking step the data-mode dwell (1,024 frames per sixteenth at MU_TRACK 5) and the fastest drift that the data state follows, one code per 16,384 frames (6.1e-5 codes per frame, 0.030 ppm of phase drift). tim_drift ramps across the code wrap at exactly that drift and passes with 0 errors in 1,572,438 symbols per pair, and tim_wrap, tim_step_margin and tim_walk_no_margin pass. The step tests ramp the phase count to 64 at one code per frame or faster, so the reference stays near 0 and the interpolator works near half a UI, where the echo residual is only 10.9 to 16.5 dB below the echo: tim_step_frame_100m makes 44,864 errors in 140,492 and tim_step_frame_20m 28,143, and the frame phase of the TIM_STEP write changes neither count (so the switch of select, fraction and coefficients is aligned, design review T6). tim_step, with the walk stopped at half a UI, makes 7 |
+| The master half-UI case of the design review fails (tim_half_ui, tim_half_ui_held) | bit-exact throughout. tim_half_ui moves the phase count to -69 and ends with 64,079 errors in 78,216, the echo residual 2.8 to 6.6 dB below the echo in both models. tim_half_ui_held (loop frozen) now checks the T2 rule of the design review, that the residual of each model stays within 1 dB of its value at the start of the equalizer state, and fails: with the back-filtered error the residual still falls by up to 10.59 dB (real-valued model, pair 3, 28.09 to 17.50 dB below the echo; bit-exact model 32.2 to 35.4 dB falling to 23.1 to 31.5 dB), with the echo and NEXT taps drifting from the channel. tim_half_ui_held_errors keeps the earlier data-error check (72,780 errors in 78,220). Two causes add up there: the training slicer error stays near the signal power for about 12,000 of the 20,000 equalizer cycles and the real-valued FFE ends with a main tap of 0.15 to 0.35, and the testbench takes the partner's timing from the later of the two half-UI samples while both models decide on the earlier one, so the checked alignment is off by a symbol for this case (a testbench weakness, not fixed) |
+| The back-filters cost 73 NAND2-eq per canceller tap | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (radix-4 rows on recoded 6-bit coefficients; 56,745 with a plain multiply). Inside the LMS engine they take `make synth` from 1,995.5 to 2,064.6 per tap, which the plan's engine share does not hold. A shorter filter around the FFE main tap or coarser coefficients were not tried. The shadow copies of the origin select and interpolator add 17,106 NAND2-eq per window pair (43,039 against 25,933, `make synth` SYN_UNITS=window_pair, 818.4 ps of register-to-register slack), 27.4 per canceller tap, and the sub-code walk adds 359.4 um2 (about 6,160 NAND2-eq) to the timing unit, which is not counted per tap |
 | Master phase moves against a strong echo break the link | retrain_loop and tim_step pass only with the hybrid at 30 dB and NEXT at 40 dB. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,023 errors after its 113 steps |
-| A master whose partner phase sits a tenth of a UI from the training phase makes symbol errors | tim_half_tenth and tim_half_tenth_5g stay bit-exact. On this tree tim_half_tenth ends with 126 errors in 78,124 symbols at 10G, and tim_half_tenth_5g stops on its echo residual check, 1.51 dB above that of the real-valued model. Before the back-filter and the summed AGC they ended with 17 and 983 errors while the loop moved the phase count 8 codes and the echo residual stayed 26.8 to 32.5 dB below the echo; the cause is not analysed |
-| A fast retrain with the reference far from zero is not shown to work (retrain_ref_far) | bit-exact, and the restore brings back the phase count (114) and the reference the save took (77 codes, walked to 84 by the end of state 6), but the walked steps break the link before the save, so the restored set was trained on a broken link and data mode after the restore ends with 38,290 errors in 46,056. Design review T7 is therefore not judged |
-| The window moves of design review T8 do not reach the shadow error (window_move_gain, window_move_origin) | a reflection 30 dB below the reference, the strongest of the channel class, breaks the data-mode decisions as soon as it arrives, and its placer bins then stay among the noise bins, so both tests move a window onto another bin and fail the coverage check after the swap, at a held gain of 4,096 and on a master with origin 1 alike. With the keep level of window_move (256) no move starts at all, because every active engine's magnitude is 639 to 2,974 under that error |
+| A master whose partner phase sits a tenth of a UI from the training phase misses its residual bound (tim_half_tenth, tim_half_tenth_5g) | both stay bit-exact and stop on the echo residual check against the real-valued model: 0.54 dB above it at 10G and 1.48 dB at 5G (limit 0.5 dB). With the data-mode dwell derived for the sub-code walk the reference stays a code behind the phase count at 10G; before it, the 10G test ended with 126 data errors. The real-valued model's own residual in tim_half is 3.5 dB worse than the bit-exact one (31.48 against 34.96 dB), a gap that predates this tree; not analysed |
+| A fast retrain with the reference far from zero ends with symbol errors (retrain_ref_far) | bit-exact, and the checks of design review T7 pass: the reference with its sub-code bits reads 784 sixteenths through TIM_REF in every read while the save and the restore are pending or busy and in every read after the restore header, and the phase count and reference are restored (P 49). The steps, now taken in the equalizer state so that the training walk follows them, still leave the echo residual only 6.4 to 12.6 dB below the echo when the equalizer state ends, so the saved set was trained on a broken link and data mode ends with 25,347 errors in 46,080 |
+| The window moves of design review T8 are not shown (window_move_gain, window_move_origin) | the shadow error now passes copies of the origin select, the interpolator (coefficients rounded to 9 bits), the gain and the reduced FFE before its back-filter, and unit_win checks it with origins other than zero. Both tests stay bit-exact and fail as before, because the placer puts the move on another bin: a reflection 30 dB below the reference breaks the data-mode decisions as soon as it arrives and its bins stay among the noise bins (at 40 dB the gain case moves onto the reflection and recovers to 0.18 dB of its SNR, with 1 error). On the master with origin 1 every seed tried (93 to 95) placed the shadow on a wrong bin, with this tree and without the shadow change alike |
 | The testbench echo now starts 2 symbols behind L_AFE | the AFE's loop latency is L_AFE + 2 by default, as the interface datasheet asks of a master integration (+AFE_EXTRA=0 restores the old stimulus, and tests that use it say no_margin in their names). On the radix-8 tree before the back-filter and the summed AGC it stopped cover_sat from reaching STATUS.SAT of the DFE class, so cover_sat_no_margin keeps that stimulus; on this tree cover_sat passes with the margin too. tim_walk_no_margin keeps the walked step test's old stimulus, and tim_step_margin runs it with the margin |
+| The reset TIM_WALK dwells do not match the reset tracking step | TIM_WALK resets to 1 and 16 frames per sixteenth of a code, which walk far faster than the echo and NEXT track at the reset MU_TRACK of 12, where even the largest 16-bit data dwell leaves a lag of 8.2 sixteenths (specification, Phase Count and Reference). Firmware must program TIM_WALK together with MU_TRACK before the master leaves the crosstalk state, as the tests do |
 | The origin delay and the deskew-change rule are not specified together | the timing unit delays the canceller error by the lag origin and the deskew-change rule picks the complement delay per symbol; the model subtracts the origin delay from the aligned index, and no test changes DESKEW while the origin is not zero |
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
@@ -196,7 +200,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is 2,064.6 NAND2-eq, above the 1,800 target | `make synth` gives 2,064.6 per tap on this tree and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,747 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,930. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
-| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, tim_half (12 errors), tim_half_2g5 (3), t5_far_in_span (2,953), t5_master_in_span (135), mon_skew_swap (14), fext_clip (29) and window_move (the reflection at lag 591 not under a window after the swap) fail at the starts drawn for their seeds, bit-exact throughout. cold_start_long and tim_half_5g, which failed at their drawn starts before, pass on this tree. tim_half_2g5 passed before the echo margin, the radix-8 rows and the frame-summed AGC and fails with them, so it is a regression of this tree. The AGC now sums all 16 samples of a frame, and the tests program it at its reset shift of 8. At the shift of 5 that the tests used before, the summed AGC spread four alike pairs from 1,789 to 3,149 (cold_start_long, 1,382 errors), and the pair of lowest gain made the errors with its FFE main tap still rising; at the shift of 8 the same test passes. With one polynomial at the same start cold_start_long failed too, so the role polynomials are not the cause. An FFE main tap started from the gain is not built |
+| Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, tim_half (17 errors), tim_half_2g5 (1), t5_far_in_span (2,953), t5_master_in_span (135), mon_skew_swap (14), fext_clip (29) and window_move (the reflection at lag 591 not under a window after the swap) fail at the starts drawn for their seeds, bit-exact throughout. cold_start_long and tim_half_5g, which failed at their drawn starts before, pass on this tree. tim_half_2g5 passed before the echo margin, the radix-8 rows and the frame-summed AGC and fails with them, so it is a regression of this tree. The AGC now sums all 16 samples of a frame, and the tests program it at its reset shift of 8. At the shift of 5 that the tests used before, the summed AGC spread four alike pairs from 1,789 to 3,149 (cold_start_long, 1,382 errors), and the pair of lowest gain made the errors with its FFE main tap still rising; at the shift of 8 the same test passes. With one polynomial at the same start cold_start_long failed too, so the role polynomials are not the cause. An FFE main tap started from the gain is not built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. On this tree LEAK 14 leaves the 30 m link with 6,002 symbol errors in 61,908, and 2,418 with the leak on the canceller classes alone; LEAK 12 leaves the 5 m link with 43,601. Measured before the back-filter: with the canceller leak alone the echo residual falls from 40.9 dB to 21.6 dB below the echo, because the leak outweighs the canceller tracking step of the test, and with the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error |
 | LMS rounding has a mean of about -0.002 LSB per update | the LMS unit test measures -0.00214 LSB in every environment against its bound of 0.0033, which counts one independent sample per dither byte; with one sample per update the bound was 0.0011 and the check failed. The RTL matches the model bit for bit, so the mean comes from the dither values or from updates that share a dither byte; the cause is not proved |
 | The LMS engine module has 902 lines | `rtl/lms/apd_lms_engine.sv` grew past the 600 lines of logic at which a module is split, with the error scales, the leak flags and the regressor select of the back-filtered error; it is not split yet |
