@@ -661,7 +661,8 @@ module tb;
   endtask
 
   // FFE main tap 1.0 (fq = 64) and tap 5 at -0.25 (fq = -16), G = 2048
-  // (Gq = 32): t = 64 Dq[n] - 16 Dq[n - 1] and w = (32 t + 512) >>> 10.
+  // (Gq = 32), origin 0 and the unit centre tap, so Di = Dq:
+  // t = 64 Di[n] - 16 Di[n - 1] and w = (32 t + 512) >>> 10.
   task automatic test_window_shadow();
     apd_model model;
     model = new(SMALL_TAPS, SMALL_TAPS);
@@ -672,8 +673,13 @@ module tb;
     model.window.diff_q[2][191] = -7;
     model.window.diff_q[3][192] = 127;
     model.window.diff_q[3][191] = -128;
-    model.window.stage_shadow_copy(2);
-    model.window.stage_shadow_copy(3);
+    // the interpolator copy (origin 0, unit centre tap) passes Dq to Di in the
+    // stages before the FFE copy reads it
+    for (int cycle = 95; cycle <= 100; cycle++) begin
+      model.cycle = cycle;
+      model.window.stage_shadow_copy(2);
+      model.window.stage_shadow_copy(3);
+    end
     check("shadow copy 64 * 10 + 16 * 7", model.window.shadow_fb[2][192], 24);
     check("shadow copy -16 * 10, floor", model.window.shadow_fb[2][193], -5);
     check("shadow copy saturates", model.window.shadow_fb[3][192], 127);
