@@ -137,10 +137,10 @@ that produced it.
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | block 36.72 to 38.47 dB, real-valued model 36.25 to 38.18 dB, loss -0.61, -0.47, 0.39 and -0.24 dB on pairs 0 to 3 (seed 1, partner start drawn); met | `make targets` (accuracy) |
 | Cold start with windows placed by the placer, 100 m, full size | none | converged in 252,166 symbols, 0 symbol errors in 63,527 data symbols per pair | `make targets` (window_cold_start_full) |
 | Graded widths against the channel class (480 channels) | 6 dB headroom per block | every block of the dense echo, NEXT and the windows keeps 6 dB or more after NEXT block 0 and the windows were widened; see the specification, Graded Widths | `make widths` |
-| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,064.6 NAND2-eq per tap over 2,496 taps with the radix-8 filters, the shifter-free lanes and the back-filters inside the LMS engine; 1,995.5 in the full run of the same filters and lanes before the back-filters; missed (known issue) | `make synth` |
-| LMS engine, full size | lane within 850 NAND2-eq | 643,076 NAND2-eq over 368 lanes with the four pairs' back-filters, 1,747 per lane (458,642 and 1,246 without them); a 16-bit lane alone 819.3, lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 721.3 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
+| Canceller area per tap, full size, with the LMS engine and the save store in proportion | under 1,800 NAND2-eq | 2,092.7 NAND2-eq per tap over 2,496 taps with the radix-8 filters, the shifter-free lanes, the back-filters inside the LMS engine and the shadow copies of the origin select and interpolator in the window pairs; 2,064.6 before the shadow copies and 1,995.5 before the back-filters; missed (known issue) | `make synth` |
+| LMS engine, full size | lane within 850 NAND2-eq | 644,714 NAND2-eq over 368 lanes with the four pairs' back-filters and the FFE precursor hold, 1,752 per lane (458,642 and 1,246 without the back-filters); a 16-bit lane alone 819.3, lanes of 14 to 16 bits and the DFE lane within 850, 17 and 18-bit, window, FFE and FEXT lanes 866 to 962; 529.4 ps of slack | `make synth` (SYN_UNITS=lms_engine lms_lane) |
 | Fast-FIR filters of their own, full size | none | 1,517.4 (dense echo), 1,412.9 (NEXT) and 1,734.2 (window) NAND2-eq per tap with radix-8 rows, the three below column 8 rounded to even, and 750.0, 754.0 and 989.7 ps of slack; the radix-4 rows before measured 1,676.7, 1,572.2 and 1,844.2, and radix-8 with exact rows and one rounding per tap 1,761.5, 1,657.1 and 1,952.0 (specification, Area) | `make synth` (SYN_UNITS=ffir_echo ffir_next ffir_window) |
-| Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the receive pair with the summed AGC (164.0 ps, i_phi to the gain), the window pair (166.8 ps), the replica with the interpolators (233.7 ps) and the LMS engine with the back-filters (721.3 ps), and the window replica sum across the window pair and the replica 99.0 ps | `make synth` |
+| Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the receive pair with the summed AGC (164.0 ps, i_phi to the gain), the window pair with the shadow copies (191.2 ps, 818.4 ps between its own registers), the replica with the interpolators (233.7 ps), the LMS engine with the back-filters (529.4 ps) and the timing unit with the interpolated coefficients (555.9 ps), and the window replica sum across the window pair and the replica 87.3 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 71 of 72 killed in the CI rehearsal of this tree and M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M13 is killed since the LMS unit test ends one reset in four with a one-clock flush. Rows M76 to M81 were drawn for the back-filter, the radix-8 filter and the summed AGC, and M16 left the table because the radix-8 recode removed its line | `make mutants` |
@@ -159,7 +159,7 @@ most of it in the LMS engine (810 s) and the dense echo filter (409 s).
 
 The area per tap breaks down as follows, in NAND2-eq per counted tap from
 the same run: dense echo filters 467, NEXT filters 652, window engines 334,
-window pairs and placers 79, history stores 92, FEXT bank 142, the LMS
+window pairs and placers 106, history stores 92, FEXT bank 142, the LMS
 engine's share with the back-filters 241 and the save store's share 58. The
 filters alone come to between 1,413 (NEXT) and 1,734 (window) per tap of
 their own, against the 1,200 that the architecture's estimate allows for
@@ -191,14 +191,14 @@ Failing tests in the list are reported by `make test` without failing it
 | Model readings not yet compared with the RTL | the placer's hold count, the PLACER_SHIFT sampling and the pass start after an abandon are read differently by the model and the RTL (found by reading, not by a failing test) |
 | The fixed-point model leaves the release of the soft reset to the testbench environment | the environment calls the model's datapath reset in the second clock after SOFT_RST is cleared, as the interface datasheet states, so the model alone does not keep that timing |
 | reset_soft does not check an output symbol after the soft reset | it stops in the crosstalk state; window_reset covers the release timing |
-| Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 99.0 ps of slack before placement (`make synth`, win_sum), so it is not pipelined; placement may take that margin |
+| Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 87.3 ps of slack before placement (`make synth`, win_sum), so it is not pipelined; placement may take that margin |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Layout reached sign-off for one unit only | `make pnr` routed the shifter-free LMS lane (COEF_W 20, 1,320 cells, 28.7% utilisation) with setup and hold slack of 1,090.1 and 93.9 ps at WC and 1,441.7 and 50.4 ps at BC and no DRC error. The FEXT path reached global routing with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, but its detailed route was killed by the out-of-memory handler after 1.5 hours at 6.3 GB while other builds ran, with 7,044 violations left in its second pass. One slicer pair and the history store reached global routing with no negative slack in an earlier run (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing. The dense echo filter at 32 taps (50,557 cells, 6,149 um2 at 40% utilisation) reached global routing with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, and its detailed route was stopped at half of its first pass, at 10.9 GB, to leave memory for the test builds beside it. The save store, the timing unit with the replica and the NEXT and window filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
 | CI takes about 50 minutes, against the aim of half an hour | the rehearsal of this tree took 49.5 minutes with eight make jobs. The reduced and full-size builds finished about 10 and 12.5 minutes in, the seven full-size target runs took 330 to 565 s each, and the 72 mutants, started about 15 minutes in once the unit tests had passed, ran four at a time to the end, about 35 minutes; the LMS unit test builds at -O1 for its 17 mutants. The two walked step tests (tim_step_margin, tim_walk_no_margin) are the longest top-level runs |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk, now tim_walk_no_margin, and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
-| Canceller area per tap is 2,064.6 NAND2-eq, above the 1,800 target | `make synth` gives 2,064.6 per tap on this tree and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,747 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,930. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
+| Canceller area per tap is 2,092.7 NAND2-eq, above the 1,800 target | `make synth` gives 2,092.7 per tap on this tree, 2,064.6 before the shadow copies of the origin select and interpolator and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,752 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,950. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
 | Training tests end data mode with symbol errors at some partner starts | since the testbench draws the relative start of the two ends over the whole period, tim_half (17 errors), tim_half_2g5 (1), t5_far_in_span (2,953), t5_master_in_span (135), mon_skew_swap (14), fext_clip (29) and window_move (the reflection at lag 591 not under a window after the swap) fail at the starts drawn for their seeds, bit-exact throughout. cold_start_long and tim_half_5g, which failed at their drawn starts before, pass on this tree. tim_half_2g5 passed before the echo margin, the radix-8 rows and the frame-summed AGC and fails with them, so it is a regression of this tree. The AGC now sums all 16 samples of a frame, and the tests program it at its reset shift of 8. At the shift of 5 that the tests used before, the summed AGC spread four alike pairs from 1,789 to 3,149 (cold_start_long, 1,382 errors), and the pair of lowest gain made the errors with its FFE main tap still rising; at the shift of 8 the same test passes. With one polynomial at the same start cold_start_long failed too, so the role polynomials are not the cause. An FFE main tap started from the gain is not built |
 | Leakage breaks the link (cold_start_leak, cold_start_leak_every, cold_start_leak_canc) | all three stay bit-exact, and the real-valued model on its own reference link reaches the same SNR within 0.05 dB, so the losses are what the specified leak does. On this tree LEAK 14 leaves the 30 m link with 6,002 symbol errors in 61,908, and 2,418 with the leak on the canceller classes alone; LEAK 12 leaves the 5 m link with 43,601. Measured before the back-filter: with the canceller leak alone the echo residual falls from 40.9 dB to 21.6 dB below the echo, because the leak outweighs the canceller tracking step of the test, and with the leak on the FFE and DFE only the SNR falls from about 43 dB to 29 dB with no error |
