@@ -143,12 +143,12 @@ that produced it.
 | Setup slack at 2.5 ns, slow corner, before placement, every distinct module at full size | no negative slack | every module meets it; the smallest slacks are the FEXT path (75.1 ps), the receive pair with the summed AGC (164.0 ps, i_phi to the gain), the window pair with the shadow copies (191.2 ps, 818.4 ps between its own registers), the replica with the interpolators (233.7 ps), the LMS engine with the back-filters (529.4 ps) and the timing unit with the interpolated coefficients (555.9 ps), and the window replica sum across the window pair and the replica 87.3 ps | `make synth` |
 | Save store, full size | none | 155,602 NAND2-eq with its three fakeram7_256x256 macros, 1,040.7 ps of slack | `make synth` (save_store) |
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
-| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 71 of 72 killed in the CI rehearsal of this tree and M52 waived (equivalent by construction, `dv/mutants/waivers.txt`); M13 is killed since the LMS unit test ends one reset in four with a one-clock flush. Rows M76 to M81 were drawn for the back-filter, the radix-8 filter and the summed AGC, and M16 left the table because the radix-8 recode removed its line | `make mutants` |
-| Formal proofs at small sizes | every proof passes | 11 of 11 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, LMS lane saturation), 1 to 65 s each with 2 jobs beside the CI builds | `make formal` |
+| Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 71 of 72 killed in the CI rehearsal of this tree and M52 waived (equivalent by construction, `dv/mutants/waivers.txt`). Rows M76 to M81 were drawn for the back-filter, the radix-8 filter and the summed AGC, and M16 left the table because the radix-8 recode removed its line. No rows were drawn for the lines that the sub-code walk, the shadow copies and the FFE precursor hold added; the rows of those files still apply to their old lines | `make mutants` |
+| Formal proofs at small sizes | every proof passes | 12 of 12 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, reference walk step by k-induction, LMS lane saturation), 0 to 39 s each with 2 jobs beside the CI builds | `make formal` |
 | Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps with radix-8 rows (1,967 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps with the back-filters (15,102 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks, 7,509 flops unknown in the first cycle after reset and every flop known from 941.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 39 minutes for both units with 2 jobs at the lowest priority beside the CI rehearsal | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (the shifter-free lane, COEF_W 20): routed, 1,320 cells, 131.7 um2 at 28.7% utilisation, setup 1,090.1 and hold 93.9 ps at WC, 1,441.7 and 50.4 ps at BC, 0 DRC; FEXT path at global route with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, its detailed route stopped by the machine's memory limit after 1.5 hours; dense echo filter at 32 taps (50,557 cells) at global route with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, its detailed route stopped at 10.9 GB; slicer pair and history store at global route in an earlier run of the flow with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 40 tests of the list | 90% of lines and branches, every cover point | lines 99.7% (3,077 of 3,085), branches 96.6% (2,000 of 2,070), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on the tree before the back-filter, the frame-summed AGC, the radix-8 rows and the new timing tests (that tree's RTL with this tree's cover tests), from every test of its list that was not a known failure (40, all passing); its 20 known failures were not run, and the coverage of this tree was not measured. The tests ran for 90 minutes three at a time on a loaded machine, and the merge was taken with `--merge-only` over their data because lcov was missing at the end of the run | `make coverage` |
-| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 2,970 s (49.5 min) for the rehearsal of this tree, with a coverage run and a gate-level run at the lowest priority beside it; 49 top-level tests passing and 29 known failures, 7 of 7 target runs passing, 11 proofs passing, 71 mutants killed; over the aim (known issue) | `.ci/run` |
+| CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,987 s (33.1 min) for the rehearsal of this tree, with a coverage run at the lowest priority beside it; 54 top-level tests passing and 25 known failures, 7 of 7 target runs passing, 12 proofs passing, 71 mutants killed; over the aim (known issue) | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
 at a time (`SYN_JOBS`), and multiplies the areas by the instance counts. The
@@ -194,7 +194,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Window replica sum adds eight terms in one stage | the path from a window engine's output register through the pair's sum into the replica sum register meets 2.5 ns with 87.3 ps of slack before placement (`make synth`, win_sum), so it is not pipelined; placement may take that margin |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB, so a small internal difference can stay hidden between register reads |
 | Layout reached sign-off for one unit only | `make pnr` routed the shifter-free LMS lane (COEF_W 20, 1,320 cells, 28.7% utilisation) with setup and hold slack of 1,090.1 and 93.9 ps at WC and 1,441.7 and 50.4 ps at BC and no DRC error. The FEXT path reached global routing with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, but its detailed route was killed by the out-of-memory handler after 1.5 hours at 6.3 GB while other builds ran, with 7,044 violations left in its second pass. One slicer pair and the history store reached global routing with no negative slack in an earlier run (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing. The dense echo filter at 32 taps (50,557 cells, 6,149 um2 at 40% utilisation) reached global routing with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, and its detailed route was stopped at half of its first pass, at 10.9 GB, to leave memory for the test builds beside it. The save store, the timing unit with the replica and the NEXT and window filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
-| CI takes about 50 minutes, against the aim of half an hour | the rehearsal of this tree took 49.5 minutes with eight make jobs. The reduced and full-size builds finished about 10 and 12.5 minutes in, the seven full-size target runs took 330 to 565 s each, and the 72 mutants, started about 15 minutes in once the unit tests had passed, ran four at a time to the end, about 35 minutes; the LMS unit test builds at -O1 for its 17 mutants. The two walked step tests (tim_step_margin, tim_walk_no_margin) are the longest top-level runs |
+| CI takes over half an hour | the rehearsal of this tree took 33.1 minutes with eight make jobs, and the last CI run of the tree before it 2,055 s. The seven full-size target runs took 229 to 414 s each, and the 72 mutants, started once the unit tests had passed, ran four at a time to the end; the LMS unit test builds at -O1 for its mutants. tim_drift (768 s), tim_step_margin and tim_walk_no_margin (516 s each) are the longest top-level runs |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
 | Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk, now tim_walk_no_margin, and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
