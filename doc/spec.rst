@@ -1738,23 +1738,23 @@ from the formula with the G_b of each pair.
 
 A walk of one sixteenth per W frames moves the taps that the cancellers must
 reach at a steady rate, and the cancellers follow them tau / W sixteenths
-behind. A ramp of one
-code per 400 frames left the taps of the real-valued model 8 codes behind,
-against 8.7 codes from the formula. A lag of L sixteenths leaves the echo
-about 56 - 20 log10(L) dB below its level near Nyquist, and the models
-measured it 8 to 10 dB further down over the band of the default echo. TIM_WALK.DATA
-is therefore set to at least a quarter of the data-state time constant,
-which keeps the lag near a quarter of a code. Its residual, 44 dB below the
-echo near Nyquist, then adds less than 1 dB to the data-mode canceller
-residual of the default channel, which is 39 to 45 dB below the echo at
-30 m. A phase count that moves faster than the walk leaves the reference
-behind, and the interpolator then works away from its centre row, where it
-is least accurate near half a UI. The fastest master phase drift that the
-data state follows without symbol errors is therefore the walk's own rate of
-one code per 16 TIM_WALK.DATA frames. A drift of one code per frame equals
-10^6 / 2048 = 488 ppm. At one code per 16,384 frames, three codes across the
-code wrap and back at 30 m kept the residual 43 to 48 dB below the echo, and
-no symbol error was made in 1.57 million symbols per pair.
+behind. A ramp of one code per 400 frames left the taps of the real-valued
+model 8 codes behind, against 8.7 codes from the formula. A lag of L
+sixteenths leaves the echo about 56 - 20 log10(L) dB below its level near
+Nyquist, and the models measured it 8 to 10 dB further down over the band of
+the default echo. TIM_WALK.DATA is therefore set to at least a quarter of
+the data-state time constant, which keeps the lag near a quarter of a code.
+Its residual, 44 dB below the echo near Nyquist, then adds less than 1 dB to
+the data-mode canceller residual of the default channel, which is 39 to 45
+dB below the echo at 30 m. A phase count that moves faster than the walk
+leaves the reference behind, and the interpolator then works away from its
+centre row, where it is least accurate near half a UI. The fastest master
+phase drift that the data state follows without symbol errors is therefore
+the walk's own rate of one code per 16 TIM_WALK.DATA frames. A drift of one
+code per frame equals 10^6 / 2048 = 488 ppm. At one code per 16,384 frames,
+three codes across the code wrap and back at 30 m kept the residual 43 to 48
+dB below the echo, and no symbol error was made in 1.57 million symbols per
+pair.
 
 The data-state dwells for the reset tracking shift and for the shift that
 the testbench programs are listed below. The time constant is in frames, the
