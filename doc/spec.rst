@@ -109,16 +109,21 @@ Slicer pair    apd_slicer_pair                  12,752   global route  129.3    
                                                                                          hold: i_y to the DFE input register (WC)
 History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
                                                                                          hold: i_x to the SRAM macro (WC)
+Dense echo     apd_ffir, KIND 0, 32 taps        50,557   global route  768.1    43.3     setup: input multiple register to a partial
+                                                                                         sum register (WC), hold: i_x to the input
+                                                                                         multiple register (BC)
 =============  ===============================  =======  ============  =======  =======  ==============================================
 
 The LMS lane is one update lane of dense echo block 0, the widest, and a
 pair's dense echo holds 24 such lanes at full size. It is the lane without
 step or leak shifters of Section 7.2. The cell counts of the routed unit are
 taken after routing, the others after synthesis. The detailed route of the
-FEXT path was stopped by the memory limit of the machine. Slack at
+FEXT path was stopped by the memory limit of the machine, and that of the
+dense echo filter was stopped at half of its first pass, at 10.9 GB, to
+leave memory for other builds. Slack at
 the clock tree and global route stages is the worst over both corners. The
 four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,
-the timing unit with the replica and the three fast-FIR filters have no
+the timing unit with the replica and the NEXT and window filters have no
 layout figures yet. No unit shows a negative slack at the stage it reached,
 and only the LMS lane has been routed, with no DRC violation and every net
 routed.
