@@ -147,7 +147,7 @@ that produced it.
 | Formal proofs at small sizes | every proof passes | 12 of 12 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, reference walk step by k-induction, LMS lane saturation), 0 to 39 s each with 2 jobs beside the CI builds | `make formal` |
 | Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps with radix-8 rows (1,967 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps with the back-filters (15,102 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks, 7,509 flops unknown in the first cycle after reset and every flop known from 941.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 39 minutes for both units with 2 jobs at the lowest priority beside the CI rehearsal | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (the shifter-free lane, COEF_W 20): routed, 1,320 cells, 131.7 um2 at 28.7% utilisation, setup 1,090.1 and hold 93.9 ps at WC, 1,441.7 and 50.4 ps at BC, 0 DRC; FEXT path at global route with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, its detailed route stopped by the machine's memory limit after 1.5 hours; dense echo filter at 32 taps (50,557 cells) at global route with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, its detailed route stopped at 10.9 GB; slicer pair and history store at global route in an earlier run of the flow with no negative slack; the other units not run (known issue) | `make pnr` |
-| Coverage of `rtl/`, reduced size, 40 tests of the list | 90% of lines and branches, every cover point | lines 99.7% (3,077 of 3,085), branches 96.6% (2,000 of 2,070), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on the tree before the back-filter, the frame-summed AGC, the radix-8 rows and the new timing tests (that tree's RTL with this tree's cover tests), from every test of its list that was not a known failure (40, all passing); its 20 known failures were not run, and the coverage of this tree was not measured. The tests ran for 90 minutes three at a time on a loaded machine, and the merge was taken with `--merge-only` over their data because lcov was missing at the end of the run | `make coverage` |
+| Coverage of `rtl/`, reduced size, 49 tests of the list | 90% of lines and branches, every cover point | lines 99.8% (3,280 of 3,286), branches 97.0% (2,138 of 2,205), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on the RTL of this tree with the test list of the merge before the last test changes: 48 tests of that list and tim_reset_master, which failed there on its old walk settings (so that run of `make coverage` failed) and was run again on the coverage build of this tree, its data merged with `--merge-only`. The 29 tests that were known failures in that list were not run, among them tim_wrap, tim_drift and the three 100 m slave tests, which pass on this tree. The tests ran for about 85 minutes three at a time beside other builds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,987 s (33.1 min) for the rehearsal of this tree, with a coverage run at the lowest priority beside it; 54 top-level tests passing and 25 known failures, 7 of 7 target runs passing, 12 proofs passing, 71 mutants killed; over the aim (known issue) | `.ci/run` |
 
 `make synth` maps every distinct module once with the hierarchy kept, two
@@ -196,7 +196,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Layout reached sign-off for one unit only | `make pnr` routed the shifter-free LMS lane (COEF_W 20, 1,320 cells, 28.7% utilisation) with setup and hold slack of 1,090.1 and 93.9 ps at WC and 1,441.7 and 50.4 ps at BC and no DRC error. The FEXT path reached global routing with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, but its detailed route was killed by the out-of-memory handler after 1.5 hours at 6.3 GB while other builds ran, with 7,044 violations left in its second pass. One slicer pair and the history store reached global routing with no negative slack in an earlier run (worst setup 129.3 ps, slicer pair at WC; worst hold 16.3 ps) and did not finish detailed routing. The dense echo filter at 32 taps (50,557 cells, 6,149 um2 at 40% utilisation) reached global routing with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, and its detailed route was stopped at half of its first pass, at 10.9 GB, to leave memory for the test builds beside it. The save store, the timing unit with the replica and the NEXT and window filters were not run. The four-pair slicer (50,983 cells) and the whole window pair exceed the unit size the flow can route here, so one slicer pair and one window engine stand for them, and the LMS lanes of one pair are represented by one lane |
 | CI takes over half an hour | the rehearsal of this tree took 33.1 minutes with eight make jobs, and the last CI run of the tree before it 2,055 s. The seven full-size target runs took 229 to 414 s each, and the 72 mutants, started once the unit tests had passed, ran four at a time to the end; the LMS unit test builds at -O1 for its mutants. tim_drift (768 s), tim_step_margin and tim_walk_no_margin (516 s each) are the longest top-level runs |
 | Yosys elaboration in CI runs at the reduced size | full size was run once earlier |
-| Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for 90 minutes three at a time on a loaded machine (tim_step_walk, now tim_walk_no_margin, and tim_step_margin 64 minutes each), which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
+| Coverage is outside CI | the instrumented testbench builds at -O0 in about 4 to 10 minutes and its tests ran for about 85 minutes three at a time on a loaded machine, which the CI time cannot take. The known failures write no coverage data, so the coverage run skips them and their code counts only through the other tests. Constant functions and property declarations are excluded, each span listed by `scripts/coverage.py` |
 | Formal proofs leave parts unproved | `make formal` proves the access channel, the save store, the register file, the data-mode fold, the empty-bank restore, the window hold while an access is pending, the PI code step and the LMS lane saturation. The lane proof shows that every write stays in the stored width and that an update moves a coefficient by at most the largest step, not the exact written value, which the lane's own assertion checks in simulation. The window proof takes the pending flag as an input, so how the top level forms it from SAVE_GO, the transfers and window accesses is not proved. The save header words, the SRAM contents and the cadence and reset timing of the harnesses are not proved |
 | Canceller area per tap is 2,092.7 NAND2-eq, above the 1,800 target | `make synth` gives 2,092.7 per tap on this tree, 2,064.6 before the shadow copies of the origin select and interpolator and 1,995.5 before the back-filters, against 2,178.9 before the shifter-free lanes and the radix-8 filters. The fast-FIR filters cost 1,413 to 1,734 NAND2-eq per tap of their own against the 1,100 of the plan's budget, and the LMS engine 1,752 per lane with the back-filters against 850. Clock gates in place of the enable multiplexers of the coefficient, H0+H1 and partial-sum flops would save about 106 per dense echo tap and 99 per NEXT tap, about 78 per counted tap for those two filters (a copy with gated clocks measured 110.2 and 103.5 less, less one 4.5 NAND2-eq clock gate per coefficient register), and about 63 per lane (estimate from the breakdown); they are not built, so the T9 checks are not needed yet. Even with them the sum stays near 1,950. Yosys and abc map no adder cells, so every carry-save stage is built from XOR and majority gates |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes; the LMS unit test checks neighbouring lanes and successive values of one tap |
