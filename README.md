@@ -145,7 +145,7 @@ that produced it.
 | Fast retrain from 10G to 5G, state 6 entry to data mode, reduced size | T + DWELL frames, 8 (T + DWELL) enabled cycles (specification) | 504 enabled cycles, 1,008 clock cycles at 5G (T = 15, DWELL = 48); first data symbol checked after the 512-symbol settling guard 1,535 clock cycles after the entry, and 0 symbol errors in 11,473 symbols per pair | `make test_top` (retrain_10g_5g) |
 | Mutants killed (deliberate one-line faults, each on a copy) | all, at most two waived | 71 of 72 killed in the CI rehearsal of this tree and M52 waived (equivalent by construction, `dv/mutants/waivers.txt`). Rows M76 to M81 were drawn for the back-filter, the radix-8 filter and the summed AGC, and M16 left the table because the radix-8 recode removed its line. No rows were drawn for the lines that the sub-code walk, the shadow copies and the FFE precursor hold added; the rows of those files still apply to their old lines | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12 unbounded proofs pass (access channel progress, write and read, save store, register file response and no effect on error, empty-bank restore, data-mode fold, window hold while an access is pending, PI code step, reference walk step by k-induction, LMS lane saturation), 0 to 39 s each with 2 jobs beside the CI builds | `make formal` |
-| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps with radix-8 rows (1,967 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps with the back-filters (15,102 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks, 7,509 flops unknown in the first cycle after reset and every flop known from 941.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). 39 minutes for both units with 2 jobs at the lowest priority beside the CI rehearsal | `make gatesim` |
+| Gate-level run from unknown flop values, ASAP7 cell models in Icarus | every output and control flop known after reset, results equal to the unit test | fast-FIR echo filter at 32 taps with radix-8 rows (1,967 flops): 0 mismatches in 14,409 checks, 924 flops unknown in the first cycle after reset and every flop known from 220.5 ns. LMS engine at 16 and 16 taps with the back-filters and the FFE precursor hold (15,103 flops), first 2,100 clocks of its environment: 0 mismatches in 2,100 checks, 7,504 flops unknown in the first cycle after reset and every flop known from 941.0 ns except the 2,325 save registers, which the unit test never loads and which are known after one save capture at the end (known issue). Run on this tree, about 20 minutes for both units beside other builds | `make gatesim` |
 | Layout on ASAP7 at 400 MHz, unit by unit at reduced size | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LMS lane (the shifter-free lane, COEF_W 20): routed, 1,320 cells, 131.7 um2 at 28.7% utilisation, setup 1,090.1 and hold 93.9 ps at WC, 1,441.7 and 50.4 ps at BC, 0 DRC; FEXT path at global route with setup 218.2 and hold 31.0 ps at WC and 1,071.3 and 51.8 ps at BC, its detailed route stopped by the machine's memory limit after 1.5 hours; dense echo filter at 32 taps (50,557 cells) at global route with setup 768.1 and hold 48.1 ps at WC and 1,196.3 and 43.3 ps at BC, its detailed route stopped at 10.9 GB; slicer pair and history store at global route in an earlier run of the flow with no negative slack; the other units not run (known issue) | `make pnr` |
 | Coverage of `rtl/`, reduced size, 49 tests of the list | 90% of lines and branches, every cover point | lines 99.8% (3,280 of 3,286), branches 97.0% (2,138 of 2,205), with the SRAM models, the constant functions and the property declarations excluded, and every cover point reached (18 of 18). Taken on the RTL of this tree with the test list of the merge before the last test changes: 48 tests of that list and tim_reset_master, which failed there on its old walk settings (so that run of `make coverage` failed) and was run again on the coverage build of this tree, its data merged with `--merge-only`. The 29 tests that were known failures in that list were not run, among them tim_wrap, tim_drift and the three 100 m slave tests, which pass on this tree. The tests ran for about 85 minutes three at a time beside other builds | `make coverage` |
 | CI time on 8 cores, clean clone, empty HOME | about 30 minutes | 1,987 s (33.1 min) for the rehearsal of this tree, with a coverage run at the lowest priority beside it; 54 top-level tests passing and 25 known failures, 7 of 7 target runs passing, 12 proofs passing, 71 mutants killed; over the aim (known issue) | `.ci/run` |
