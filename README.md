@@ -181,7 +181,7 @@ Failing tests in the list are reported by `make test` without failing it
 | Master phase moves faster than the walk leave symbol errors (tim_step, tim_step_frame_100m, tim_step_frame_20m) | every run is bit-exact through every step, the half-UI origin change and the code wraps. The reference now walks a sixteenth of a code per step, and the specification (Phase Count and Reference) derives from the tracking step the data-mode dwell (1,024 frames per sixteenth at MU_TRACK 5) and the fastest drift that the data state follows, one code per 16,384 frames (6.1e-5 codes per frame, 0.030 ppm of phase drift). tim_drift ramps across the code wrap at exactly that drift and passes with 0 errors in 1,572,438 symbols per pair, and tim_wrap, tim_step_margin and tim_walk_no_margin pass. The step tests ramp the phase count to 64 at one code per frame or faster, so the reference stays near 0 and the interpolator works near half a UI, where the echo residual is only 10.9 to 16.5 dB below the echo: tim_step_frame_100m makes 44,864 errors in 140,492 and tim_step_frame_20m 28,143, and the frame phase of the TIM_STEP write changes neither count (so the switch of select, fraction and coefficients is aligned, design review T6). tim_step, with the walk stopped at half a UI, makes 7 |
 | The master half-UI case of the design review fails (tim_half_ui, tim_half_ui_held) | bit-exact throughout. tim_half_ui moves the phase count to -69 and ends with 64,079 errors in 78,216, the echo residual 2.8 to 6.6 dB below the echo in both models. tim_half_ui_held (loop frozen) now checks the T2 rule of the design review, that the residual of each model stays within 1 dB of its value at the start of the equalizer state, and fails: with the back-filtered error the residual still falls by up to 10.59 dB (real-valued model, pair 3, 28.09 to 17.50 dB below the echo; bit-exact model 32.2 to 35.4 dB falling to 23.1 to 31.5 dB), with the echo and NEXT taps drifting from the channel. tim_half_ui_held_errors keeps the earlier data-error check (72,780 errors in 78,220). Two causes add up there: the training slicer error stays near the signal power for about 12,000 of the 20,000 equalizer cycles and the real-valued FFE ends with a main tap of 0.15 to 0.35, and the testbench takes the partner's timing from the later of the two half-UI samples while both models decide on the earlier one, so the checked alignment is off by a symbol for this case (a testbench weakness, not fixed) |
 | The back-filters cost 73 NAND2-eq per canceller tap | one pair's two back-filters (canceller and shadow error) map to 45,518 NAND2-eq with 883.0 ps of slack at the slow corner before placement, 5,700 of it in flops (radix-4 rows on recoded 6-bit coefficients; 56,745 with a plain multiply). Inside the LMS engine they take `make synth` from 1,995.5 to 2,064.6 per tap, which the plan's engine share does not hold. A shorter filter around the FFE main tap or coarser coefficients were not tried. The shadow copies of the origin select and interpolator add 17,106 NAND2-eq per window pair (43,039 against 25,933, `make synth` SYN_UNITS=window_pair, 818.4 ps of register-to-register slack), 27.4 per canceller tap, and the sub-code walk adds 359.4 um2 (about 6,160 NAND2-eq) to the timing unit, which is not counted per tap |
-| Master phase moves against a strong echo break the link | retrain_loop, tim_step_margin, tim_walk_no_margin and tim_step_5g pass on an eased channel, with the hybrid at 30 dB and NEXT at 40 dB, which their names do not say (tim_step fails on the same channel). The default-level cases are tim_step_frame_100m, tim_step_frame_20m and retrain_loop_default. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,055 errors after its 113 steps |
+| Master phase moves against a strong echo break the link | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start pass on an eased channel, with the hybrid at 30 dB and NEXT at 40 dB, which their names do not say (tim_step fails on the same channel). The default-level cases are tim_step_frame_100m, tim_step_frame_20m and retrain_loop_default. At the default 20 m echo, 16 TIM_STEP codes in data mode already give symbol errors (tim_step at +LENGTH=20: 24,288 errors in 103,916), because the 8-tap interpolator matches a moved echo whose pulse has content above half the symbol rate to only 13 to 25 dB (offline estimate, not simulated), so the master's phase moves rely on the reference walk and on canceller tracking. retrain_loop at the default levels (retrain_loop_default) stops on 2,055 errors after its 113 steps |
 | A master whose partner phase sits a tenth of a UI from the training phase misses its residual bound (tim_half_tenth, tim_half_tenth_5g) | both stay bit-exact and stop on the echo residual check against the real-valued model: 0.54 dB above it at 10G and 1.48 dB at 5G (limit 0.5 dB). With the data-mode dwell derived for the sub-code walk the reference stays a code behind the phase count at 10G; before it, the 10G test ended with 126 data errors. The real-valued model's own residual in tim_half is 3.5 dB worse than the bit-exact one (31.48 against 34.96 dB), a gap that predates this tree; not analysed |
 | A fast retrain with the reference far from zero ends with symbol errors (retrain_ref_far) | bit-exact, and the checks of design review T7 pass: the reference with its sub-code bits reads 784 sixteenths through TIM_REF in every read while the save and the restore are pending or busy and in every read after the restore header, and the phase count and reference are restored (P 49). The steps, now taken in the equalizer state so that the training walk follows them, still leave the echo residual only 6.4 to 12.6 dB below the echo when the equalizer state ends, so the saved set was trained on a broken link and data mode ends with 25,347 errors in 46,080 |
 | The window moves of design review T8 are not shown (window_move_gain, window_move_origin) | the shadow error now passes copies of the origin select, the interpolator (coefficients rounded to 9 bits), the gain and the reduced FFE before its back-filter, and unit_win checks it with origins other than zero. Both tests stay bit-exact and fail as before, because the placer puts the move on another bin: a reflection 30 dB below the reference breaks the data-mode decisions as soon as it arrives and its bins stay among the noise bins (at 40 dB the gain case moves onto the reflection and recovers to 0.18 dB of its SNR, with 1 error). On the master with origin 1 every seed tried (93 to 95) placed the shadow on a wrong bin, with this tree and without the shadow change alike |
