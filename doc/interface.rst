@@ -139,7 +139,8 @@ Offset  Name            Access  Fields (reset value)
 ======  ==============  ======  ===========================================================
 0x000   ID              RO      0x41500100
 0x004   CTRL            RW      0 SOFT_RST (0), 1 FREEZE (0), 3:2 MODE (0), 4 MASTER (0)
-0x008   STATE           RO      2:0 STATE, 5:4 MODE_ACTIVE, 8 FLUSH
+0x008   STATE           RO      2:0 STATE, 5:4 MODE_ACTIVE, 8 FLUSH, 12 READY,
+                                19:16 REF_LOCK per pair
 0x00C   CMD             RW      2:0 TARGET (0), 31 GO (0), GO clears when taken
 0x010   SCHED_CTRL      RW      2:0 TARGET (0), 31 ARMED (0), ARMED clears when taken
 0x014   SCHED_SYMBOL    RW      31:0 symbol count (0)
@@ -156,12 +157,20 @@ Offset  Name            Access  Fields (reset value)
 0x074   PI_CODE         RW      6:0 manual code (0), loaded into the PI code when written
 0x078   DESKEW          RW      4:0, 12:8, 20:16, 28:24 symbols for pairs 0 to 3 (0)
 0x07C   LANE_MAP        RW      2 bits per output lane, lane 0 in 1:0 (0xE4)
-0x080   STATUS          W1C     3:0 CLIP per pair, 13:8 SAT per class, 16 CMD_ERR
+0x080   STATUS          W1C     3:0 CLIP per pair, 13:8 SAT per class, 16 CMD_ERR,
+                                17 READY_TIMEOUT, 23:20 REF_LOSS per pair
 0x084   CLIP_COUNT0..3  RO      15:0 per pair at 0x084 + 4 p
 0x0A0   GAIN0..3        RO      13:0 current gain per pair at 0x0A0 + 4 p
 0x0B0   OFFSET0..3      RO      15:0 current offset per pair, sign-extended
 0x0C0   COEF_ADDR       RW      18:16 CLASS, 13:12 PAIR, 11:10 PATH, 9:0 TAP (0)
 0x0C4   COEF_DATA       RW      stored coefficient, sign-extended (Section 7.6)
+0x0D0   REF_CTRL        RW      0 ENABLE (0), 11:8 WINDOW (8), 23:16 LOCK_LEVEL (8),
+                                31:24 LOSS_LEVEL (64)
+0x0D4   READY_CTRL      RW      0 ENABLE (0), 31:16 FRAMES (64)
+0x0D8   READY_MSE       RW      19:0 MSE level, LSB 2^-16 unit^2 (16384)
+0x0DC   READY_LIMIT     RW      15:0 frames after the equalizer entry, 0 is off (0)
+0x0E0   GATE_CTRL       RW      3:0 SHIFT (0), 0 is off
+0x0E4   GATE_MSE        RW      19:0 MSE level, LSB 2^-16 unit^2 (0xFFFFF)
 0x100   DFE_TAP         RO      64 registers at 0x100 + 4 (16 p + k - 1), k = 1 to 16,
                                 filter value b_k sign-extended
 0x200   PLACER_CTRL     RW      0 ENABLE (0), 15:8 DWELL frames (32), 23:16 SWEEP_DWELL
@@ -240,6 +249,22 @@ the pending lag. Bytes that PSTRB leaves out are taken from the lag in use,
 and a write that strobes neither byte 0 nor byte 1 has no effect. A lag above
 1,000 is taken as 1,000. A write of WIN_CTRLp changes only LOCK.
 
+REF_CTRL enables the training reference of Section 9.6 of the functional
+specification. The window is 2^WINDOW symbols, and WINDOW values below 4
+act as 4. A pair locks at the end of a window with fewer than LOCK_LEVEL
+mismatches and loses the lock at the end of a window with more than
+LOSS_LEVEL, which sets its STATUS.REF_LOSS bit. STATE.REF_LOCK shows the
+lock of each pair. READY_CTRL, READY_MSE and READY_LIMIT set the readiness
+rule of Section 10.1, and GATE_CTRL and GATE_MSE the canceller gate of
+Section 10.2. STATE.READY reads the readiness in the equalizer, DFE-export
+and retrain states and 0 elsewhere. STATUS.READY_TIMEOUT is set when the
+equalizer state is not ready READY_LIMIT frames after its entry, and the
+sequencer stays in the state. These registers are kept by the soft reset,
+which clears REF_LOSS and READY_TIMEOUT with the rest of STATUS.
+Firmware programs them before the equalizer state, and changes CTRL.MASTER
+only in the silent state, because the reference takes the partner's
+polynomial from it.
+
 CMD_ERR and MOVE_CANCEL stay set until a W1C write clears them. MOVE_CANCEL is
 set when a manual placement or PLACER_CTRL.ENABLE cancels a move in flight
 (Section 12.4). MOVE_COUNT counts swaps and wraps at 2^16, and writes leave it
@@ -301,6 +326,11 @@ SCHED_CTRL written in the cycle the schedule is taken   the write wins and the n
 WIN_CMD written with GO in the cycle GO is taken        the written command stands and is pending
 WIN_LAGp_w written in the cycle its placement is taken  the written lag stands and is pending
 Command, schedule and dwell expiry at one boundary      command first, then schedule, then dwell
+Dwell expiry of the equalizer state before readiness    with READY_CTRL.ENABLE the move waits for the
+                                                        first boundary at which the link is ready
+READY_LIMIT reached at the boundary at which R reaches  READY_TIMEOUT is set, because readiness is
+FRAMES                                                  judged on R as held in that cycle
+REF_LOSS of a pair set as a W1C write clears it         the bit stays set
 COEF_DATA access and an LMS update in one lane slot     the access replaces the update
 PI_CODE written in the cycle of a code step             the written code stands, the step is dropped
                                                         and the phase count does not move

@@ -690,7 +690,9 @@ Step Sizes and Enables
 
 Each class has a training shift, a tracking shift and a leakage field in the
 step register of its class. The sequencer table of Section 10 chooses which
-step applies and which classes adapt. No lane updates while the global
+step applies and which classes adapt, and the canceller gate of Section
+10.2 may add to the shift of the echo, NEXT and window classes of one pair.
+No lane updates while the global
 FREEZE bit is set, during a reset or flush, or when its error is not valid.
 A lane whose error comes from pair p skips its update while that pair's clip
 window is open (Section 8.2). The FFE lanes of the precursor taps also skip
@@ -940,6 +942,81 @@ A pair named on two lanes appears on both, and a pair that is not named is not
 output. o_soft_valid follows the slicer state of the named pairs. The link
 monitor never applies such a map, because it sets LANE_ERR instead.
 
+Training Reference
+------------------
+
+During training the partner sends its role's PRBS on every lane, so each
+pair's next training symbol follows from its last 15 by the recurrence of
+the partner's polynomial (Section 17). Each pair checks its tentative
+decisions against that recurrence, and once they agree it locks a local
+generator to them. From then on the generator's symbol, not the decision,
+drives the pair's training arithmetic. Decision-directed training at a
+slicer SNR near 0 dB converges slowly or not at all, while the generator's
+symbols are right from the lock on. The reference is enabled by
+REF_CTRL.ENABLE, and the same rules hold on every pair.
+
+The rules below are stated for the two symbols that the tentative register
+holds in an enabled cycle c, symbol n on lane 0 and n + 1 on lane 1. The
+decision bit is a[n] = 1 for d[n] = +1. The recurrence is that of the
+partner's polynomial, chosen by CTRL.MASTER as held in cycle c:
+
+   f(x) = x[n-14] XOR x[n-15]                                (MASTER = 0, PRBS_M)
+   f(x) = x[n-5] XOR x[n-10] XOR x[n-14] XOR x[n-15]         (MASTER = 1, PRBS_S)
+
+Each pair holds a lock flag LOCK, a mismatch count COUNT (8 bits,
+saturating at 255), a window count WPOS and a generator G of 15 bits. G
+holds the training decisions t of the 15 symbols before symbol n. The
+prediction and the training decision of the two symbols are
+
+   p[n]     = f(G)
+   t[n]     = (LOCK and train) ? p[n] : a[n]
+   p[n + 1] = f(t[n], G)
+   t[n + 1] = (LOCK and train) ? p[n + 1] : a[n + 1]
+
+and the mismatch of each symbol is m = a XOR p. G shifts in t[n] and
+t[n + 1] at the end of every enabled cycle, whatever the state. While the
+pair is not locked t equals a, so G holds its last 15 decisions and p is
+the recurrence applied to them. At the moment of a lock G already holds the
+15 newest decisions, and from then on it runs free as the generator.
+
+A cycle is a training cycle (train) when ENABLE is set and the symbols of
+the tentative register were decided in the equalizer, DFE-export or retrain
+state with the slicer on, which Section 9.1 and the state table give by the
+state that the tentative slicer used for them. At the end of cycle c:
+
+1. If c is not a training cycle, or the state of its symbols differs from
+   that of the symbols of the previous enabled cycle, LOCK, COUNT and WPOS
+   clear.
+2. Otherwise, if the pair's clip window (Section 8.2) was open in the cycle
+   in which the tentative slicer decided the two symbols, LOCK, COUNT and
+   WPOS hold.
+3. Otherwise COUNT adds m[n] + m[n + 1] and WPOS adds 2. When WPOS reaches
+   2^W symbols, W = max(REF_CTRL.WINDOW, 4), the window ends in this cycle,
+   and the counts of both of its symbols are included. At a window end an
+   unlocked pair with COUNT below REF_CTRL.LOCK_LEVEL sets LOCK, and a
+   locked pair with COUNT above REF_CTRL.LOSS_LEVEL clears LOCK and sets its
+   STATUS.REF_LOSS bit. COUNT and WPOS then clear.
+
+Both resets clear LOCK, COUNT, WPOS and G, and the flush then shifts its
+decisions into G. A state change clears the lock, so the equalizer,
+DFE-export and retrain states each lock afresh, which takes at least one
+window after their entry. A fast retrain enters the retrain state from data
+mode and locks there in the same way. In data mode the reference is idle
+and t is not used, so the fold, the data decisions and every data-mode
+error are those of the decisions, and no loss bit can be set by a link-up.
+A clip burst neither counts mismatches nor ends a window, so it never drops
+a good lock.
+
+The training decision t replaces the decision d = 2a - 1 of a training
+symbol in every use except the hard output: the DFE feedback of every later
+symbol (Section 9.1, including lane 0's symbol in the feedback of lane 1),
+the DFE regressor, the tentative error e_t = u - 2048 t, which feeds the
+FFE, DFE and canceller lanes, the shadow error and the Mueller-Muller
+detector (Section 15), and the final error e = u' - 2048 t of the deskewed
+symbol, which feeds the link monitor's MSE. Deskew delays t with u. The
+hard output of a training symbol stays the decision a. LOCK of each pair
+reads in STATE.REF_LOCK as held in the cycle of the read.
+
 Training Sequencer
 ==================
 
@@ -969,6 +1046,53 @@ taking it clears ARMED. A command or schedule for state 7 sets
 STATUS.CMD_ERR and is dropped. The retrain state, its restore and its dwell
 are described in Section 16.4. It adapts nothing until its restore
 completes.
+
+Readiness
+---------
+
+A dwell timer alone ends a state whether or not the link has converged. The
+equalizer state therefore has a readiness rule. In every frame the
+sequencer compares the four MSEp registers (Section 14.1) with READY_MSE.
+Its readiness count R (16 bits, saturating) clears at every state change
+and at every frame boundary at which any MSEp is above READY_MSE, and
+counts one at every frame boundary at which all four are at or below it.
+The MSEp values used are those held in the cycle of the frame boundary, and
+the link is ready in a cycle when R as held in that cycle is at least
+READY_CTRL.FRAMES.
+
+With READY_CTRL.ENABLE set, the dwell timer of the equalizer state ends it
+only at a frame boundary at which the link is ready. Its dwell count keeps
+counting frames past DWELL3 (saturating at 16 bits), and the sequencer moves
+at the first frame boundary at which both the count has reached DWELL3 and
+the link is ready. A command or a due schedule is taken as before, ready or
+not. With READY_LIMIT not zero, the frame boundary at which the dwell count
+reaches READY_LIMIT sets STATUS.READY_TIMEOUT if the link is not ready in
+that cycle. The sequencer stays in the equalizer state, and still moves
+once the link becomes ready, so firmware decides whether to restart.
+
+The DFE-export and retrain states end when the partner changes to data, a
+time that the exchange outside the block sets. There the rule holds no
+transition and only reports. STATE.READY reads the readiness of the held
+cycle in the equalizer, DFE-export and retrain states, whether ENABLE is
+set or not, and 0 in every other state. Firmware waits for it before it
+schedules the data transition.
+
+Canceller Gate
+--------------
+
+In the equalizer and DFE-export states the slicer error is mostly equalizer
+misadjustment until the FFE converges, and the cancellers would learn that
+error as echo. A pair's echo, NEXT, window and shadow lanes therefore adapt
+at a reduced step while that pair's MSE is above a gate:
+
+   m' = min(m + GATE_CTRL.SHIFT, 31)   when the state is 3 or 4 and MSEp > GATE_MSE
+
+where m is the step shift of Section 7.5 for the class, and the state and
+MSEp are those held in the read cycle E of the update. The gate applies to
+the errors of pair p only, and to no other class. It never stops the
+cancellers, because a gate that stopped them could hold the MSE above
+itself for good. A SHIFT of 0 turns the gate off, and neither the gate nor
+readiness acts in data mode.
 
 Floating Echo Windows
 =====================
