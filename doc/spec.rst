@@ -958,7 +958,7 @@ REF_CTRL.ENABLE, and the same rules hold on every pair.
 The rules below are stated for the two symbols that the tentative register
 holds in an enabled cycle c, symbol n on lane 0 and n + 1 on lane 1. The
 decision bit is a[n] = 1 for d[n] = +1. The recurrence is that of the
-partner's polynomial, chosen by CTRL.MASTER as held in cycle c:
+partner's polynomial, chosen by CTRL.MASTER:
 
    f(x) = x[n-14] XOR x[n-15]                                (MASTER = 0, PRBS_M)
    f(x) = x[n-5] XOR x[n-10] XOR x[n-14] XOR x[n-15]         (MASTER = 1, PRBS_S)
@@ -982,14 +982,20 @@ the recurrence applied to them. At the moment of a lock G already holds the
 A cycle is a training cycle (train) when ENABLE is set and the symbols of
 the tentative register were decided in the equalizer, DFE-export or retrain
 state with the slicer on, which Section 9.1 and the state table give by the
-state that the tentative slicer used for them. At the end of cycle c:
+state that the tentative slicer used for them. ENABLE, CTRL.MASTER, the
+state and the clip window are all taken as held in the enabled cycle in
+which the tentative slicer decided the two symbols (cycle c - 1), and kept
+with them, because lane 1's feedback needs t of lane 0's symbol in that
+cycle. LOCK and G are those held in cycle c, and WINDOW, LOCK_LEVEL and
+LOSS_LEVEL are taken as held in cycle c. A state change is a change of the
+state code, so a command to the state already held restarts its dwell but
+does not clear the lock. At the end of cycle c:
 
 1. If c is not a training cycle, or the state of its symbols differs from
    that of the symbols of the previous enabled cycle, LOCK, COUNT and WPOS
    clear.
-2. Otherwise, if the pair's clip window (Section 8.2) was open in the cycle
-   in which the tentative slicer decided the two symbols, LOCK, COUNT and
-   WPOS hold.
+2. Otherwise, if the pair's clip window (Section 8.2) was open when the
+   two symbols were decided, LOCK, COUNT and WPOS hold.
 3. Otherwise COUNT adds m[n] + m[n + 1] and WPOS adds 2. When WPOS reaches
    2^W symbols, W = max(REF_CTRL.WINDOW, 4), the window ends in this cycle,
    and the counts of both of its symbols are included. At a window end an
@@ -1053,8 +1059,9 @@ Readiness
 A dwell timer alone ends a state whether or not the link has converged. The
 equalizer state therefore has a readiness rule. In every frame the
 sequencer compares the four MSEp registers (Section 14.1) with READY_MSE.
-Its readiness count R (16 bits, saturating) clears at every state change
-and at every frame boundary at which any MSEp is above READY_MSE, and
+Its readiness count R (16 bits, saturating) clears at every change of the
+state code (a command to the state already held does not clear it) and at
+every frame boundary at which any MSEp is above READY_MSE, and
 counts one at every frame boundary at which all four are at or below it.
 The MSEp values used are those held in the cycle of the frame boundary, and
 the link is ready in a cycle when R as held in that cycle is at least
@@ -1065,9 +1072,12 @@ only at a frame boundary at which the link is ready. Its dwell count keeps
 counting frames past DWELL3 (saturating at 16 bits), and the sequencer moves
 at the first frame boundary at which both the count has reached DWELL3 and
 the link is ready. A command or a due schedule is taken as before, ready or
-not. With READY_LIMIT not zero, the frame boundary at which the dwell count
-reaches READY_LIMIT sets STATUS.READY_TIMEOUT if the link is not ready in
-that cycle. The sequencer stays in the equalizer state, and still moves
+not. With READY_LIMIT not zero, the frame boundary of the equalizer state
+at which the dwell count reaches READY_LIMIT sets STATUS.READY_TIMEOUT if
+the link is not ready in that cycle, whether ENABLE is set or not and
+whether or not that boundary also takes a command, a schedule or the dwell
+move. R counts at every frame boundary, including one that a held retrain
+request leaves unused, where the dwell count does not advance. The sequencer stays in the equalizer state, and still moves
 once the link becomes ready, so firmware decides whether to restart.
 
 The DFE-export and retrain states end when the partner changes to data, a
@@ -1089,7 +1099,8 @@ at a reduced step while that pair's MSE is above a gate:
 
 where m is the step shift of Section 7.5 for the class, and the state and
 MSEp are those held in the read cycle E of the update. The gate applies to
-the errors of pair p only, and to no other class. It never stops the
+the errors of pair p only, and to no other class. The retrain state is not
+gated. It never stops the
 cancellers, because a gate that stopped them could hold the MSE above
 itself for good. A SHIFT of 0 turns the gate off, and neither the gate nor
 readiness acts in data mode.
