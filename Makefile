@@ -7,7 +7,7 @@ BUILD        ?= build
 JOBS         ?= $(shell nproc)
 SEED         ?= 1
 COPT         ?= -O1
-TEST_JOBS    ?= 4
+TEST_JOBS    ?= $(JOBS)
 export TMPDIR := /tmp
 export TERM   ?= xterm
 
@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth gatesim pnr mutants clean coverage
+.PHONY: all lint elab test units tb tb_full test_top test_long targets targets_long widths formal synth gatesim pnr mutants clean coverage
 
 all: lint elab test
 
@@ -52,6 +52,8 @@ elab:
 # -----------------------------------------------------------------------------
 # Verilator reports an elaboration $error or $fatal of the design as a warning
 # and builds on, so the test fails on it after the run.
+unit_%: COPT := -O0
+
 unit_%:
 	@mkdir -p $(BUILD)/unit_$*
 	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
@@ -60,10 +62,11 @@ unit_%:
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
 	@! grep -A2 '%Warning-USER\(ERROR\|FATAL\)' $(BUILD)/unit_$*/build.log
 
-# The window and placer testbenches hold large model classes that take many
-# minutes to compile at -O1 and run for seconds, so they build at -O0, as
-# their mutants do.
-unit_win unit_placer: COPT := -O0
+# Unit testbenches build at -O0, because compiling takes far longer than
+# running, and their mutant copies build with the same flags so that the
+# compiler cache serves every object the mutant leaves unchanged. The LMS
+# test runs over four times as long at -O0, so it builds at -O1.
+unit_lms: COPT := -O1
 
 units: $(addprefix unit_,$(UNITS))
 
@@ -83,17 +86,27 @@ $(BUILD)/tb_full/Vtb: $(shell cat rtl/apd.f 2>/dev/null) $(wildcard dv/tb/* dv/e
 tb: $(BUILD)/tb/Vtb
 tb_full: $(BUILD)/tb_full/Vtb
 
+# CI runs tests.txt and targets.txt. The long lists hold the runs that do
+# not fit the CI time and run outside CI.
+TOP_LISTS    := dv/tb/tests.txt dv/tb/tests_long.txt
+
 test_top: $(BUILD)/tb/Vtb
 	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/tests.txt $(BUILD)/tb $(TEST_JOBS)
+
+test_long: $(BUILD)/tb/Vtb
+	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/tests_long.txt $(BUILD)/tb $(TEST_JOBS)
 
 targets: $(BUILD)/tb_full/Vtb
 	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full $(TEST_JOBS)
 
+targets_long: $(BUILD)/tb_full/Vtb
+	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets_long.txt $(BUILD)/tb_full $(TEST_JOBS)
+
 test: units test_top targets
 
-# one test of tests.txt by name on the reduced build, for the top-level mutants
+# one top-level test by name on the reduced build, for the top-level mutants
 top_%: $(BUILD)/tb/Vtb
-	@grep "^$* " dv/tb/tests.txt > $(BUILD)/tb/$*.list || { echo "top_$*: not in dv/tb/tests.txt"; exit 1; }
+	@cat $(TOP_LISTS) | grep "^$* " > $(BUILD)/tb/$*.list || { echo "top_$*: in no test list"; exit 1; }
 	scripts/run_tests.sh $(BUILD)/tb/Vtb $(BUILD)/tb/$*.list $(BUILD)/tb
 
 # -----------------------------------------------------------------------------
@@ -116,7 +129,8 @@ $(BUILD)/tb_cov/Vtb: $(shell cat rtl/apd.f 2>/dev/null) $(wildcard dv/tb/* dv/en
 	  -o Vtb > $(BUILD)/tb_cov/build.log 2>&1 || (tail -40 $(BUILD)/tb_cov/build.log; exit 1)
 
 coverage: $(BUILD)/tb_cov/Vtb
-	scripts/coverage.py $(BUILD)/tb_cov/Vtb dv/tb/tests.txt $(BUILD)/coverage $(TEST_JOBS)
+	cat $(TOP_LISTS) > $(BUILD)/tb_cov/all_tests.txt
+	scripts/coverage.py $(BUILD)/tb_cov/Vtb $(BUILD)/tb_cov/all_tests.txt $(BUILD)/coverage $(TEST_JOBS)
 
 # -----------------------------------------------------------------------------
 # Graded widths: largest coefficient per block over the channel class

@@ -13,10 +13,14 @@ fails. A build error, a missing line or a wall-clock time-out is reported as
 such and never counts as a kill. Survivors fail the run unless listed in
 dv/mutants/waivers.txt with a reason.
 
-A test named top_<name> runs the top-level test <name> of dv/tb/tests.txt on
+A test named top_<name> runs the top-level test <name> of the test lists on
 the reduced build, which takes longer to build than a unit. Row ids given on
 the command line limit the run to those rows, and MUTANT_JOBS sets how many
 rows run at once.
+
+Every copy builds with the flags of the baseline build of its test, which
+the Makefile sets per test, so the compiler cache shared through CCACHE_DIR
+serves every object that the mutated module leaves unchanged.
 """
 import concurrent.futures
 import os
@@ -29,11 +33,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "mutants"
 TIMEOUT = 1800
 TOP_TIMEOUT = 2400
-
-# Most tests build at -O0, because their runs are short. The LMS test runs
-# over four times as long at -O0 as at -O1, so its mutants build at -O1.
-COPT = {"unit_lms": "-O1"}
-
+BUILD_JOBS = 2
 
 def load_rows():
     lines = [line for line in (ROOT / "dv/mutants/mutants.tsv").read_text().splitlines()
@@ -70,10 +70,9 @@ def apply(row, target):
 
 def run_test(directory, test):
     top = test.startswith("top_")
-    copt = COPT.get(test, "-O0")
     try:
-        result = subprocess.run(["make", "-s", test, "JOBS=2", "COPT=" + copt], cwd=directory, capture_output=True,
-                                text=True, timeout=TOP_TIMEOUT if top else TIMEOUT)
+        result = subprocess.run(["make", "-s", test, "JOBS=" + str(BUILD_JOBS)], cwd=directory,
+                                capture_output=True, text=True, timeout=TOP_TIMEOUT if top else TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
     binary = directory / "build" / ("tb" if top else test) / "Vtb"
@@ -102,6 +101,7 @@ def run_row(row):
 
 
 def main():
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     rows = load_rows()
     if len(sys.argv) > 1:
         rows = [row for row in rows if row["id"] in sys.argv[1:]]
