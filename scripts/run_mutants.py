@@ -28,6 +28,7 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "mutants"
@@ -82,6 +83,12 @@ def run_test(directory, test):
 
 
 def run_row(row):
+    start = time.monotonic()
+    identifier, verdict = judge_row(row)
+    return identifier, verdict, round(time.monotonic() - start)
+
+
+def judge_row(row):
     target = WORK / row["id"]
     copy_tree(target)
     if not apply(row, target):
@@ -114,9 +121,11 @@ def main():
                 waivers[key] = reason
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     results = {}
+    seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for identifier, verdict in pool.map(run_row, rows):
+        for identifier, verdict, elapsed in pool.map(run_row, rows):
             results[identifier] = verdict
+            seconds[identifier] = elapsed
     bad = 0
     for row in rows:
         verdict = results[row["id"]]
@@ -125,7 +134,8 @@ def main():
             note = " (waived: " + waivers[row["id"]] + ")"
         elif verdict != "killed":
             bad += 1
-        print(f"{row['id']}  {verdict:12s} {row['file']}:{row['line']}  {row['test']}{note}")
+        print(f"{row['id']}  {verdict:12s} {seconds[row['id']]:5d} s  {row['file']}:{row['line']}  "
+              f"{row['test']}{note}")
     killed = sum(1 for verdict in results.values() if verdict == "killed")
     print(f"{killed} passed, {bad} failed")
     sys.exit(1 if bad else 0)
