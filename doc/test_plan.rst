@@ -302,9 +302,12 @@ there.
 Tests
 =====
 
-The tests of dv/tb/tests.txt run at the reduced size (ECHO_TAPS 32,
-NEXT_TAPS 16) from one build, with assertions on and the random initial
-state of ``+verilator+rand+reset+2``. The bit-exact comparison of Section
+The tests run at the reduced size (ECHO_TAPS 32, NEXT_TAPS 16) from one
+build, with assertions on and the random initial state of
+``+verilator+rand+reset+2``. CI runs the list dv/tb/tests.txt (``make
+test_top``). The list dv/tb/tests_long.txt (``make test_long``) holds the
+known failures, which do not gate CI, and the directed tests whose length
+the CI time on two cores cannot take, and runs outside CI. The bit-exact comparison of Section
 3.1 runs in every cycle of every test. The tests are listed below.
 
 =======================  ========================================================================
@@ -659,7 +662,10 @@ training, because only the timing of the moves matters there.
 Target Measurements
 ===================
 
-The target runs of dv/tb/targets.txt use the full-size build. Each prints
+The target runs use the full-size build. CI runs dv/tb/targets.txt (``make
+targets``), which measures every target once, and dv/tb/targets_long.txt
+(``make targets_long``) repeats the convergence run at the other cable
+lengths and the cold start with the placer's windows outside CI. Each prints
 one line ``FIGURE <name> <value> <unit> target <target>`` and fails when the
 target is missed. The runs are listed below.
 
@@ -1219,7 +1225,7 @@ jobs at the lowest priority beside the CI rehearsal.
 Running
 =======
 
-Each line of tests.txt and targets.txt holds a run name followed by its
+Each line of the test and target lists holds a run name followed by its
 plusargs. The plusargs that shape a run are listed below.
 
 ==================  =================================================================
