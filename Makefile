@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top test_long targets targets_long widths formal synth gatesim pnr mutants clean coverage
+.PHONY: all lint elab test units units_full tb tb_full test_top test_long targets targets_long widths formal synth gatesim pnr mutants clean coverage
 
 all: lint elab test
 
@@ -56,7 +56,7 @@ unit_%: COPT := -O0
 
 unit_%:
 	@mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(VFLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
+	$(VERILATOR) $(VFLAGS) $(UNIT_FLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
 	  -o Vtb > $(BUILD)/unit_$*/build.log 2>&1 || (tail -40 $(BUILD)/unit_$*/build.log; exit 1)
 	$(BUILD)/unit_$*/Vtb $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
@@ -69,6 +69,15 @@ unit_%:
 unit_lms: COPT := -O1
 
 units: $(addprefix unit_,$(UNITS))
+
+# The LMS and fast-FIR tests at full size, outside CI
+UNIT_FLAGS   ?=
+FULL_UNITS   := lms ffir
+
+unit_%_full:
+	$(MAKE) unit_$* BUILD=$(BUILD)/full UNIT_FLAGS=-GFULL_SIZE=1
+
+units_full: $(addprefix unit_,$(addsuffix _full,$(FULL_UNITS)))
 
 # -----------------------------------------------------------------------------
 # Top-level tests: one reduced-size build, one full-size build for targets

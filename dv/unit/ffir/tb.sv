@@ -2,7 +2,9 @@
 // tb.sv : fast-FIR unit testbench at reduced and full size
 // =============================================================================
 
-module tb;
+module tb #(
+    parameter bit FULL_SIZE = 1'b0
+) ;
 
   import apd_pkg::*;
 
@@ -59,26 +61,31 @@ module tb;
       .o_done(done[3])
   );
 
-  // full sizes
-  apd_ffir_check #(
-      .KIND    (KIND_ECHO),
-      .NUM_TAPS(192),
-      .SALT    (5),
-      .RUN_LEN (2000)
-  ) u_echo_192 (
-      .i_clk (clk),
-      .o_done(done[4])
-  );
+  // Full sizes run outside CI (make unit_ffir_full), because CI takes no
+  // full-size work but the target runs.
+  if (FULL_SIZE) begin : g_full
+    apd_ffir_check #(
+        .KIND    (KIND_ECHO),
+        .NUM_TAPS(192),
+        .SALT    (5),
+        .RUN_LEN (2000)
+    ) u_echo_192 (
+        .i_clk (clk),
+        .o_done(done[4])
+    );
 
-  apd_ffir_check #(
-      .KIND    (KIND_NEXT),
-      .NUM_TAPS(96),
-      .SALT    (6),
-      .RUN_LEN (2000)
-  ) u_next_96 (
-      .i_clk (clk),
-      .o_done(done[5])
-  );
+    apd_ffir_check #(
+        .KIND    (KIND_NEXT),
+        .NUM_TAPS(96),
+        .SALT    (6),
+        .RUN_LEN (2000)
+    ) u_next_96 (
+        .i_clk (clk),
+        .o_done(done[5])
+    );
+  end else begin : g_reduced
+    assign done[5:4] = 2'b11;
+  end
 
   // window engine: one and a half blocks
   apd_ffir_check #(
@@ -94,7 +101,8 @@ module tb;
 
   initial begin
     wait (&done);
-    $display("PASS unit_ffir: %0d fast-FIR instances match the model", NUM_CHECKS);
+    $display("PASS unit_ffir: %0d fast-FIR instances match the model", FULL_SIZE ? NUM_CHECKS :
+             NUM_CHECKS - 2);
     $finish;
   end
 

@@ -2,8 +2,15 @@
 // tb.sv : LMS engine unit testbench at full and reduced sizes
 // =============================================================================
 
-module tb;
+module tb #(
+    parameter bit FULL_SIZE = 1'b0
+) ;
   localparam int NUM_ENVS = 4;
+
+  // CI takes no full-size work but the target runs, so the two environments
+  // of the full engine run only in make unit_lms_full and shrink otherwise.
+  localparam int BIG_ECHO = FULL_SIZE ? 192 : 48;
+  localparam int BIG_NEXT = FULL_SIZE ? 96 : 32;
 
   logic                clk;
   logic [NUM_ENVS-1:0] done;
@@ -14,8 +21,8 @@ module tb;
 
   // full size at 10G and on a random enable, reduced sizes at the other rates
   lms_env #(
-      .ECHO_TAPS  (192),
-      .NEXT_TAPS  (96),
+      .ECHO_TAPS  (BIG_ECHO),
+      .NEXT_TAPS  (BIG_NEXT),
       .EN_MODE    (0),
       .ENV_ID     (0),
       .SOAK_CYCLES(6000)
@@ -26,8 +33,8 @@ module tb;
   );
 
   lms_env #(
-      .ECHO_TAPS  (192),
-      .NEXT_TAPS  (96),
+      .ECHO_TAPS  (BIG_ECHO),
+      .NEXT_TAPS  (BIG_NEXT),
       .EN_MODE    (3),
       .ENV_ID     (1),
       .SOAK_CYCLES(6000)
