@@ -305,7 +305,10 @@ Tests
 The tests of dv/tb/tests.txt run at the reduced size (ECHO_TAPS 32,
 NEXT_TAPS 16) from one build, with assertions on and the random initial
 state of ``+verilator+rand+reset+2``. The bit-exact comparison of Section
-3.1 runs in every cycle of every test. The tests are listed below.
+3.1 runs in every cycle of every test. Every failed check ends the run. A
+data interval that must carry zero symbol errors ends it at its first error,
+so the error counts that a diagnosis needs are taken with +ERRORS_TO_END.
+The tests are listed below.
 
 =======================  ========================================================================
 Test                     Checks
@@ -569,14 +572,15 @@ tim_step_frame_100m      master at 100 m, loop enabled and frozen, walk at the r
 tim_step_frame_20m       the same at 20 m
 tim_drift                master at 30 m, loop enabled and frozen, walk at the derived dwells,
                          PI_CODE 126 from the silent state and the partner's delay held: in data
-                         mode 3 TIM_STEP ups and 3 downs, one per 16,384 frames (16 times
+                         mode 2 TIM_STEP ups and 2 downs, one per 16,384 frames (16 times
                          TIM_WALK.DATA, which is 6.1e-5 codes per frame or 0.030 ppm, the fastest
-                         data-mode drift that the specification gives), each ramp crossing the
-                         code wrap on its second step, 16 P - P_ref read through TIM_PHASE and
-                         TIM_REF within one sixteenth before every step, TIM_CODE.WRAP one up
-                         after the ramp up and back after the ramp down, the elastic buffer
-                         moving, the residual over the last 2,000 cycles of every step, zero
-                         symbol errors
+                         data-mode drift that the specification gives), the ramp up crossing the
+                         code wrap on its second step and the ramp down on its first, each
+                         crossing one drift interval after the step before it, 16 P - P_ref read
+                         through TIM_PHASE and TIM_REF within one sixteenth before every step,
+                         TIM_CODE.WRAP one up after the ramp up and back after the ramp down,
+                         the elastic buffer moving, the residual over the last 2,000 cycles of
+                         every step, zero symbol errors
 tim_half_ui_held         tim_half_ui with the loop frozen (+TIM_HOLD=1) and the master's FFE
                          training shift, so the phase count stays at zero and the FFE alone
                          takes up the half-UI far-end phase. The echo, NEXT and reflection
@@ -677,9 +681,31 @@ convergence             100 m at 10G, cold start, steady state from the last qua
                         data windows of the port soft symbols, symbols from the first        symbols per pair
                         enabled cycle until the SNR over 16,384 symbols stays within 1 dB
                         of it
-window_cold_start_full  the window_cold_start test at full size with 8,000 data cycles,      under 400,000
+window_cold_start_full  the window_cold_start test at full size with 30,000 data cycles,     under 400,000
                         the reflections placed by the sweep pass in the echo-only state      symbols per pair
 ======================  ===================================================================  ================
+
+A convergence run stops once its figure is decided, which is at the end of
+the first data-mode window at which three conditions hold. At least 16 data
+windows have been taken, because the last quarter of them estimates the
+steady state. Every pair came within 1 dB of its steady state ahead of that
+quarter, so the windows that set the steady state also confirm it. The link's
+symbol error rate is bounded below 1e-3 at 95 % confidence, taken as the
+Poisson mean at which the errors seen or fewer have a chance of 5 %. With no
+error in N symbols the bound is 3 / N. The figure is computed as the table
+states over the windows taken so far. The DATA_CYCLES argument of the row caps
+the data mode, and a run that is not decided by then takes its figure at the
+cap. Before this rule the runs always ran their 100,000 data cycles, of which
+the figure needs about a third at every length.
+
+Every target run with a data check prints the bound of each pair and of the
+link in its log (``SER bound``). The accuracy run keeps its fixed interval,
+because the first 20,000 data cycles let the tracking settle after the
+partner switches to THP and the second 20,000 are the measurement itself, of
+about ten windows. window_cold_start_full also keeps its interval, because
+its steady state is the last quarter of all windows of the run, which at
+30,000 data cycles still reaches back into the equalizer state, and 16 data
+windows of the convergence rule would need 32,768 cycles.
 
 Measurements Outside the Test Runs
 ----------------------------------
@@ -1233,7 +1259,10 @@ Plusarg             Meaning
 +NEXT_DB            NEXT loss of every path
 +MODE               cadence of the cadence and timing tests
 +DWELL_SCALE        multiplier of the dwell times in the target runs
-+DATA_CYCLES        data-mode cycles of the cold start and target runs
++DATA_CYCLES        data-mode cycles of the cold start runs, and the cap of the data mode
+                    of the convergence runs
++ERRORS_TO_END      a data check that allows no symbol error counts every error to the end
+                    of its interval instead of stopping the run at the first
 +MU_*, +DWELL_*     training settings of Section 4
 +FEXT_DWELL         FEXT_CTRL of the FEXT tests
 +VERBOSE            error power of every window

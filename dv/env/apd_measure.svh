@@ -28,6 +28,11 @@ class apd_measure;
   bit     model_on;
   bit     verbose;
 
+  // An interval that must stay clean ends the run at its first error, unless
+  // +ERRORS_TO_END asks for the full count.
+  bit     stop_on_error;
+  bit     errors_to_end;
+
   // latency probe: cycle the marked word was presented, first cycle it shows
   bit     probe_armed;
   longint probe_cycle;
@@ -43,10 +48,12 @@ class apd_measure;
     probe_seen  = -1;
     model_on    = 1'b0;
     verbose     = $test$plusargs("VERBOSE");
+    errors_to_end = $test$plusargs("ERRORS_TO_END");
   endfunction
 
   function void clear();
     first_error_cycle = -1;
+    stop_on_error     = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       symbols[p]      = 0;
       errors[p]       = 0;
@@ -120,6 +127,9 @@ class apd_measure;
                 $display("SER first error cycle %0d pair %0d symbol %0d sent %0d decided %0d",
                          env.cycle, pair, n, sent, level);
               end
+              if (stop_on_error && !errors_to_end)
+                env.sb.fail(env.cycle, "data-mode symbol errors", "0",
+                            $sformatf("1 of %0d (pair %0d)", total_symbols(), pair));
             end
           end
         end
@@ -204,6 +214,37 @@ class apd_measure;
     sum = 0;
     for (int p = 0; p < NUM_PAIRS; p++) sum += symbols[p];
     return sum;
+  endfunction
+
+  // probability of at most k events at the given Poisson mean
+  static function real poisson_cdf(longint k, real mean);
+    real term;
+    real sum;
+    term = -mean;
+    sum  = $exp(term);
+    for (longint i = 1; i <= k; i++) begin
+      term += $ln(mean / real'(i));
+      sum  += $exp(term);
+    end
+    return sum;
+  endfunction
+
+  // One-sided 95 % upper bound of an error rate from the errors seen in the
+  // symbols checked, the Poisson mean at which that many errors or fewer
+  // have a 5 % chance. With no error it is close to 3 / checked.
+  static function real error_bound(longint seen, longint checked);
+    real low;
+    real high;
+    if (checked <= 0) return 1.0;
+    low  = real'(seen);
+    high = real'(seen) + 10.0 * $sqrt(real'(seen) + 1.0) + 10.0;
+    repeat (60) begin
+      real middle;
+      middle = 0.5 * (low + high);
+      if (poisson_cdf(seen, middle) > 0.05) low = middle;
+      else high = middle;
+    end
+    return high / real'(checked);
   endfunction
 
   // mean of the last count windows of pair p, as SNR of PAM16 in dB

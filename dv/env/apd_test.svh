@@ -328,6 +328,8 @@ class apd_test;
   localparam int SMOOTH_WINDOWS  = 4;
   // below this the real-valued reference decides no better than chance
   localparam real REAL_SNR_VALID = 27.0;
+  // symbol error rate of a link that a target figure counts on
+  localparam real LINK_ERROR_LIMIT = 1.0e-3;
   localparam int CANC_SHIFT_SLOW = 2;
   localparam int EXPORT_CYCLES   = 400;
   localparam int DATA_CYCLES     = 8000;
@@ -452,6 +454,24 @@ class apd_test;
     run(data_cycles);
   endtask
 
+  // Upper bounds of the data-mode symbol error rate at 95 % confidence, per
+  // pair and over the link. A target run stops once the link's bound is
+  // below the rate it must stay under.
+  function bit link_bounded(real limit);
+    if (env.meter.total_errors() > limit * real'(env.meter.total_symbols())) return 1'b0;
+    return apd_measure::error_bound(env.meter.total_errors(), env.meter.total_symbols()) < limit;
+  endfunction
+
+  task report_bound(real limit);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      $display("SER bound pair %0d: %0d errors in %0d symbols, rate below %0.2e at 95 %% confidence", p,
+               env.meter.errors[p], env.meter.symbols[p],
+               apd_measure::error_bound(env.meter.errors[p], env.meter.symbols[p]));
+    $display("SER bound link: %0d errors in %0d symbols, rate below %0.2e at 95 %% confidence, limit %0.0e",
+             env.meter.total_errors(), env.meter.total_symbols(),
+             apd_measure::error_bound(env.meter.total_errors(), env.meter.total_symbols()), limit);
+  endtask
+
   // a target figure only counts on a link that carries data
   task check_link_up();
     if (env.meter.total_errors() * 1000 > env.meter.total_symbols())
@@ -459,9 +479,15 @@ class apd_test;
                   $sformatf("%0d of %0d", env.meter.total_errors(), env.meter.total_symbols()));
   endtask
 
+  // the data check that ends the interval from here on allows no error
+  function void expect_clean();
+    env.meter.stop_on_error = 1'b1;
+  endfunction
+
   task report_symbols(bit must_be_clean);
     longint errors;
     longint symbols;
+    env.meter.stop_on_error = 1'b0;
     errors  = env.meter.total_errors();
     symbols = env.meter.total_symbols();
     for (int p = 0; p < NUM_PAIRS; p++)
@@ -480,6 +506,7 @@ class apd_test;
     setup_channel(100.0);
     wait_live();
     train_to_data(1, plusarg_int("DATA_CYCLES", DATA_CYCLES));
+    expect_clean();
     report_symbols(1'b1);
   endtask
 
@@ -995,6 +1022,7 @@ class apd_test;
       if (real_snr - fixed_snr > worst) worst = real_snr - fixed_snr;
     end
     report_symbols(1'b0);
+    report_bound(LINK_ERROR_LIMIT);
     $display("FIGURE snr_loss_100m %0.2f dB target 0.5", worst);
     if (!reference_ok)
       env.sb.fail(env.cycle, "real-valued model SNR of every pair", $sformatf(">= %0.1f dB", REAL_SNR_VALID),
@@ -1007,12 +1035,47 @@ class apd_test;
   // ===========================================================================
   // Target: convergence from cold start
   // ===========================================================================
-  task test_convergence();
-    real    steady;
-    longint reached;
+  // Steady state of each pair from the last quarter of the data-mode windows,
+  // then the first point after which the SNR over the last SMOOTH_WINDOWS
+  // windows stays within 1 dB of it (-1 if it never does). The figure is the
+  // latest pair's point; settled_by is the end of the last window ahead of
+  // the quarter.
+  function longint convergence_point(output real steady [NUM_PAIRS], output longint reached [NUM_PAIRS],
+                                     output int data_windows, output longint settled_by);
+    longint figure;
     int     windows;
     int     first_data;
+    windows    = env.meter.window_end.size();
+    first_data = windows;
+    for (int w = windows - 1; w >= 0 && env.meter.window_data[w]; w--) first_data = w;
+    data_windows = windows - first_data;
+    settled_by   = -1;
+    figure       = -1;
+    if (data_windows < 4 * SMOOTH_WINDOWS) return figure;
+
+    settled_by = env.meter.window_end[windows - data_windows / 4 - 1];
+    figure     = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      steady[p]  = env.meter.window_snr(p, windows - data_windows / 4, data_windows / 4);
+      reached[p] = -1;
+      for (int w = windows - 1; w >= first_data + SMOOTH_WINDOWS - 1; w--) begin
+        if (env.meter.window_snr(p, w - SMOOTH_WINDOWS + 1, SMOOTH_WINDOWS) < steady[p] - 1.0) break;
+        reached[p] = env.meter.window_end[w];
+      end
+      if (reached[p] < 0 || figure < 0) figure = -1;
+      else if (reached[p] > figure) figure = reached[p];
+    end
+    return figure;
+  endfunction
+
+  task test_convergence();
+    real    steady  [NUM_PAIRS];
+    longint reached [NUM_PAIRS];
+    longint figure;
+    longint settled_by;
+    longint data_end;
     int     data_windows;
+    bit     decided;
     string  name;
     setup_channel(100.0);
     name = $sformatf("convergence_%0dm", $rtoi(env.channel.length_m));
@@ -1022,37 +1085,38 @@ class apd_test;
     run(EXPORT_CYCLES);
     export_dfe();
     go_data();
-    run(plusarg_int("DATA_CYCLES", 60000));
 
-    // steady state from the last quarter of the data-mode windows, then the
-    // first point after which the SNR over the last SMOOTH_WINDOWS windows
-    // stays within 1 dB of it
-    windows    = env.meter.window_end.size();
-    first_data = windows;
-    for (int w = windows - 1; w >= 0 && env.meter.window_data[w]; w--) first_data = w;
-    data_windows = windows - first_data;
+    // The run stops at the first window end at which every pair settled
+    // ahead of the quarter that estimates its steady state and the link's
+    // error rate is bounded below the limit. DATA_CYCLES caps the data mode.
+    data_end = env.cycle + plusarg_int("DATA_CYCLES", 60000);
+    decided  = 1'b0;
+    while (!decided && env.cycle < data_end) begin
+      int windows;
+      windows = env.meter.window_end.size();
+      while (env.meter.window_end.size() == windows && env.cycle < data_end) tick();
+      figure  = convergence_point(steady, reached, data_windows, settled_by);
+      decided = figure >= 0 && figure <= settled_by && link_bounded(LINK_ERROR_LIMIT);
+    end
+    if (decided)
+      $display("CONVERGENCE decided at cycle %0d after %0d data-mode windows", env.cycle, data_windows);
+    else
+      $display("CONVERGENCE not decided by the end of DATA_CYCLES, figure after %0d data-mode windows",
+               data_windows);
+
     if (data_windows < 4 * SMOOTH_WINDOWS)
       env.sb.fail(env.cycle, "data-mode windows of the convergence run",
                   $sformatf(">= %0d", 4 * SMOOTH_WINDOWS), $sformatf("%0d", data_windows));
-    reached = 0;
-    for (int p = 0; p < NUM_PAIRS; p++) begin
-      longint pair_reached;
-      steady = env.meter.window_snr(p, windows - data_windows / 4, data_windows / 4);
-      pair_reached = -1;
-      for (int w = windows - 1; w >= first_data + SMOOTH_WINDOWS - 1; w--) begin
-        if (env.meter.window_snr(p, w - SMOOTH_WINDOWS + 1, SMOOTH_WINDOWS) < steady - 1.0) break;
-        pair_reached = env.meter.window_end[w];
-      end
-      $display("CONVERGENCE pair %0d steady %0.2f dB, within 1 dB from symbol %0d", p, steady, pair_reached);
-      if (pair_reached < 0 || reached < 0) reached = -1;
-      else if (pair_reached > reached) reached = pair_reached;
-    end
-    $display("FIGURE %s %0d symbols target 400000", name, reached);
+    for (int p = 0; p < NUM_PAIRS; p++)
+      $display("CONVERGENCE pair %0d steady %0.2f dB, within 1 dB from symbol %0d", p, steady[p], reached[p]);
+    $display("FIGURE %s %0d symbols target 400000", name, figure);
     report_symbols(1'b0);
+    report_bound(LINK_ERROR_LIMIT);
     check_link_up();
-    if (reached < 0 || reached >= 400000)
-      env.sb.fail(env.cycle, name, "< 400000 symbols", $sformatf("%0d", reached));
+    if (figure < 0 || figure >= 400000)
+      env.sb.fail(env.cycle, name, "< 400000 symbols", $sformatf("%0d", figure));
   endtask
+
   // ===========================================================================
   // Windows and placer: settings and helpers
   // ===========================================================================
@@ -1357,6 +1421,7 @@ class apd_test;
     end
     $display("FIGURE window_convergence %0d symbols target 400000", reached);
     report_symbols(1'b0);
+    report_bound(LINK_ERROR_LIMIT);
     check_link_up();
     if (reached < 0 || reached >= 400000)
       env.sb.fail(env.cycle, "convergence with windows", "< 400000 symbols", $sformatf("%0d", reached));
@@ -2558,6 +2623,7 @@ class apd_test;
     go_data();
     run(FRAME_CYCLES * plusarg_int("FEXT_DWELL", FEXT_DWELL_FRAMES));
     env.meter.clear();
+    expect_clean();
     run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
     report_symbols(1'b1);
   endtask
@@ -2913,6 +2979,7 @@ class apd_test;
     ramp_frames = plusarg_int("RAMP_FRAMES", 0);
     tim_setup(1'b1, 1'b1, 1'b1, plusarg_int("WALK_TRAIN", 0), plusarg_int("WALK_DATA", 0));
     tim_train(plusarg_real("LENGTH", 30.0));
+    expect_clean();
     tim_report("data mode");
 
     // ordinary fraction: up, jitter, back
@@ -2963,6 +3030,7 @@ class apd_test;
     ramp_frames = plusarg_int("RAMP_FRAMES", 0);
     tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_TRAIN, TIM_WALK_DATA);
     tim_train(plusarg_real("LENGTH", 30.0));
+    expect_clean();
     tim_report("data mode");
 
     // the partner's delay follows, so only the echo path moves
@@ -3199,6 +3267,7 @@ class apd_test;
     program_training();
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
     tim_go_data(ref_link);
+    expect_clean();
     tim_report("data mode");
     run(plusarg_int("DATA_CYCLES", 4 * TIM_SETTLE_CYCLES));
     tim_report("after the walk");
@@ -3414,6 +3483,7 @@ class apd_test;
     // loop shifts at their reset values unless a plusarg names them
     tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA, TIM_KP_RESET, TIM_KI_RESET);
     tim_train(plusarg_real("LENGTH", 30.0));
+    expect_clean();
     tim_report("data mode");
     run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
     tim_report("end");
@@ -3495,6 +3565,7 @@ class apd_test;
     // the loop locks again from the reset state
     tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA);
     tim_train(plusarg_real("LENGTH", 30.0));
+    expect_clean();
     run(DATA_CYCLES);
     tim_report("end");
     report_symbols(1'b1);
@@ -3608,6 +3679,7 @@ class apd_test;
 
     // the retained dwells retrain the link at the kept code
     tim_master_data();
+    expect_clean();
     run(DATA_CYCLES);
     tim_report("after soft reset");
     report_symbols(1'b1);
@@ -3642,6 +3714,7 @@ class apd_test;
     wait_live();
     program_training();
     tim_master_data();
+    expect_clean();
     run(DATA_CYCLES);
     tim_report("end");
     report_symbols(1'b1);
@@ -3826,6 +3899,7 @@ class apd_test;
     export_dfe();
     go_data();
     env.meter.clear();
+    expect_clean();
     run(plusarg_int("DATA_CYCLES", DATA_CYCLES));
     report_symbols(1'b1);
   endtask

@@ -57,6 +57,7 @@
   task test_tim_step_frame();
     tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_RESET_VALUE & 'hFFFF, TIM_WALK_RESET_VALUE >> 16);
     tim_train(plusarg_real("LENGTH", 100.0));
+    expect_clean();
     tim_report("data mode");
 
     // ordinary fraction
@@ -82,9 +83,12 @@
   // Master: ramp across the code wrap at the fastest data-mode drift
   // ===========================================================================
   // One code per 16 TIM_WALK.DATA frames is the walk's own rate. The code
-  // starts two below the wrap, so each ramp crosses it on its second step.
+  // starts two below the wrap and each ramp takes two codes, so the ramp up
+  // crosses the wrap on its second step and the ramp down on its first. Both
+  // crossings come one drift interval after the step before them, with the
+  // walk's pace checked in between, and the phase count ends where it began.
   localparam int DRIFT_FRAMES = 16 * TIM_WALK_DATA;
-  localparam int DRIFT_CODES  = 3;
+  localparam int DRIFT_CODES  = 2;
   localparam int DRIFT_START  = 126;
 
   int drift_worst;
@@ -138,6 +142,7 @@
     env.update_far_slip();
     go_data();
     env.meter.clear();
+    expect_clean();
     tim_report("data mode");
     read_reg(REG_TIM_CODE, code_word, 0);
     wrap_start = field(code_word, 8, 8);
@@ -252,6 +257,7 @@
     export_dfe();
     go_data();
     env.meter.clear();
+    expect_clean();
     run(DATA_CYCLES);
     report_symbols(1'b1);
   endtask
