@@ -1063,9 +1063,13 @@ Its readiness count R (16 bits, saturating) clears at every change of the
 state code (a command to the state already held does not clear it) and at
 every frame boundary at which any MSEp is above READY_MSE, and
 counts one at every frame boundary at which all four are at or below it.
-The MSEp values used are those held in the cycle of the frame boundary, and
-the link is ready in a cycle when R as held in that cycle is at least
-READY_CTRL.FRAMES.
+The MSEp values used are those held in the cycle of the frame boundary.
+Because MSEp keeps its value across a state change and reads 0 after a
+reset, a pair's MSEp counts only once the monitor has loaded it in the
+current state, and R holds at zero at every frame boundary before all four
+have been loaded since the last change of the state code or reset. A load
+in the cycle of the boundary counts from the next boundary on. The link is
+ready in a cycle when R as held in that cycle is at least READY_CTRL.FRAMES.
 
 With READY_CTRL.ENABLE set, the dwell timer of the equalizer state ends it
 only at a frame boundary at which the link is ready. Its dwell count keeps
