@@ -406,8 +406,9 @@ tim_wrap                 master as tim_step with the walk at the derived dwells:
                          delay held, crossing the code wrap both ways with origins -2 to 1, the
                          elastic buffer moving by at least two words, zero symbol errors
 tim_walk_no_margin       tim_step with the reference walked at the reset dwells (1 and 16
-                         frames) and the steps to phase 63 paced one per 1,024 frames, so the
-                         reference stays on the phase count through 63 to 64 and 64 to 65,
+                         frames) and the steps to phase 63 paced one per 512 frames, twice the
+                         256 frames in which the walk closes a code, so the reference stays on
+                         the phase count through 63 to 64 and 64 to 65,
                          with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
                          errors
 tim_step_margin          the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
@@ -695,8 +696,7 @@ Poisson mean at which the errors seen or fewer have a chance of 5 %. With no
 error in N symbols the bound is 3 / N. The figure is computed as the table
 states over the windows taken so far. The DATA_CYCLES argument of the row caps
 the data mode, and a run that is not decided by then takes its figure at the
-cap. Before this rule the runs always ran their 100,000 data cycles, of which
-the figure needs about a third at every length.
+cap. Before this rule the runs always ran their 100,000 data cycles.
 
 Every target run with a data check prints the bound of each pair and of the
 link in its log (``SER bound``). The accuracy run keeps its fixed interval,
