@@ -698,6 +698,14 @@ states over the windows taken so far. The DATA_CYCLES argument of the row caps
 the data mode, and a run that is not decided by then takes its figure at the
 cap. Before this rule the runs always ran their 100,000 data cycles.
 
+Note that an SNR still rising by less than 1 dB after 16 windows raises the
+steady state of a longer run, so the figure of the early stop can be earlier
+than the fixed-length figure. In the reduced build at 1 m the run stopped
+after 16 windows with 127,430 symbols, against 217,542 symbols after 48
+windows, because the steady state of pair 2 rose from 52.11 to 52.79 dB. The
+outcome against the target was the same. The full-size runs were not
+repeated under the rule.
+
 Every target run with a data check prints the bound of each pair and of the
 link in its log (``SER bound``). The accuracy run keeps its fixed interval,
 because the first 20,000 data cycles let the tracking settle after the
