@@ -409,8 +409,9 @@ tim_wrap                 master as tim_step with the walk at the derived dwells:
                          delay held, crossing the code wrap both ways with origins -2 to 1, the
                          elastic buffer moving by at least two words, zero symbol errors
 tim_walk_no_margin       tim_step with the reference walked at the reset dwells (1 and 16
-                         frames) and the steps to phase 63 paced one per 1,024 frames, so the
-                         reference stays on the phase count through 63 to 64 and 64 to 65,
+                         frames) and the steps to phase 63 paced one per 512 frames, twice the
+                         256 frames in which the walk closes a code, so the reference stays on
+                         the phase count through 63 to 64 and 64 to 65,
                          with the echo onset at L_AFE (+AFE_EXTRA=0, no margin), zero symbol
                          errors
 tim_step_margin          the same with the echo onset two symbols behind L_AFE (+AFE_EXTRA=2,
@@ -691,17 +692,12 @@ window_cold_start_full  the window_cold_start test at full size with 30,000 data
                         the reflections placed by the sweep pass in the echo-only state      symbols per pair
 ======================  ===================================================================  ================
 
-A convergence run stops once its figure is decided, which is at the end of
-the first data-mode window at which three conditions hold. At least 16 data
-windows have been taken, because the last quarter of them estimates the
-steady state. Every pair came within 1 dB of its steady state ahead of that
-quarter, so the windows that set the steady state also confirm it. The link's
-symbol error rate is bounded below 1e-3 at 95 % confidence, taken as the
-Poisson mean at which the errors seen or fewer have a chance of 5 %. With no
-error in N symbols the bound is 3 / N. The figure is computed as the table
-states over the windows taken so far. The DATA_CYCLES argument of the row caps
-the data mode, and a run that is not decided by then takes its figure at the
-cap.
+A convergence run takes its figure over the whole data interval of its row.
+A rule that stopped the run once the figure looked decided was tried on the
+reduced build and gave an earlier figure than the whole interval (127,430
+against 217,542 symbols at 1 m), because an SNR that still rises slowly
+raises the steady state of the longer run, so the runs keep their fixed
+interval.
 
 Every target run with a data check prints the bound of each pair and of the
 link in its log (``SER bound``). The accuracy run keeps its fixed interval,

@@ -455,13 +455,7 @@ class apd_test;
   endtask
 
   // Upper bounds of the data-mode symbol error rate at 95 % confidence, per
-  // pair and over the link. A target run stops once the link's bound is
-  // below the rate it must stay under.
-  function bit link_bounded(real limit);
-    if (env.meter.total_errors() > limit * real'(env.meter.total_symbols())) return 1'b0;
-    return apd_measure::error_bound(env.meter.total_errors(), env.meter.total_symbols()) < limit;
-  endfunction
-
+  // pair and over the link
   task report_bound(real limit);
     for (int p = 0; p < NUM_PAIRS; p++)
       $display("SER bound pair %0d: %0d errors in %0d symbols, rate below %0.2e at 95 %% confidence", p,
@@ -1038,10 +1032,9 @@ class apd_test;
   // Steady state of each pair from the last quarter of the data-mode windows,
   // then the first point after which the SNR over the last SMOOTH_WINDOWS
   // windows stays within 1 dB of it (-1 if it never does). The figure is the
-  // latest pair's point; settled_by is the end of the last window ahead of
-  // the quarter.
+  // latest pair's point.
   function longint convergence_point(output real steady [NUM_PAIRS], output longint reached [NUM_PAIRS],
-                                     output int data_windows, output longint settled_by);
+                                     output int data_windows);
     longint figure;
     int     windows;
     int     first_data;
@@ -1049,11 +1042,9 @@ class apd_test;
     first_data = windows;
     for (int w = windows - 1; w >= 0 && env.meter.window_data[w]; w--) first_data = w;
     data_windows = windows - first_data;
-    settled_by   = -1;
     figure       = -1;
     if (data_windows < 4 * SMOOTH_WINDOWS) return figure;
 
-    settled_by = env.meter.window_end[windows - data_windows / 4 - 1];
     figure     = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       steady[p]  = env.meter.window_snr(p, windows - data_windows / 4, data_windows / 4);
@@ -1072,10 +1063,7 @@ class apd_test;
     real    steady  [NUM_PAIRS];
     longint reached [NUM_PAIRS];
     longint figure;
-    longint settled_by;
-    longint data_end;
     int     data_windows;
-    bit     decided;
     string  name;
     setup_channel(100.0);
     name = $sformatf("convergence_%0dm", $rtoi(env.channel.length_m));
@@ -1086,23 +1074,8 @@ class apd_test;
     export_dfe();
     go_data();
 
-    // The run stops at the first window end at which every pair settled
-    // ahead of the quarter that estimates its steady state and the link's
-    // error rate is bounded below the limit. DATA_CYCLES caps the data mode.
-    data_end = env.cycle + plusarg_int("DATA_CYCLES", 60000);
-    decided  = 1'b0;
-    while (!decided && env.cycle < data_end) begin
-      int windows;
-      windows = env.meter.window_end.size();
-      while (env.meter.window_end.size() == windows && env.cycle < data_end) tick();
-      figure  = convergence_point(steady, reached, data_windows, settled_by);
-      decided = figure >= 0 && figure <= settled_by && link_bounded(LINK_ERROR_LIMIT);
-    end
-    if (decided)
-      $display("CONVERGENCE decided at cycle %0d after %0d data-mode windows", env.cycle, data_windows);
-    else
-      $display("CONVERGENCE not decided by the end of DATA_CYCLES, figure after %0d data-mode windows",
-               data_windows);
+    run(plusarg_int("DATA_CYCLES", 60000));
+    figure = convergence_point(steady, reached, data_windows);
 
     if (data_windows < 4 * SMOOTH_WINDOWS)
       env.sb.fail(env.cycle, "data-mode windows of the convergence run",
