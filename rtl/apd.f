@@ -20,6 +20,7 @@ rtl/win/apd_placer.sv
 rtl/rx/apd_rx_front.sv
 rtl/rx/apd_ffe.sv
 rtl/rx/apd_rx_pair.sv
+rtl/slicer/apd_train_ref.sv
 rtl/slicer/apd_dfe_slicer.sv
 rtl/slicer/apd_slicer_pair.sv
 rtl/slicer/apd_slicer.sv

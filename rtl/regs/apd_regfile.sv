@@ -59,6 +59,13 @@ module apd_regfile
     input gain_t [NUM_PAIRS-1:0] i_gain,
     input offset_t [NUM_PAIRS-1:0] i_offset,
     input logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] i_dfe_taps,
+    // training reference
+    output logic o_ref_enable,
+    output logic [3:0] o_ref_window,
+    output logic [7:0] o_ref_lock_level,
+    output logic [7:0] o_ref_loss_level,
+    input logic [NUM_PAIRS-1:0] i_ref_lock,
+    input logic [NUM_PAIRS-1:0] i_ref_loss,
     // coefficient access channel
     output logic o_acc_req,
     output coef_addr_t o_acc_addr,
@@ -184,6 +191,7 @@ module apd_regfile
   localparam logic [INDEX_W-1:0] IDX_OFFSET       = INDEX_W'('h0B0 >> 2);
   localparam logic [INDEX_W-1:0] IDX_COEF_ADDR    = INDEX_W'('h0C0 >> 2);
   localparam logic [INDEX_W-1:0] IDX_COEF_DATA    = INDEX_W'('h0C4 >> 2);
+  localparam logic [INDEX_W-1:0] IDX_REF_CTRL     = INDEX_W'('h0D0 >> 2);
   localparam logic [INDEX_W-1:0] IDX_DFE_TAP      = INDEX_W'('h100 >> 2);
   // verilog_format: on
 
@@ -276,6 +284,24 @@ module apd_regfile
   logic                                           acc_req_r;
   logic                                           acc_req_nxt;
 
+  // training reference
+  localparam int REF_LOCK_LSB = 16;
+  localparam int REF_LOSS_LSB = 20;
+
+  logic                 ref_enable_r;
+  logic [          3:0] ref_window_r;
+  logic [          7:0] ref_lock_level_r;
+  logic [          7:0] ref_loss_level_r;
+  logic [NUM_PAIRS-1:0] ref_loss_status_r;
+  logic                 ref_enable_nxt;
+  logic [          3:0] ref_window_nxt;
+  logic [          7:0] ref_lock_level_nxt;
+  logic [          7:0] ref_loss_level_nxt;
+  logic [NUM_PAIRS-1:0] ref_loss_status_nxt;
+  logic [         31:0] ref_ctrl_word;
+
+  assign ref_ctrl_word = {ref_loss_level_r, ref_lock_level_r, 4'd0, ref_window_r, 7'd0, ref_enable_r};
+
   // ===========================================================================
   // Register words as seen on the bus
   // ===========================================================================
@@ -303,6 +329,7 @@ module apd_regfile
     coef_addr_word = {
       13'd0, coef_addr_r.cls, 2'd0, coef_addr_r.pair, coef_addr_r.path, coef_addr_r.tap
     };
+    status_word[REF_LOSS_LSB+:NUM_PAIRS] = ref_loss_status_r;
   end
 
   // ===========================================================================
@@ -361,6 +388,7 @@ module apd_regfile
       IDX_STATE: begin
         read_word = {23'd0, flush_status, 2'd0, i_mode_active, 1'b0, i_state};
         read_only = 1'b1;
+        read_word[REF_LOCK_LSB+:NUM_PAIRS] = i_ref_lock;
       end
       IDX_CMD:          read_word = cmd_word;
       IDX_SCHED_CTRL:   read_word = sched_ctrl_word;
@@ -398,6 +426,7 @@ module apd_regfile
       end
       IDX_COEF_ADDR:    read_word = coef_addr_word;
       IDX_COEF_DATA:    is_coef_data = 1'b1;
+      IDX_REF_CTRL:     read_word = ref_ctrl_word;
       [IDX_DFE_TAP : IDX_DFE_TAP + INDEX_W'(NUM_DFE_REGS - 1)]: begin
         read_word = 32'(signed'(i_dfe_taps[dfe_index[5:4]][dfe_index[3:0]]));
         read_only = 1'b1;
@@ -756,6 +785,59 @@ module apd_regfile
       .i_empty_err    (i_empty_err),
       .i_cycles       (i_store_cycles)
   );
+
+  // ===========================================================================
+  // Training reference registers
+  // ===========================================================================
+  // The soft reset keeps REF_CTRL and clears REF_LOSS with the rest of STATUS.
+  // A loss set in the cycle of a W1C clear stays set.
+  localparam logic [3:0] REF_WINDOW_RESET = 4'd8;
+  localparam logic [7:0] REF_LOCK_RESET   = 8'd8;
+  localparam logic [7:0] REF_LOSS_RESET   = 8'd64;
+
+  always_comb begin
+    // reserved REF_CTRL bits are dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] word;
+    /* verilator lint_on UNUSEDSIGNAL */
+    word               = merge(ref_ctrl_word, i_pwdata, byte_mask);
+    ref_enable_nxt     = ref_enable_r;
+    ref_window_nxt     = ref_window_r;
+    ref_lock_level_nxt = ref_lock_level_r;
+    ref_loss_level_nxt = ref_loss_level_r;
+    if (write_fire && index == IDX_REF_CTRL) begin
+      ref_enable_nxt     = word[0];
+      ref_window_nxt     = word[11:8];
+      ref_lock_level_nxt = word[23:16];
+      ref_loss_level_nxt = word[31:24];
+    end
+    if (soft_rst_r) begin
+      ref_loss_status_nxt = '0;
+    end else begin
+      ref_loss_status_nxt = (ref_loss_status_r & ~clear_word[REF_LOSS_LSB+:NUM_PAIRS]) | i_ref_loss;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_enable_r      <= 1'b0;
+      ref_window_r      <= REF_WINDOW_RESET;
+      ref_lock_level_r  <= REF_LOCK_RESET;
+      ref_loss_level_r  <= REF_LOSS_RESET;
+      ref_loss_status_r <= '0;
+    end else begin
+      ref_enable_r      <= ref_enable_nxt;
+      ref_window_r      <= ref_window_nxt;
+      ref_lock_level_r  <= ref_lock_level_nxt;
+      ref_loss_level_r  <= ref_loss_level_nxt;
+      ref_loss_status_r <= ref_loss_status_nxt;
+    end
+  end
+
+  assign o_ref_enable     = ref_enable_r;
+  assign o_ref_window     = ref_window_r;
+  assign o_ref_lock_level = ref_lock_level_r;
+  assign o_ref_loss_level = ref_loss_level_r;
 
   // ===========================================================================
   // Status and clip counters

@@ -13,6 +13,9 @@ module apd_dfe_slicer #(
     input  logic                                                                i_pam16,
     input  apd_pkg::eq_t       [                  1:0]                          i_y,
     input  logic               [      HIST_CYCLES-1:0][                    1:0] i_dec_hist,
+    input  logic               [                  1:0]                          i_train_dec,
+    input  logic                                                                i_next_force,
+    input  logic                                                                i_next_ref,
     output apd_pkg::eq_t       [                  1:0]                          o_u,
     output logic               [                  1:0]                          o_on,
     output logic               [                  1:0]                          o_pam16,
@@ -104,7 +107,6 @@ module apd_dfe_slicer #(
   eq_t  [1:0] tent_u_nxt;
   logic [1:0] tent_on_r;
   logic [1:0] tent_pam16_r;
-  logic [1:0] tent_dec;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
@@ -119,12 +121,6 @@ module apd_dfe_slicer #(
     end else if (i_en) begin
       tent_on_r    <= {LANES{i_on}};
       tent_pam16_r <= {LANES{i_pam16}};
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      tent_dec[lane] = ~tent_u_r[lane][EQ_W-1];
     end
   end
 
@@ -146,10 +142,11 @@ module apd_dfe_slicer #(
   head_t [3:0] head1_nxt;
   head_t [3:0] head1_r;
 
-  // newest first: dec_seq[i] = d[n0 - 3 - i] for the next lane 0 symbol n0
+  // newest first: dec_seq[i] = t[n0 - 3 - i] for the next lane 0 symbol n0,
+  // where t is the training decision that replaces d once the reference locks
   always_comb begin
-    dec_seq[0] = tent_dec[1];
-    dec_seq[1] = tent_dec[0];
+    dec_seq[0] = i_train_dec[1];
+    dec_seq[1] = i_train_dec[0];
     for (int j = 0; j < HIST_CYCLES; j++) begin
       dec_seq[2*j+2] = i_dec_hist[j][1];
       dec_seq[2*j+3] = i_dec_hist[j][0];
@@ -190,7 +187,8 @@ module apd_dfe_slicer #(
   // ===========================================================================
   // Lane 0 speculates on d[n0-1] and d[n0-2] from the tentative register, lane
   // 1 on the same two and the new lane 0 decision. A negative d[n-1] takes the
-  // head term of the opposite signs, negated.
+  // head term of the opposite signs, negated. A locked reference knows the new
+  // lane 0 symbol ahead of the compare and forces the lane 1 select.
   logic [1:0] spec_idx;
   cand_t [3:0] cand0;
   cand_t [3:0] cand1_pos;
@@ -200,6 +198,7 @@ module apd_dfe_slicer #(
   cand_t pick1_neg;
   cand_t pick1;
   logic dec0;
+  logic sel1;
 
   always_comb begin
     for (int idx = 0; idx < 4; idx++) begin
@@ -213,12 +212,13 @@ module apd_dfe_slicer #(
     end
   end
 
-  assign spec_idx      = {tent_dec[1], tent_dec[0]};
+  assign spec_idx      = i_train_dec;
   assign pick0         = cand0[spec_idx];
   assign dec0          = ~pick0[CAND_W-1];
+  assign sel1          = i_next_force ? i_next_ref : dec0;
   assign pick1_pos     = cand1_pos[spec_idx];
   assign pick1_neg     = cand1_neg[spec_idx];
-  assign pick1         = dec0 ? pick1_pos : pick1_neg;
+  assign pick1         = sel1 ? pick1_pos : pick1_neg;
 
   // data mode passes y, so its decision is the sign of y
   assign tent_u_nxt[0] = i_pam16 ? i_y[0] : sat_eq(pick0);
@@ -238,12 +238,12 @@ module apd_dfe_slicer #(
     if (!i_rst_n) begin
       regr_hold_r <= 1'b1;
     end else if (regr_load) begin
-      regr_hold_r <= tent_dec[0];
+      regr_hold_r <= i_train_dec[0];
     end
   end
 
   assign o_regr[0] = regr_hold_r ? REGQ_PLUS : REGQ_MINUS;
-  assign o_regr[1] = (i_phi == '0 ? tent_dec[0] : regr_hold_r) ? REGQ_PLUS : REGQ_MINUS;
+  assign o_regr[1] = (i_phi == '0 ? i_train_dec[0] : regr_hold_r) ? REGQ_PLUS : REGQ_MINUS;
 
   // ===========================================================================
   // Assertions
@@ -263,5 +263,8 @@ module apd_dfe_slicer #(
 
   a_regr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !regr_load |=> $stable(regr_hold_r));
+
+  a_force_in_training :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_next_force |-> i_on && !i_pam16);
 
 endmodule

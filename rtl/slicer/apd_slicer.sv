@@ -9,10 +9,21 @@ module apd_slicer (
     input logic [apd_pkg::PHASE_W-1:0] i_phi,
     input logic i_run,
     input apd_pkg::train_state_e i_state,
+    input logic i_retrain,
     input apd_pkg::eq_t [3:0][1:0] i_y,
     input logic [3:0][apd_pkg::DESKEW_W-1:0] i_deskew,
     input logic [3:0][1:0] i_lane_map,
     input logic [7:0] i_soft_scale,
+    // training reference
+    input logic i_ref_enable,
+    input logic i_master,
+    input logic [3:0] i_ref_window,
+    input logic [7:0] i_lock_level,
+    input logic [7:0] i_loss_level,
+    input logic [3:0] i_clip,
+    output logic [3:0][1:0] o_train_dec,
+    output logic [3:0] o_ref_lock,
+    output logic [3:0] o_ref_loss,
     output apd_pkg::soft_t [3:0][1:0] o_soft,
     output apd_pkg::hard_t [3:0][1:0] o_hard,
     output logic o_soft_valid,
@@ -56,6 +67,12 @@ module apd_slicer (
 
   assign slicer_pam16 = slicer_on && i_state == ST_DATA;
 
+  // The retrain state runs the slicer as DFE-export does, but the reference
+  // must see it as a state of its own to lock afresh on entry.
+  train_state_e ref_state;
+
+  assign ref_state = i_retrain ? ST_RETRAIN : i_state;
+
   // ===========================================================================
   // Pairs
   // ===========================================================================
@@ -74,6 +91,16 @@ module apd_slicer (
         .i_y             (i_y[p]),
         .i_deskew        (i_deskew[p]),
         .i_soft_scale    (i_soft_scale),
+        .i_ref_enable    (i_ref_enable),
+        .i_master        (i_master),
+        .i_ref_state     (ref_state),
+        .i_ref_window    (i_ref_window),
+        .i_lock_level    (i_lock_level),
+        .i_loss_level    (i_loss_level),
+        .i_clip          (i_clip[p]),
+        .o_train_dec     (o_train_dec[p]),
+        .o_ref_lock      (o_ref_lock[p]),
+        .o_ref_loss      (o_ref_loss[p]),
         .o_soft          (pair_soft[p]),
         .o_hard          (pair_hard[p]),
         .o_on            (pair_on[p]),

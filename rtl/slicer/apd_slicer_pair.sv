@@ -12,6 +12,16 @@ module apd_slicer_pair (
     input apd_pkg::eq_t [1:0] i_y,
     input logic [apd_pkg::DESKEW_W-1:0] i_deskew,
     input logic [7:0] i_soft_scale,
+    input logic i_ref_enable,
+    input logic i_master,
+    input apd_pkg::train_state_e i_ref_state,
+    input logic [3:0] i_ref_window,
+    input logic [7:0] i_lock_level,
+    input logic [7:0] i_loss_level,
+    input logic i_clip,
+    output logic [1:0] o_train_dec,
+    output logic o_ref_lock,
+    output logic o_ref_loss,
     output apd_pkg::soft_t [1:0] o_soft,
     output apd_pkg::hard_t [1:0] o_hard,
     output logic [1:0] o_on,
@@ -86,6 +96,9 @@ module apd_slicer_pair (
   logic [1:0] tent_on;
   logic [1:0] tent_pam16;
   logic [1:0] tent_dec;
+  logic [1:0] train_dec;
+  logic next_force;
+  logic next_ref;
   logic [DFE_HIST_CYCLES-1:0][1:0] dec_hist;
 
   apd_dfe_slicer u_dfe (
@@ -97,6 +110,9 @@ module apd_slicer_pair (
       .i_pam16       (i_pam16),
       .i_y           (i_y),
       .i_dec_hist    (dec_hist),
+      .i_train_dec   (train_dec),
+      .i_next_force  (next_force),
+      .i_next_ref    (next_ref),
       .o_u           (tent_u),
       .o_on          (tent_on),
       .o_pam16       (tent_pam16),
@@ -113,10 +129,36 @@ module apd_slicer_pair (
     for (int lane = 0; lane < LANES; lane++) begin
       tent_dec[lane] = ~tent_u[lane][EQ_W-1];
       o_tent_err[lane] =
-          errq_code(slicer_error(tent_u[lane], tent_dec[lane], tent_pam16[lane]), ERR_SHIFT);
+          errq_code(slicer_error(tent_u[lane], train_dec[lane], tent_pam16[lane]), ERR_SHIFT);
       o_tent_err_valid[lane] = tent_on[lane];
     end
   end
+
+  assign o_train_dec = train_dec;
+
+  // ===========================================================================
+  // Training reference
+  // ===========================================================================
+  apd_train_ref u_ref (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (i_en),
+      .i_enable    (i_ref_enable),
+      .i_master    (i_master),
+      .i_on        (i_on),
+      .i_pam16     (i_pam16),
+      .i_state     (i_ref_state),
+      .i_window    (i_ref_window),
+      .i_lock_level(i_lock_level),
+      .i_loss_level(i_loss_level),
+      .i_clip      (i_clip),
+      .i_dec       (tent_dec),
+      .o_train_dec (train_dec),
+      .o_next_force(next_force),
+      .o_next_ref  (next_ref),
+      .o_lock      (o_ref_lock),
+      .o_loss      (o_ref_loss)
+  );
 
   // unfolded level 2 (u >>> 9) + 1 for the FEXT decision lines
   always_comb begin
@@ -130,17 +172,19 @@ module apd_slicer_pair (
   // ===========================================================================
   // Deskew line
   // ===========================================================================
-  // line_*_r[j] holds the tentative register of j + 1 cycles ago. A decision
-  // is the sign of its u, so the line is also the DFE decision history. The
-  // samples are not reset. The flush leaves u = 0 in the line, so every
-  // decision before the first symbol after the flush reads +1.
+  // line_*_r[j] holds the tentative register of j + 1 cycles ago, and the
+  // training decisions in it are the DFE decision history. The samples are
+  // not reset. The flush leaves u = 0 and an unlocked reference in the line,
+  // so every decision before the first symbol after the flush reads +1.
   eq_t  [LINE_CYCLES-1:0][1:0] line_u_r;
+  logic [LINE_CYCLES-1:0][1:0] line_train_r;
   logic [LINE_CYCLES-1:0][1:0] line_on_r;
   logic [LINE_CYCLES-1:0][1:0] line_pam16_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      line_u_r <= {line_u_r[LINE_CYCLES-2:0], tent_u};
+      line_u_r     <= {line_u_r[LINE_CYCLES-2:0], tent_u};
+      line_train_r <= {line_train_r[LINE_CYCLES-2:0], train_dec};
     end
   end
 
@@ -157,7 +201,7 @@ module apd_slicer_pair (
   always_comb begin
     for (int j = 0; j < DFE_HIST_CYCLES; j++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        dec_hist[j][lane] = ~line_u_r[j][lane][EQ_W-1];
+        dec_hist[j][lane] = line_train_r[j][lane];
       end
     end
   end
@@ -186,19 +230,23 @@ module apd_slicer_pair (
   // symbols newest first; a delay of d symbols reads seq[d] on lane 1 and
   // seq[d + 1] on lane 0
   eq_t [SEQ_SYMBOLS-1:0] seq_u;
+  logic [SEQ_SYMBOLS-1:0] seq_train;
   logic [SEQ_SYMBOLS-1:0] seq_on;
   logic [SEQ_SYMBOLS-1:0] seq_pam16;
   eq_t [1:0] dsk_u;
+  logic [1:0] dsk_train;
   logic [1:0] dsk_on;
   logic [1:0] dsk_pam16;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       seq_u[1-lane]     = tent_u[lane];
+      seq_train[1-lane] = train_dec[lane];
       seq_on[1-lane]    = tent_on[lane];
       seq_pam16[1-lane] = tent_pam16[lane];
       for (int j = 0; j < LINE_CYCLES; j++) begin
         seq_u[2*j+3-lane]     = line_u_r[j][lane];
+        seq_train[2*j+3-lane] = line_train_r[j][lane];
         seq_on[2*j+3-lane]    = line_on_r[j][lane];
         seq_pam16[2*j+3-lane] = line_pam16_r[j][lane];
       end
@@ -208,6 +256,7 @@ module apd_slicer_pair (
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       dsk_u[lane]     = seq_u[deskew_r+DESKEW_W'(1-lane)];
+      dsk_train[lane] = seq_train[deskew_r+DESKEW_W'(1-lane)];
       dsk_on[lane]    = seq_on[deskew_r+DESKEW_W'(1-lane)];
       dsk_pam16[lane] = seq_pam16[deskew_r+DESKEW_W'(1-lane)];
     end
@@ -223,10 +272,11 @@ module apd_slicer_pair (
   // ===========================================================================
   // Look-ahead, product and subtraction. The bank forms its products from the
   // look-ahead cycle and hands F over in the product register cycle, where it
-  // is subtracted. The training decision is carried beside u because the
-  // final slicer must keep the tentative one.
+  // is subtracted. The tentative decision is carried beside u for the hard
+  // output, and the training decision for the final error.
   eq_t [FEXT_STAGES-1:0][1:0] fext_u_r;
   logic [FEXT_STAGES-1:0][1:0] fext_dec_r;
+  logic [FEXT_STAGES-1:0][1:0] fext_train_r;
   logic [FEXT_STAGES-1:0][1:0] fext_on_r;
   logic [FEXT_STAGES-1:0][1:0] fext_pam16_r;
   logic [1:0] dsk_dec;
@@ -251,8 +301,9 @@ module apd_slicer_pair (
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      fext_u_r   <= {fext_sub, fext_u_r[0], dsk_u};
-      fext_dec_r <= {fext_dec_r[FEXT_STAGES-2:0], dsk_dec};
+      fext_u_r     <= {fext_sub, fext_u_r[0], dsk_u};
+      fext_dec_r   <= {fext_dec_r[FEXT_STAGES-2:0], dsk_dec};
+      fext_train_r <= {fext_train_r[FEXT_STAGES-2:0], dsk_train};
     end
   end
 
@@ -271,6 +322,7 @@ module apd_slicer_pair (
   // ===========================================================================
   eq_t [1:0] fin_u;
   logic [1:0] fin_dec;
+  logic [1:0] fin_train;
   logic [1:0] fin_pam16;
   eq_t [1:0] fold_v;
   prod_t [1:0] soft_prod;
@@ -279,6 +331,7 @@ module apd_slicer_pair (
 
   assign fin_u     = fext_u_r[FEXT_STAGES-1];
   assign fin_dec   = fext_dec_r[FEXT_STAGES-1];
+  assign fin_train = fext_train_r[FEXT_STAGES-1];
   assign fin_pam16 = fext_pam16_r[FEXT_STAGES-1];
   assign o_on      = fext_on_r[FEXT_STAGES-1];
 
@@ -305,7 +358,7 @@ module apd_slicer_pair (
       end
 
       canc_err[lane] =
-          errq_code(slicer_error(fold_v[lane], fin_dec[lane], fin_pam16[lane]), ERR_SHIFT);
+          errq_code(slicer_error(fold_v[lane], fin_train[lane], fin_pam16[lane]), ERR_SHIFT);
     end
   end
 
@@ -428,6 +481,10 @@ module apd_slicer_pair (
   if (FEXT_STAGES != 3) begin : g_bad_stages
     $error("the FEXT subtraction sits in the third FEXT stage");
   end
+
+  a_train_is_decision_in_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tent_pam16[0] |-> train_dec == tent_dec);
 
   a_final_pam16_is_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fin_pam16 & ~o_on) == '0);

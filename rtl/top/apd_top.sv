@@ -105,6 +105,13 @@ module apd_top
   offset_t       [           NUM_PAIRS-1:0] offset;
   logic          [NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] dfe_taps;
 
+  logic                                     ref_enable;
+  logic          [                     3:0] ref_window;
+  logic          [                     7:0] ref_lock_level;
+  logic          [                     7:0] ref_loss_level;
+  logic          [           NUM_PAIRS-1:0] ref_lock;
+  logic          [           NUM_PAIRS-1:0] ref_loss;
+
   logic                                     placer_enable;
   logic          [                     7:0] placer_dwell;
   logic          [                     7:0] placer_sweep_dwell;
@@ -260,6 +267,12 @@ module apd_top
       .i_gain         (gain),
       .i_offset       (offset),
       .i_dfe_taps     (dfe_taps),
+      .o_ref_enable     (ref_enable),
+      .o_ref_window     (ref_window),
+      .o_ref_lock_level (ref_lock_level),
+      .o_ref_loss_level (ref_loss_level),
+      .i_ref_lock       (ref_lock),
+      .i_ref_loss       (ref_loss),
       .o_placer_enable       (placer_enable),
       .o_placer_dwell        (placer_dwell),
       .o_placer_sweep_dwell  (placer_sweep_dwell),
@@ -738,6 +751,8 @@ module apd_top
   logic      [NUM_PAIRS-1:0][LANES-1:0][FEXT_DEC_W-1:0] fext_dec;
   logic      [NUM_PAIRS-1:0] fext_pam16;
   logic      [NUM_PAIRS-1:0] fext_clip_r;
+  logic      [NUM_PAIRS-1:0][LANES-1:0] train_dec;
+  logic      [NUM_PAIRS-1:0][LANES-1:0][TIM_DEC_W-1:0] tim_level;
   logic      [NUM_PAIRS-1:0][DESKEW_W-1:0] deskew_held;
   logic      [NUM_PAIRS-1:0][DESKEW_W-1:0] deskew_next;
   logic      [NUM_PAIRS-1:0][LANES-1:0][FEXT_COEF_W+FEXT_DEC_W+1:0] fext_y;
@@ -759,10 +774,20 @@ module apd_top
       .i_phi            (phi),
       .i_run            (run),
       .i_state          (state_dp),
+      .i_retrain        (state == ST_RETRAIN),
       .i_y              (ffe_y),
       .i_deskew         (deskew),
       .i_lane_map       (lane_map),
       .i_soft_scale     (soft_scale),
+      .i_ref_enable     (ref_enable),
+      .i_master         (master),
+      .i_ref_window     (ref_window),
+      .i_lock_level     (ref_lock_level),
+      .i_loss_level     (ref_loss_level),
+      .i_clip           (fext_clip_r),
+      .o_train_dec      (train_dec),
+      .o_ref_lock       (ref_lock),
+      .o_ref_loss       (ref_loss),
       .o_soft           (o_soft),
       .o_hard           (o_hard),
       .o_soft_valid     (slicer_soft_valid),
@@ -862,6 +887,17 @@ module apd_top
   // ===========================================================================
   // Timing recovery
   // ===========================================================================
+  // A training symbol reaches the detector as the level +-1 of its training
+  // decision, which has the sign of the decision until the reference locks.
+  always_comb begin
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (fext_pam16[p]) tim_level[p][l] = TIM_DEC_W'(fext_dec[p][l]);
+        else tim_level[p][l] = train_dec[p][l] ? TIM_DEC_W'(1) : '1;
+      end
+    end
+  end
+
   logic signed [TIM_ORIGIN_W-1:0] lms_origin;
   logic                           tim_walk_hold;
 
@@ -879,7 +915,7 @@ module apd_top
       .i_freeze         (freeze),
       .i_tent_err       (tent_err),
       .i_tent_valid     (tent_err_valid),
-      .i_tent_level     (fext_dec),
+      .i_tent_level     (tim_level),
       .i_tent_pam16     (fext_pam16),
       .i_clip_active    (clip_active),
       .i_enable         (tim_enable),

@@ -58,6 +58,16 @@ module tb;
   logic         [        3:0][         1:0][FEXT_OUT_W-1:0] fext;
   errq_t        [        3:0][         1:0]                 fext_err;
   logic         [        3:0][         1:0]                 fext_err_valid;
+  logic                                                     retrain;
+  logic                                                     ref_enable;
+  logic                                                     master;
+  logic         [        3:0]                               ref_window;
+  logic         [        7:0]                               lock_level;
+  logic         [        7:0]                               loss_level;
+  logic         [        3:0]                               clip;
+  logic         [        3:0][         1:0]                 train_dec;
+  logic         [        3:0]                               ref_lock;
+  logic         [        3:0]                               ref_loss;
 
   apd_slicer u_dut (
       .i_clk           (clk),
@@ -70,6 +80,16 @@ module tb;
       .i_deskew        (deskew),
       .i_lane_map      (lane_map),
       .i_soft_scale    (soft_scale),
+      .i_retrain       (retrain),
+      .i_ref_enable    (ref_enable),
+      .i_master        (master),
+      .i_ref_window    (ref_window),
+      .i_lock_level    (lock_level),
+      .i_loss_level    (loss_level),
+      .i_clip          (clip),
+      .o_train_dec     (train_dec),
+      .o_ref_lock      (ref_lock),
+      .o_ref_loss      (ref_loss),
       .o_soft          (soft_sym),
       .o_hard          (hard),
       .o_soft_valid    (soft_valid),
@@ -705,6 +725,13 @@ module tb;
     soft_scale = 8'd64;
     state      = ST_SILENT;
     fext       = '0;
+    retrain    = 1'b0;
+    ref_enable = 1'b0;
+    master     = 1'b0;
+    ref_window = 4'd8;
+    lock_level = 8'd8;
+    loss_level = 8'd64;
+    clip       = '0;
     #1;
 
     // reference self-check: the fold keeps every in-range value and the
