@@ -197,6 +197,26 @@
 #define APD_DFE_TAPS                   16u
 
 /* =============================================================================
+ * Training reference
+ * ============================================================================= */
+#define APD_REF_CTRL_OFFSET            0x0D0u
+#define APD_REF_CTRL_RESET             0x40080800u
+#define APD_REF_CTRL_ENABLE_SHIFT      0u
+#define APD_REF_CTRL_ENABLE_MASK       0x00000001u
+#define APD_REF_CTRL_WINDOW_SHIFT      8u
+#define APD_REF_CTRL_WINDOW_MASK       0x00000F00u
+#define APD_REF_CTRL_LOCK_LEVEL_SHIFT  16u
+#define APD_REF_CTRL_LOCK_LEVEL_MASK   0x00FF0000u
+#define APD_REF_CTRL_LOSS_LEVEL_SHIFT  24u
+#define APD_REF_CTRL_LOSS_LEVEL_MASK   0xFF000000u
+
+/* one bit per pair, pair 0 in the lowest */
+#define APD_STATE_REF_LOCK_SHIFT       16u
+#define APD_STATE_REF_LOCK_MASK        0x000F0000u
+#define APD_STATUS_REF_LOSS_SHIFT      20u
+#define APD_STATUS_REF_LOSS_MASK       0x00F00000u
+
+/* =============================================================================
  * Window placer
  * ============================================================================= */
 #define APD_PLACER_CTRL_OFFSET                0x200u

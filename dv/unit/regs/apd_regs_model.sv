@@ -49,6 +49,9 @@ package apd_regs_model_pkg;
     bit                   mon_apply;
     bit [3:0][4:0]        mon_apply_deskew;
     bit [3:0][1:0]        mon_apply_lane_map;
+    // training reference
+    bit [3:0]             ref_lock;
+    bit [3:0]             ref_loss;
   } model_in_t;
 
   typedef struct {
@@ -117,6 +120,11 @@ package apd_regs_model_pkg;
     bit     [ 3:0] st_clip;
     bit     [ 5:0] st_sat;
     bit            st_cmd_err;
+    bit     [ 3:0] st_ref_loss;
+    bit            ref_enable;
+    bit     [ 3:0] ref_window;
+    bit     [ 7:0] ref_lock_level;
+    bit     [ 7:0] ref_loss_level;
     bit     [15:0] clip_count          [4];
     bit     [ 2:0] coef_class;
     bit     [ 1:0] coef_pair;
@@ -222,6 +230,11 @@ package apd_regs_model_pkg;
       st_clip             = 0;
       st_sat              = 0;
       st_cmd_err          = 0;
+      st_ref_loss         = 0;
+      ref_enable          = 0;
+      ref_window          = 8;
+      ref_lock_level      = 8;
+      ref_loss_level      = 64;
       coef_class          = 0;
       coef_pair           = 0;
       coef_path           = 0;
@@ -296,7 +309,7 @@ package apd_regs_model_pkg;
     endfunction
 
     function bit [31:0] word_status();
-      return {15'd0, st_cmd_err, 2'd0, st_sat, 4'd0, st_clip};
+      return {8'd0, st_ref_loss, 3'd0, st_cmd_err, 2'd0, st_sat, 4'd0, st_clip};
     endfunction
 
     function bit [31:0] word_coef_addr();
@@ -354,7 +367,7 @@ package apd_regs_model_pkg;
       end else if (offset == 12'h004) begin
         value = word_ctrl();
       end else if (offset == 12'h008) begin
-        value     = {23'd0, flush, 2'd0, mode_active, 1'b0, 3'(state)};
+        value     = {12'd0, in.ref_lock, 7'd0, flush, 2'd0, mode_active, 1'b0, 3'(state)};
         read_only = 1;
       end else if (offset == 12'h00C) begin
         value = {cmd_go, 28'd0, cmd_target};
@@ -400,6 +413,8 @@ package apd_regs_model_pkg;
         value = word_coef_addr();
       end else if (offset == 12'h0C4) begin
         coef_data = 1;
+      end else if (offset == 12'h0D0) begin
+        value = {ref_loss_level, ref_lock_level, 4'd0, ref_window, 7'd0, ref_enable};
       end else if (offset >= 12'h100 && offset <= 12'h1FC) begin
         n         = (offset - 12'h100) / 4;
         value     = sext(32'(in.dfe[n/16][n%16]), 14);
@@ -625,11 +640,13 @@ package apd_regs_model_pkg;
         st_clip    = 0;
         st_sat     = 0;
         st_cmd_err = 0;
+        st_ref_loss = 0;
         for (int p = 0; p < 4; p++) clip_count[p] = 0;
       end else begin
         st_clip    = (st_clip & ~clear[3:0]) | in.clip_event;
         st_sat     = (st_sat & ~clear[13:8]) | in.sat_event;
         st_cmd_err = (st_cmd_err & ~clear[16]) | out.cmd_err;
+        st_ref_loss = (st_ref_loss & ~clear[23:20]) | in.ref_loss;
         for (int p = 0; p < 4; p++) begin
           if (in.clip_event[p] && clip_count[p] != 16'hFFFF) clip_count[p]++;
         end
@@ -676,6 +693,12 @@ package apd_regs_model_pkg;
           12'h074: pi_code = merged[6:0];
           12'h078: for (int p = 0; p < 4; p++) deskew[p] = merged[8*p+:5];
           12'h07C: for (int p = 0; p < 4; p++) lane_map[p] = merged[2*p+:2];
+          12'h0D0: begin
+            ref_enable     = merged[0];
+            ref_window     = merged[11:8];
+            ref_lock_level = merged[23:16];
+            ref_loss_level = merged[31:24];
+          end
           12'h0C0: begin
             coef_class = merged[18:16];
             coef_pair  = merged[13:12];

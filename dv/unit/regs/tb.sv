@@ -87,6 +87,12 @@ module tb;
   gain_t        [  NUM_PAIRS-1:0]                     gain;
   offset_t      [  NUM_PAIRS-1:0]                     offset;
   logic         [  NUM_PAIRS-1:0][        15:0][13:0] dfe_taps;
+  logic                                              ref_enable;
+  logic         [            3:0]                    ref_window;
+  logic         [            7:0]                    ref_lock_level;
+  logic         [            7:0]                    ref_loss_level;
+  logic         [  NUM_PAIRS-1:0]                    ref_lock;
+  logic         [  NUM_PAIRS-1:0]                    ref_loss;
 
   logic                                               acc_req;
   coef_addr_t                                         acc_addr;
@@ -318,6 +324,12 @@ module tb;
       .i_gain               (gain),
       .i_offset             (offset),
       .i_dfe_taps           (dfe_taps),
+      .o_ref_enable         (ref_enable),
+      .o_ref_window         (ref_window),
+      .o_ref_lock_level     (ref_lock_level),
+      .o_ref_loss_level     (ref_loss_level),
+      .i_ref_lock           (ref_lock),
+      .i_ref_loss           (ref_loss),
       .o_acc_req            (acc_req),
       .o_acc_addr           (acc_addr),
       .o_acc_we             (acc_we),
@@ -420,6 +432,8 @@ module tb;
     in.gain               = gain;
     in.offset             = offset;
     in.dfe                = dfe_taps;
+    in.ref_lock           = ref_lock;
+    in.ref_loss           = ref_loss;
     in.acc_done           = acc_done;
     in.acc_err            = acc_err;
     in.acc_rdata          = acc_rdata;
@@ -501,6 +515,10 @@ module tb;
     check_value("o_agc_dwell", agc_dwell, model.agc_dwell);
     check_value("o_offset_shift", offset_shift, model.offset_shift);
     check_value("o_clip_window", clip_window, model.clip_window);
+    check_value("o_ref_enable", ref_enable, model.ref_enable);
+    check_value("o_ref_window", ref_window, model.ref_window);
+    check_value("o_ref_lock_level", ref_lock_level, model.ref_lock_level);
+    check_value("o_ref_loss_level", ref_loss_level, model.ref_loss_level);
     check_value("o_soft_scale", soft_scale, model.soft_scale);
     check_value("o_pi_code", pi_code, model.pi_code);
     for (int p = 0; p < 4; p++) begin
@@ -627,15 +645,20 @@ module tb;
     gain      = '0;
     offset    = '0;
     dfe_taps  = '0;
+    ref_lock  = '0;
+    ref_loss  = '0;
     forever begin
       @(posedge clk);
       #1;
       for (int p = 0; p < 4; p++) clip_rand[p] = (event_rate > 0) && ($urandom % event_rate == 0);
       for (int c = 0; c < 6; c++) sat_rand[c] = (event_rate > 0) && ($urandom % event_rate == 0);
+      // reference events reuse the draws above, so the stream of the other stimuli stays as it was
+      for (int p = 0; p < 4; p++) ref_loss[p] = clip_rand[p] && sat_rand[p];
       if (live_random) begin
         gain[$urandom%4]                  = gain_t'($urandom);
         offset[$urandom%4]                = offset_t'($urandom);
         dfe_taps[$urandom%4][$urandom%16] = 14'($urandom);
+        for (int p = 0; p < 4; p++) ref_lock[p] = gain[p][0];
       end
     end
   end
@@ -975,7 +998,7 @@ module tb;
   function automatic void build_table();
     add(A_ID, RO, 32'h4150_0100, '1);
     add(A_CTRL, RW, 32'h0, 32'h0000_001F);
-    add(A_STATE, RO, 32'h0, 32'h0000_0137, 1);
+    add(A_STATE, RO, 32'h0, 32'h000F_0137, 1);
     add(A_CMD, RW, 32'h0, 32'h8000_0007);
     add(A_SCHED_CTRL, RW, 32'h0, 32'h8000_0007);
     add(A_SCHED_SYMBOL, RW, 32'h0, '1);
@@ -990,11 +1013,12 @@ module tb;
     add(12'h074, RW, 32'h0000_0000, 32'h0000_007F);
     add(12'h078, RW, 32'h0000_0000, 32'h1F1F_1F1F);
     add(12'h07C, RW, 32'h0000_00E4, 32'h0000_00FF);
-    add(A_STATUS, W1C, 32'h0, 32'h0001_3F0F);
+    add(A_STATUS, W1C, 32'h0, 32'h00F1_3F0F);
     for (int p = 0; p < 4; p++) add(A_CLIP_COUNT + 12'(4 * p), RO, 32'h0, 32'h0000_FFFF);
     for (int p = 0; p < 4; p++) add(A_GAIN + 12'(4 * p), RO, 32'h0, 32'h0000_3FFF, 1);
     for (int p = 0; p < 4; p++) add(A_OFFSET + 12'(4 * p), RO, 32'h0, '1, 1);
     add(A_COEF_ADDR, RW, 32'h0, 32'h0007_3FFF);
+    add(12'h0D0, RW, 32'h4008_0800, 32'hFFFF_0F01);
     for (int n = 0; n < 64; n++) add(A_DFE_TAP + 12'(4 * n), RO, 32'h0, '1, 1);
     add(A_PLACER_CTRL, RW, 32'h4008_2000, 32'hFFFF_FF01);
     add(A_PLACER_THRESH, RW, 32'h0000_1000, 32'h00FF_FFFF);
@@ -1092,6 +1116,7 @@ module tb;
       end else if (regs[i].offset >= A_WIN_BASE) begin
         exp = regs[i].reset | win_live_word(regs[i].offset);
       end
+      if (regs[i].offset == A_STATE) exp[19:16] = ref_lock;
       // FLUSH is checked against the model only
       rd_expect(regs[i].offset, exp, (regs[i].offset == A_STATE) ? 32'hFFFF_FEFF : '1);
     end
