@@ -134,7 +134,8 @@ module apd_train_ref (
   assign wpos_last = wpos_t'((1 << ((i_window < 4'(WINDOW_MIN) ? 4'(WINDOW_MIN) : i_window) - 1)) - 1);
 
   assign clear = !sym_train_r || (sym_state_r != prev_state_r);
-  assign window_end = wpos_r == wpos_last;
+  // a window shortened while it runs ends at once
+  assign window_end = wpos_r >= wpos_last;
 
   always_comb begin
     logic [COUNT_W:0] total;
@@ -192,13 +193,10 @@ module apd_train_ref (
   // Assertions
   // ===========================================================================
   a_lock_in_training :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lock_r |-> $past(sym_train_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && lock_nxt |-> sym_train_r);
 
   a_decision_when_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !force_ref |-> o_train_dec == i_dec);
-
-  a_wpos_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wpos_r <= wpos_last || $changed(i_window));
 
   a_loss_from_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss |-> lock_r && !lock_nxt);

@@ -53,9 +53,10 @@ package slicer_model_pkg;
     return 2 * floor_div(value, 512) + 1;
   endfunction
 
-  function automatic int tent_error(input int u, input bit pam16);
+  // a training symbol is measured against its training decision train (+1 or -1)
+  function automatic int tent_error(input int u, input bit pam16, input int train);
     if (pam16) return u - 256 * pam16_level(u);
-    return u - (u >= 0 ? 2048 : -2048);
+    return u - 2048 * train;
   endfunction
 
   typedef struct {
@@ -64,9 +65,10 @@ package slicer_model_pkg;
     int error;
   } final_t;
 
-  // u' = sat16(u - F) is sliced; a training decision stays the tentative one of u
+  // u' = sat16(u - F) is sliced; a training decision stays the tentative one of u,
+  // and its error is taken against the training decision train
   function automatic final_t final_slice(input int u, input longint fext, input bit pam16,
-                                         input int scale);
+                                         input int scale, input int train);
     final_t result;
     int     value;
     value = int'(sat16_long(longint'(u) - fext));
@@ -76,10 +78,22 @@ package slicer_model_pkg;
       result.error = value - 256 * pam16_level(value);
     end else begin
       result.hard  = (u >= 0) ? 1 : 0;
-      result.error = value - (u >= 0 ? 2048 : -2048);
+      result.error = value - 2048 * train;
     end
     result.soft_value = clamp(floor_div(value * scale + 2048, 4096), -128, 127);
     return result;
+  endfunction
+
+  // ===========================================================================
+  // Training reference
+  // ===========================================================================
+  // Partner's recurrence for the symbol after history h, where bit k of h is
+  // the bit k + 1 symbols back: PRBS_M for master = 0, PRBS_S for master = 1.
+  function automatic bit prbs_next(input int unsigned history, input bit master);
+    bit b;
+    b = history[13] ^ history[14];
+    if (master) b ^= history[4] ^ history[9];
+    return b;
   endfunction
 
 endpackage

@@ -122,7 +122,8 @@ module tb;
     SEG_RANDOM,
     SEG_SWEEP,
     SEG_DESKEW,
-    SEG_LARGE_TAPS
+    SEG_LARGE_TAPS,
+    SEG_REFERENCE
   } segment_e;
 
   typedef struct {
@@ -132,7 +133,7 @@ module tb;
     int       write_percent;
   } segment_t;
 
-  localparam int NUM_SEGMENTS = 6;
+  localparam int NUM_SEGMENTS = 8;
   localparam int DESKEW_STEP_CYCLES = 3 * FRAME_CYCLES;
   localparam int DESKEW_PATTERN = 20;
   function automatic segment_t segment_plan(input int index);
@@ -142,7 +143,9 @@ module tb;
       2: return '{SEG_LARGE_TAPS, 3, RANDOM_CYCLES / 2, 40};
       3: return '{SEG_SWEEP, 1, SWEEP_CYCLES + 32, 0};
       4: return '{SEG_RANDOM, 2, RANDOM_CYCLES / 2, 30};
-      default: return '{SEG_DESKEW, 0, DESKEW_PATTERN * DESKEW_STEP_CYCLES, 10};
+      5: return '{SEG_DESKEW, 0, DESKEW_PATTERN * DESKEW_STEP_CYCLES, 10};
+      6: return '{SEG_REFERENCE, 0, RANDOM_CYCLES, 10};
+      default: return '{SEG_REFERENCE, 3, RANDOM_CYCLES, 10};
     endcase
   endfunction
 
@@ -188,6 +191,7 @@ module tb;
 
   function automatic int coef_word();
     int pick;
+    if (seg_kind == SEG_REFERENCE) return $urandom_range(0, 4095) - 2048;
     pick = $urandom_range(0, 3);
     if (seg_kind == SEG_LARGE_TAPS || $urandom_range(0, 3) == 0) begin
       case (pick)
@@ -252,6 +256,24 @@ module tb;
   bit exp_valid;
   bit exp_defined;
 
+  // training reference: decisions as bits (1 for +1), the symbol's settings and
+  // the lock state of each pair after the last enabled cycle
+  bit m_train_dec         [         NP] [   MAX_SYMBOLS];
+  bit m_train             [MAX_SYMBOLS];
+  int m_state             [MAX_SYMBOLS];
+  bit m_master            [MAX_SYMBOLS];
+  int unsigned ref_gen    [         NP];
+  bit ref_lock_now        [         NP];
+  int ref_count           [         NP];
+  int ref_wpos            [         NP];
+  bit got_loss            [         NP];
+  bit [1:0] got_train_dec [         NP];
+
+  // reference stimulus: partner bit history, error rate and clip bursts
+  int unsigned prbs_hist  [         NP];
+  int err_permille;
+  int clip_left           [         NP];
+
   // Loop bounds held in a variable keep Verilator from unrolling the per-pair
   // checks, which would multiply the compile time.
   int pair_count;
@@ -280,6 +302,11 @@ module tb;
   int cov_fext_sat;
   int cov_fext_nonzero;
   int cov_fext_err_checks;
+  int cov_ref_lock;
+  int cov_ref_loss;
+  int cov_ref_forced;
+  int cov_ref_hold;
+  int cov_ref_state_clear;
 
   function automatic int sym(input int n);
     return n + SYMBOL_BASE;
@@ -302,6 +329,27 @@ module tb;
 
   function automatic int decision(input int p, input int s);
     return get_u(p, s) >= 0 ? 1 : -1;
+  endfunction
+
+  // training decision, +1 or -1; before the first symbol it is the decision of u = 0
+  function automatic int training_decision(input int p, input int s);
+    if (s < 0) return 1;
+    return m_train_dec[p][s] ? 1 : -1;
+  endfunction
+
+  function automatic bit get_train(input int s);
+    if (s < 0) return 1'b0;
+    return m_train[s];
+  endfunction
+
+  function automatic int get_state(input int s);
+    if (s < 0) return int'(ST_SILENT);
+    return m_state[s];
+  endfunction
+
+  function automatic bit get_master(input int s);
+    if (s < 0) return 1'b0;
+    return m_master[s];
   endfunction
 
   // F presented in enabled cycle q, subtracted from the symbol in the product register
@@ -356,6 +404,12 @@ module tb;
           tap_prev[p][r] = 0;
         end
       end
+      for (int p = 0; p < pair_count; p++) begin
+        ref_gen[p]      = 0;
+        ref_lock_now[p] = 1'b0;
+        ref_count[p]    = 0;
+        ref_wpos[p]     = 0;
+      end
       q           = 0;
       exp_valid   = 1'b0;
       exp_defined = 1'b0;
@@ -368,18 +422,28 @@ module tb;
       return;
     end
 
-    // tentative decisions, direct form with the taps of the previous cycle
+    reference_step();
+
+    // Tentative decisions, direct form with the taps of the previous cycle and
+    // the training decisions of the earlier symbols. The training decision of
+    // a new symbol follows from the lock after this cycle.
     for (int p = 0; p < pair_count; p++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         int s;
         int acc;
+        int unsigned history;
+        bit predicted;
+        bit dec_bit;
         s = sym(LANES * (q - FLUSH - 7) + lane);
+        m_train[s]  = ref_enable && run && (state inside {ST_EQUALIZER, ST_DFE_EXPORT});
+        m_state[s]  = retrain ? int'(ST_RETRAIN) : int'(state);
+        m_master[s] = master;
         if (state == ST_DATA && run) begin
           m_u[p][s] = y[p][lane];
         end else begin
           acc = y[p][lane];
           for (int k = 1; k <= DFE_TAPS; k++) begin
-            acc -= decision(p, s - k) * filter_tap(tap_prev[p][k%DFE_TAPS]);
+            acc -= training_decision(p, s - k) * filter_tap(tap_prev[p][k%DFE_TAPS]);
           end
           if (acc != sat16(acc)) cov_u_sat++;
           if (acc == 0 && acc != y[p][lane]) cov_u_zero++;
@@ -387,6 +451,12 @@ module tb;
         end
         m_on[s]    = run && (state inside {ST_EQUALIZER, ST_DFE_EXPORT, ST_DATA});
         m_pam16[s] = run && state == ST_DATA;
+        history = (lane == 0) ? ref_gen[p] :
+            (((ref_gen[p] << 1) | 32'(m_train_dec[p][s-1])) & 32'h7FFF);
+        predicted = prbs_next(history, m_master[s]);
+        dec_bit = m_u[p][s] >= 0;
+        m_train_dec[p][s] = (ref_lock_now[p] && m_train[s]) ? predicted : dec_bit;
+        if (ref_lock_now[p] && m_train[s] && predicted != dec_bit) cov_ref_forced++;
       end
     end
 
@@ -403,7 +473,8 @@ module tb;
         p = lane_map[slot];
         d = deskew_at(p, q - 3);
         s = sym(LANES * (q + 1 - FLUSH - 12) + lane - d);
-        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 1), get_pam16(s), soft_scale);
+        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 1), get_pam16(s), soft_scale,
+                          training_decision(p, s));
         exp_soft[slot][lane] = fin.soft_value;
         exp_hard[slot][lane] = fin.hard;
         exp_valid |= get_on(s);
@@ -465,10 +536,78 @@ module tb;
   endtask
 
   // ===========================================================================
+  // Training reference at the end of enabled cycle q
+  // ===========================================================================
+  // The tentative register holds symbols 2(q - 1) and 2(q - 1) + 1.
+  task automatic reference_step();
+    int s0;
+    int window_symbols;
+    s0 = sym(LANES * (q - 1 - FLUSH - 7));
+    window_symbols = 1 << ((ref_window < 4) ? 4 : int'(ref_window));
+    for (int p = 0; p < pair_count; p++) begin
+      bit [1:0] dec_bit;
+      bit [1:0] predicted;
+      bit [1:0] train;
+      int mismatches;
+      bit loss;
+      for (int lane = 0; lane < LANES; lane++) dec_bit[lane] = get_u(p, s0 + lane) >= 0;
+      predicted[0] = prbs_next(ref_gen[p], get_master(s0));
+      predicted[1] = prbs_next((ref_gen[p] << 1) & 32'h7FFF, get_master(s0));
+      for (int lane = 0; lane < LANES; lane++) begin
+        train[lane] = (ref_lock_now[p] && get_train(s0)) ? predicted[lane] : dec_bit[lane];
+        if (s0 + lane >= 0 && train[lane] != m_train_dec[p][s0+lane]) begin
+          $fatal(1, "reference model: training decision of symbol %0d moved", s0 + lane);
+        end
+      end
+      mismatches = int'(dec_bit[0] ^ predicted[0]) + int'(dec_bit[1] ^ predicted[1]);
+      ref_gen[p] = ((ref_gen[p] << 2) | (32'(train[0]) << 1) | 32'(train[1])) & 32'h7FFF;
+
+      loss = 1'b0;
+      if (!get_train(s0) || get_state(s0) != get_state(s0 - LANES)) begin
+        if (get_train(s0) || ref_lock_now[p]) cov_ref_state_clear++;
+        ref_lock_now[p] = 1'b0;
+        ref_count[p]    = 0;
+        ref_wpos[p]     = 0;
+      end else if (clip[p]) begin
+        cov_ref_hold++;
+      end else begin
+        ref_count[p] = (ref_count[p] + mismatches > 255) ? 255 : ref_count[p] + mismatches;
+        ref_wpos[p] += LANES;
+        if (ref_wpos[p] >= window_symbols) begin
+          if (!ref_lock_now[p] && ref_count[p] < lock_level) begin
+            ref_lock_now[p] = 1'b1;
+            cov_ref_lock++;
+          end else if (ref_lock_now[p] && ref_count[p] > loss_level) begin
+            ref_lock_now[p] = 1'b0;
+            loss = 1'b1;
+            cov_ref_loss++;
+          end
+          ref_count[p] = 0;
+          ref_wpos[p]  = 0;
+        end
+      end
+
+      // outputs sampled in this cycle, before the edge
+      expect_eq("ref_loss", p, 0, got_loss[p], loss);
+      if (q >= FLUSH) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          expect_eq("train_dec", p, lane, got_train_dec[p][lane], train[lane]);
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Output checks, after the inputs of the clock settle
   // ===========================================================================
   task automatic check_clock();
     if (!seen_reset) return;
+
+    for (int p = 0; p < pair_count; p++) begin
+      got_loss[p]      = ref_loss[p];
+      got_train_dec[p] = train_dec[p];
+      if (!in_reset) expect_eq("ref_lock", p, 0, ref_lock[p], ref_lock_now[p]);
+    end
 
     // coefficient storage
     for (int p = 0; p < pair_count; p++) begin
@@ -528,7 +667,7 @@ module tb;
 
         // tentative error of ADC symbol 2(E - 8) + lane
         s = sym(LANES * (cycle - 8) + lane);
-        want = err_code(tent_error(get_u(p, s), get_pam16(s)));
+        want = err_code(tent_error(get_u(p, s), get_pam16(s), training_decision(p, s)));
         expect_eq("tent_err", p, lane, tent_err[p][lane], want);
         expect_eq("tent_err_valid", p, lane, tent_err_valid[p][lane], get_on(s));
 
@@ -560,7 +699,8 @@ module tb;
         end
         if (steady) cov_canc_steady++;
         else if (found) cov_canc_moved++;
-        fin = final_slice(get_u(p, s), fext_at(p, read_lane, q - 2 - back), get_pam16(s), 0);
+        fin = final_slice(get_u(p, s), fext_at(p, read_lane, q - 2 - back), get_pam16(s), 0,
+                          training_decision(p, s));
         expect_eq("canc_err", p, lane, canc_err[p][lane], err_code(fin.error));
         expect_eq("canc_err_valid", p, lane, canc_err_valid[p][lane], found && get_on(s));
 
@@ -570,7 +710,7 @@ module tb;
         if (lane == 1) expect_eq("fext_pam16", p, 0, fext_pam16[p], get_pam16(s));
         if (lane == 1) expect_eq("deskew held", p, 0, dsk_held[p], deskew_now[p]);
         s   = sym(LANES * (cycle - 12) + lane - deskew_at(p, q - 4));
-        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 2), get_pam16(s), 0);
+        fin = final_slice(get_u(p, s), fext_at(p, lane, q - 2), get_pam16(s), 0, training_decision(p, s));
         expect_eq("fext_err", p, lane, fext_err[p][lane], err_code(fin.error));
         expect_eq("fext_err_valid", p, lane, fext_err_valid[p][lane], get_on(s));
         cov_fext_err_checks++;
@@ -581,9 +721,9 @@ module tb;
         int base_s;
         int want;
         base_s = sym(LANES * (cycle - phase - 8));
-        want   = decision(p, phase == 0 ? base_s - 16 : base_s);
+        want   = training_decision(p, phase == 0 ? base_s - 16 : base_s);
         expect_eq("dfe_regr lane 0 (pair, phase)", p, phase, dfe_regr[p][0], want);
-        want = decision(p, base_s);
+        want = training_decision(p, base_s);
         expect_eq("dfe_regr lane 1 (pair, phase)", p, phase, dfe_regr[p][1], want);
         cov_regr[phase==0][want>0]++;
       end
@@ -597,6 +737,55 @@ module tb;
         if (deskew_at(p, c) != deskew_at(p, q - 4)) settled = 1'b0;
       end
       if (settled && soft_valid) cov_deskew[p][deskew_at(p, q-4)]++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference stimulus
+  // ===========================================================================
+  // A partner PAM2 symbol of the pair's sequence at +-8 units with noise, and
+  // with its sign flipped at the current error rate.
+  function automatic int training_word(input int p);
+    bit b;
+    int value;
+    b = prbs_next(prbs_hist[p], master);
+    prbs_hist[p] = ((prbs_hist[p] << 1) | 32'(b)) & 32'h7FFF;
+    value = b ? 2048 : -2048;
+    if ($urandom_range(0, 999) < err_permille) value = -value;
+    return value + $urandom_range(0, 1200) - 600;
+  endfunction
+
+  // Frame-boundary changes of the reference segment: state, retrain flag,
+  // ENABLE, MASTER and the error rate.
+  task automatic reference_settings();
+    int pick;
+    if ($urandom_range(0, 15) == 0) begin
+      pick = $urandom_range(0, 7);
+      retrain = 1'b0;
+      case (pick)
+        0, 1, 2: state = ST_EQUALIZER;
+        3: state = ST_DFE_EXPORT;
+        4: begin
+          state   = ST_DFE_EXPORT;
+          retrain = 1'b1;
+        end
+        5: state = ST_DATA;
+        6: state = ST_SILENT;
+        default: state = ST_ECHO;
+      endcase
+      cov_state_change++;
+    end
+    if ($urandom_range(0, 63) == 0) ref_enable = !ref_enable;
+    if ($urandom_range(0, 127) == 0) master = !master;
+    if ($urandom_range(0, 7) == 0) begin
+      pick = $urandom_range(0, 6);
+      case (pick)
+        0, 1, 2: err_permille = 0;
+        3: err_permille = 5;
+        4: err_permille = 20;
+        5: err_permille = 100;
+        default: err_permille = 500;
+      endcase
     end
   endtask
 
@@ -620,6 +809,8 @@ module tb;
     // state moves only at frame boundaries
     if (reset_now || flush_now) begin
       state = reset_now ? state_word() : ST_SILENT;
+    end else if (enabled && phi == '0 && seg_kind == SEG_REFERENCE) begin
+      reference_settings();
     end else if (enabled && phi == '0) begin
       if (seg_kind == SEG_SWEEP) state = ST_DATA;
       else if ($urandom_range(0, 3) == 0) begin
@@ -635,7 +826,8 @@ module tb;
         else if (flush_now || q < FLUSH + 7) y[p][lane] = '0;
         else if (seg_kind == SEG_SWEEP) begin
           y[p][lane] = eq_t'((q - FLUSH - 7) * NP * LANES + p * LANES + lane);
-        end else y[p][lane] = eq_t'(y_word());
+        end else if (seg_kind == SEG_REFERENCE) y[p][lane] = eq_t'(training_word(p));
+        else y[p][lane] = eq_t'(y_word());
       end
     end
 
@@ -673,6 +865,18 @@ module tb;
       end
     end
 
+    if (seg_kind == SEG_REFERENCE) begin
+      for (int p = 0; p < pair_count; p++) begin
+        if (clip_left[p] > 0) begin
+          clip[p] = 1'b1;
+          if (enabled) clip_left[p]--;
+        end else begin
+          clip[p] = 1'b0;
+          if (enabled && $urandom_range(0, 299) == 0) clip_left[p] = $urandom_range(1, 12);
+        end
+      end
+    end
+
     lms_rd_phase = PHASE_W'($urandom());
     lms_wr_phase = PHASE_W'($urandom());
     for (int p = 0; p < pair_count; p++) begin
@@ -699,11 +903,26 @@ module tb;
     write_percent = writes;
     reset_clocks  = 6 + $urandom_range(0, 10);
     if (kind == SEG_SWEEP) lane_map = permutation();
+    if (kind == SEG_REFERENCE) begin
+      ref_enable   = 1'b1;
+      master       = 1'($urandom_range(0, 1));
+      ref_window   = 4'($urandom_range(0, 6));
+      lock_level   = 8'($urandom_range(1, 4));
+      loss_level   = 8'($urandom_range(3, 10));
+      err_permille = 0;
+      for (int p = 0; p < NP; p++) begin
+        prbs_hist[p] = $urandom_range(1, 32767);
+        clip_left[p] = 0;
+      end
+    end
     while (reset_clocks > 0 || q < FLUSH + cycles) begin
       if (reset_clocks == 0 && q == FLUSH) state = ST_SILENT;
       drive_clock(reset_clocks > 0, reset_clocks == 0 && q < FLUSH);
       if (reset_clocks > 0) reset_clocks--;
     end
+    retrain    = 1'b0;
+    ref_enable = 1'b0;
+    clip       = '0;
     $display("segment %s done: enable mode %0d, %0d enabled cycles", kind.name(), mode, cycles);
   endtask
 
@@ -779,7 +998,9 @@ module tb;
         cov_state_change == 0 || cov_canc_steady == 0 || cov_canc_moved == 0 ||
         cov_canc_dropped == 0 || cov_regr[1][0] == 0 ||
         cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0 ||
-        cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0) begin
+        cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0 ||
+        cov_ref_lock == 0 || cov_ref_loss == 0 || cov_ref_forced == 0 || cov_ref_hold == 0 ||
+        cov_ref_state_clear == 0) begin
       errors++;
       $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
                cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
@@ -789,6 +1010,8 @@ module tb;
                cov_regr[1][0], cov_regr[1][1]);
       $display("FAIL coverage: FEXT nonzero %0d saturated %0d error checks %0d", cov_fext_nonzero,
                cov_fext_sat, cov_fext_err_checks);
+      $display("FAIL coverage: reference locks %0d losses %0d forced %0d holds %0d clears %0d",
+               cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold, cov_ref_state_clear);
     end
 
     $display("coverage: soft sat +%0d -%0d, ties %0d, u saturated %0d, fold in/out %0d/%0d",
@@ -801,6 +1024,8 @@ module tb;
              cov_canc_moved, cov_canc_dropped);
     $display("coverage: FEXT subtractions %0d, of which saturated %0d", cov_fext_nonzero,
              cov_fext_sat);
+    $display("coverage: reference locks %0d, losses %0d, forced decisions %0d, clip holds %0d",
+             cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold);
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches in %0d checks", errors, checks);
     $display("PASS slicer: %0d checks, seed %0d", checks, seed);
