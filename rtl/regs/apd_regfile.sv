@@ -199,6 +199,8 @@ module apd_regfile
   localparam int NUM_DWELL    = int'(ST_DATA) + 1;
   localparam int NUM_DFE_REGS = NUM_PAIRS * DFE_TAPS;
   localparam int CLIP_COUNT_W = 16;
+  localparam int REF_LOCK_LSB = 16;
+  localparam int REF_LOSS_LSB = 20;
   // verilog_format: on
 
   localparam logic [31:0] ID_VALUE = 32'h4150_0100;
@@ -285,22 +287,17 @@ module apd_regfile
   logic                                           acc_req_nxt;
 
   // training reference
-  localparam int REF_LOCK_LSB = 16;
-  localparam int REF_LOSS_LSB = 20;
-
-  logic                 ref_enable_r;
-  logic [          3:0] ref_window_r;
-  logic [          7:0] ref_lock_level_r;
-  logic [          7:0] ref_loss_level_r;
-  logic [NUM_PAIRS-1:0] ref_loss_status_r;
-  logic                 ref_enable_nxt;
-  logic [          3:0] ref_window_nxt;
-  logic [          7:0] ref_lock_level_nxt;
-  logic [          7:0] ref_loss_level_nxt;
-  logic [NUM_PAIRS-1:0] ref_loss_status_nxt;
-  logic [         31:0] ref_ctrl_word;
-
-  assign ref_ctrl_word = {ref_loss_level_r, ref_lock_level_r, 4'd0, ref_window_r, 7'd0, ref_enable_r};
+  logic                                           ref_enable_r;
+  logic       [            3:0]                   ref_window_r;
+  logic       [            7:0]                   ref_lock_level_r;
+  logic       [            7:0]                   ref_loss_level_r;
+  logic       [  NUM_PAIRS-1:0]                   ref_loss_status_r;
+  logic                                           ref_enable_nxt;
+  logic       [            3:0]                   ref_window_nxt;
+  logic       [            7:0]                   ref_lock_level_nxt;
+  logic       [            7:0]                   ref_loss_level_nxt;
+  logic       [  NUM_PAIRS-1:0]                   ref_loss_status_nxt;
+  logic       [           31:0]                   ref_ctrl_word;
 
   // ===========================================================================
   // Register words as seen on the bus
@@ -791,9 +788,15 @@ module apd_regfile
   // ===========================================================================
   // The soft reset keeps REF_CTRL and clears REF_LOSS with the rest of STATUS.
   // A loss set in the cycle of a W1C clear stays set.
+  // verilog_format: off
   localparam logic [3:0] REF_WINDOW_RESET = 4'd8;
   localparam logic [7:0] REF_LOCK_RESET   = 8'd8;
   localparam logic [7:0] REF_LOSS_RESET   = 8'd64;
+  // verilog_format: on
+
+  assign ref_ctrl_word = {
+    ref_loss_level_r, ref_lock_level_r, 4'd0, ref_window_r, 7'd0, ref_enable_r
+  };
 
   always_comb begin
     // reserved REF_CTRL bits are dropped

@@ -3,27 +3,27 @@
 // =============================================================================
 
 module apd_train_ref (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_en,
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic                                       i_en,
     // settings and state of the symbols the tentative slicer decides
-    input  logic                                    i_enable,
-    input  logic                                    i_master,
-    input  logic                                    i_on,
-    input  logic                                    i_pam16,
-    input  apd_pkg::train_state_e                   i_state,
-    input  logic                 [             3:0] i_window,
-    input  logic                 [             7:0] i_lock_level,
-    input  logic                 [             7:0] i_loss_level,
+    input  logic                                       i_enable,
+    input  logic                                       i_master,
+    input  logic                                       i_on,
+    input  logic                                       i_pam16,
+    input  apd_pkg::train_state_e                      i_state,
+    input  logic                  [               3:0] i_window,
+    input  logic                  [               7:0] i_lock_level,
+    input  logic                  [               7:0] i_loss_level,
     // tentative register
-    input  logic                                    i_clip,
-    input  logic                 [apd_pkg::LANES-1:0] i_dec,
-    output logic                 [apd_pkg::LANES-1:0] o_train_dec,
+    input  logic                                       i_clip,
+    input  logic                  [apd_pkg::LANES-1:0] i_dec,
+    output logic                  [apd_pkg::LANES-1:0] o_train_dec,
     // lane 0 symbol decided in this cycle
-    output logic                                    o_next_force,
-    output logic                                    o_next_ref,
-    output logic                                    o_lock,
-    output logic                                    o_loss
+    output logic                                       o_next_force,
+    output logic                                       o_next_ref,
+    output logic                                       o_lock,
+    output logic                                       o_loss
 );
 
   import apd_pkg::*;
@@ -122,18 +122,21 @@ module apd_train_ref (
   count_t count_r;
   count_t count_nxt;
   count_t count_sum;
-  wpos_t  wpos_r;
-  wpos_t  wpos_nxt;
-  wpos_t  wpos_last;
-  logic   lock_nxt;
-  logic   loss_nxt;
-  logic   clear;
-  logic   window_end;
+  wpos_t wpos_r;
+  wpos_t wpos_nxt;
+  wpos_t wpos_last;
+  logic lock_nxt;
+  logic loss_nxt;
+  logic clear;
+  logic window_end;
+  logic [3:0] window_log;
 
   // a window of 2^W symbols is 2^(W - 1) enabled cycles
-  assign wpos_last = wpos_t'((1 << ((i_window < 4'(WINDOW_MIN) ? 4'(WINDOW_MIN) : i_window) - 1)) - 1);
+  assign window_log = (i_window < 4'(WINDOW_MIN)) ? 4'(WINDOW_MIN) : i_window;
+  assign wpos_last = wpos_t'((1 << (window_log - 1)) - 1);
 
   assign clear = !sym_train_r || (sym_state_r != prev_state_r);
+
   // a window shortened while it runs ends at once
   assign window_end = wpos_r >= wpos_last;
 
@@ -202,7 +205,14 @@ module apd_train_ref (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss |-> lock_r && !lock_nxt);
 
   a_hold_without_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_en |=> $stable(lock_r) && $stable(count_r) && $stable(wpos_r) && $stable(gen_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_en |=> $stable(
+      lock_r
+  ) && $stable(
+      count_r
+  ) && $stable(
+      wpos_r
+  ) && $stable(
+      gen_r
+  ));
 
 endmodule
