@@ -53,7 +53,7 @@ package apd_formal_pkg;
         (offset >= 12'h060 && offset <= 12'h080) || offset == 12'h0C0 ||
         offset == OFFSET_COEF_DATA || (offset >= 12'h200 && offset <= 12'h214) ||
         offset == 12'h220 || offset == 12'h224 || (offset >= 12'h380 && offset <= 12'h388) ||
-        offset == 12'h39C || (offset >= 12'h3C0 && offset <= 12'h3C8)) begin
+        offset == 12'h39C || (offset >= 12'h3C0 && offset <= 12'h3C8) || offset == 12'h0D0) begin
       return '{mapped: 1'b1, read_only: 1'b0};
     end
     // window lags, control and status of each pair

@@ -43,6 +43,8 @@ module apd_formal_regfile
     input gain_t [NUM_PAIRS-1:0] i_gain,
     input offset_t [NUM_PAIRS-1:0] i_offset,
     input logic [NUM_PAIRS-1:0][DFE_TAPS-1:0][DFE_COEF_W-1:0] i_dfe_taps,
+    input logic [NUM_PAIRS-1:0] i_ref_lock,
+    input logic [NUM_PAIRS-1:0] i_ref_loss,
     input logic [NUM_PAIRS-1:0][WIN_ENGINES-1:0] i_win_manual_taken,
     input logic [NUM_PAIRS-1:0] i_win_cmd_taken,
     input logic [NUM_PAIRS-1:0] i_win_cmd_err,
@@ -159,6 +161,10 @@ module apd_formal_regfile
   logic       [                1:0]                                 retrain_mode;
   logic       [               15:0]                                 retrain_dwell;
   logic       [    STORE_BANKS-1:0]                                 bank_valid;
+  logic                                                             ref_enable;
+  logic       [                3:0]                                 ref_window;
+  logic       [                7:0]                                 ref_lock_level;
+  logic       [                7:0]                                 ref_loss_level;
 
   // ===========================================================================
   // Environment: resets, flush and cadence
@@ -243,6 +249,12 @@ module apd_formal_regfile
       .i_gain(i_gain),
       .i_offset(i_offset),
       .i_dfe_taps(i_dfe_taps),
+      .o_ref_enable(ref_enable),
+      .o_ref_window(ref_window),
+      .o_ref_lock_level(ref_lock_level),
+      .o_ref_loss_level(ref_loss_level),
+      .i_ref_lock(i_ref_lock),
+      .i_ref_loss(i_ref_loss),
       .o_acc_req(acc_req),
       .o_acc_addr(acc_addr),
       .o_acc_we(acc_we),
