@@ -37,6 +37,7 @@ rtl/regs/apd_regs_win.sv
 rtl/regs/apd_regs_mon.sv
 rtl/regs/apd_regs_timing.sv
 rtl/regs/apd_regs_save.sv
+rtl/regs/apd_regs_train.sv
 rtl/regs/apd_regfile.sv
 rtl/mon/apd_mon_log2.sv
 rtl/mon/apd_mon_mse.sv

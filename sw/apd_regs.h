@@ -47,6 +47,8 @@
 #define APD_STATE_MODE_ACTIVE_MASK     0x00000030u
 #define APD_STATE_FLUSH_SHIFT          8u
 #define APD_STATE_FLUSH_MASK           0x00000100u
+#define APD_STATE_READY_SHIFT          12u
+#define APD_STATE_READY_MASK           0x00001000u
 
 #define APD_ST_SILENT                  0u
 #define APD_ST_ECHO                    1u
@@ -160,6 +162,8 @@
 #define APD_STATUS_SAT_MASK            0x00003F00u
 #define APD_STATUS_CMD_ERR_SHIFT       16u
 #define APD_STATUS_CMD_ERR_MASK        0x00010000u
+#define APD_STATUS_READY_TIMEOUT_SHIFT 17u
+#define APD_STATUS_READY_TIMEOUT_MASK  0x00020000u
 
 #define APD_CLIP_COUNT_OFFSET(pair)    (0x084u + 4u * (uint32_t)(pair))
 #define APD_CLIP_COUNT_COUNT_SHIFT     0u
@@ -195,6 +199,39 @@
 /* DFE taps are numbered 1 to 16 */
 #define APD_DFE_TAP_OFFSET(pair, tap)  (0x100u + 4u * (16u * (uint32_t)(pair) + (uint32_t)(tap) - 1u))
 #define APD_DFE_TAPS                   16u
+
+/* =============================================================================
+ * Readiness and canceller gate
+ * ============================================================================= */
+#define APD_READY_CTRL_OFFSET          0x0D4u
+#define APD_READY_CTRL_RESET           0x00400000u
+#define APD_READY_CTRL_ENABLE_SHIFT    0u
+#define APD_READY_CTRL_ENABLE_MASK     0x00000001u
+#define APD_READY_CTRL_FRAMES_SHIFT    16u
+#define APD_READY_CTRL_FRAMES_MASK     0xFFFF0000u
+
+/* MSE levels in 2^-16 unit^2, as MSEp */
+#define APD_READY_MSE_OFFSET           0x0D8u
+#define APD_READY_MSE_RESET            0x00004000u
+#define APD_READY_MSE_MSE_SHIFT        0u
+#define APD_READY_MSE_MSE_MASK         0x000FFFFFu
+
+/* frames after the equalizer entry, 0 is off */
+#define APD_READY_LIMIT_OFFSET         0x0DCu
+#define APD_READY_LIMIT_RESET          0x00000000u
+#define APD_READY_LIMIT_FRAMES_SHIFT   0u
+#define APD_READY_LIMIT_FRAMES_MASK    0x0000FFFFu
+
+/* SHIFT 0 turns the gate off */
+#define APD_GATE_CTRL_OFFSET           0x0E0u
+#define APD_GATE_CTRL_RESET            0x00000000u
+#define APD_GATE_CTRL_SHIFT_SHIFT      0u
+#define APD_GATE_CTRL_SHIFT_MASK       0x0000000Fu
+
+#define APD_GATE_MSE_OFFSET            0x0E4u
+#define APD_GATE_MSE_RESET             0x000FFFFFu
+#define APD_GATE_MSE_MSE_SHIFT         0u
+#define APD_GATE_MSE_MSE_MASK          0x000FFFFFu
 
 /* =============================================================================
  * Window placer

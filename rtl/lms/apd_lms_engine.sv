@@ -18,6 +18,10 @@ module apd_lms_engine #(
     // timing loop enabled and not frozen on the slave
     input logic i_slave_loop,
     input apd_pkg::step_cfg_t [apd_pkg::NUM_CLASSES-1:0] i_step_cfg,
+    // canceller gate: MSE of each pair, level and added shift
+    input logic [3:0][19:0] i_mse,
+    input logic [19:0] i_gate_mse,
+    input logic [3:0] i_gate_shift,
     // errors
     input apd_pkg::errq_t [3:0][1:0] i_res_err,
     input apd_pkg::errq_t [3:0][1:0] i_canc_err,
@@ -345,6 +349,27 @@ module apd_lms_engine #(
   assign mu_window = canc_track ? i_step_cfg[CLASS_WINDOW].mu_track :
                                   i_step_cfg[CLASS_WINDOW].mu_train;
 
+  // Canceller gate. The MSE compare of cycle E is registered and picks the
+  // gated scaled error in E+1, to keep the 20-bit compare off the shift path.
+  logic       gate_state;
+  logic [3:0] gate_nxt;
+  logic [3:0] gate_r;
+
+  // the engine takes the retrain state as the DFE-export state
+  assign gate_state = ((i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT)) && !i_retrain;
+
+  always_comb begin
+    for (int pair = 0; pair < NUM_PAIRS; pair++) begin
+      gate_nxt[pair] = gate_state && (i_mse[pair] > i_gate_mse);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) gate_r <= '0;
+    else if (i_en) gate_r <= gate_nxt;
+  end
+
+  // scaled errors
   lms_step_t [3:0][1:0] echo_step;
   lms_step_t [3:0][1:0] next_step;
   lms_step_t [3:0][1:0] ffe_step;
@@ -352,43 +377,55 @@ module apd_lms_engine #(
 
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_scale_pair
     for (genvar par = 0; par < LANES; par++) begin : g_scale_par
-      apd_lms_scale u_echo (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (i_en),
-          .i_err  (canc_err_nxt[pair][par]),
-          .i_shift(mu_echo),
-          .o_step (echo_step[pair][par])
+      apd_lms_scale #(
+          .GATED(1'b1)
+      ) u_echo (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_err       (canc_err_nxt[pair][par]),
+          .i_shift     (mu_echo),
+          .i_gate_shift(i_gate_shift),
+          .i_gate      (gate_r[pair]),
+          .o_step      (echo_step[pair][par])
       );
 
-      apd_lms_scale u_next (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (i_en),
-          .i_err  (canc_err_nxt[pair][par]),
-          .i_shift(mu_next),
-          .o_step (next_step[pair][par])
+      apd_lms_scale #(
+          .GATED(1'b1)
+      ) u_next (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_err       (canc_err_nxt[pair][par]),
+          .i_shift     (mu_next),
+          .i_gate_shift(i_gate_shift),
+          .i_gate      (gate_r[pair]),
+          .o_step      (next_step[pair][par])
       );
 
       apd_lms_scale u_ffe (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (i_en),
-          .i_err  (i_tent_err[pair][par]),
-          .i_shift(mu_ffe),
-          .o_step (ffe_step[pair][par])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_err       (i_tent_err[pair][par]),
+          .i_shift     (mu_ffe),
+          .i_gate_shift('0),
+          .i_gate      (1'b0),
+          .o_step      (ffe_step[pair][par])
       );
 
       // DFE regressors are +1 or -1 and need e_m alone
       apd_lms_scale #(
           .MULTIPLES(1'b0)
       ) u_dfe (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (i_en),
-          .i_err  (i_tent_err[pair][par]),
-          .i_shift(i_step_cfg[CLASS_DFE].mu_train),
-          .o_step (dfe_step[pair][par])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_err       (i_tent_err[pair][par]),
+          .i_shift     (i_step_cfg[CLASS_DFE].mu_train),
+          .i_gate_shift('0),
+          .i_gate      (1'b0),
+          .o_step      (dfe_step[pair][par])
       );
     end
   end
@@ -765,6 +802,8 @@ module apd_lms_engine #(
         .i_canc_err  (canc_err_nxt[pair]),
         .i_mu_active (mu_window),
         .i_mu_shadow (i_step_cfg[CLASS_WINDOW].mu_train),
+        .i_gate_shift(i_gate_shift),
+        .i_gate      (gate_r[pair]),
         .i_lfsr_state(dither_r[pair]),
         .i_leak      (leak_r[CLASS_WINDOW]),
         .i_acc_wr    (win_wr[pair]),
@@ -925,6 +964,11 @@ module apd_lms_engine #(
     ffe_short_wr = 1'b0;
     for (int pair = 0; pair < NUM_PAIRS; pair++) ffe_short_wr |= |o_ffe_wr_en[pair][1];
   end
+
+  // canceller gate
+  a_gate_states :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && !gate_state |=> gate_r == '0)
+  else $error("canceller gate outside the equalizer and DFE-export states");
 
   a_ffe_short_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

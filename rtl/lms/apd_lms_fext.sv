@@ -87,12 +87,14 @@ module apd_lms_fext
   for (genvar pair = 0; pair < NUM_PAIRS; pair++) begin : g_scale_pair
     for (genvar par = 0; par < LANES; par++) begin : g_scale_par
       apd_lms_scale u_scale (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en   (i_en),
-          .i_err  (i_err[pair][par]),
-          .i_shift(mu),
-          .o_step (step[pair][par])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (i_en),
+          .i_err       (i_err[pair][par]),
+          .i_shift     (mu),
+          .i_gate_shift('0),
+          .i_gate      (1'b0),
+          .o_step      (step[pair][par])
       );
     end
   end

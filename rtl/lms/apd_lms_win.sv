@@ -26,7 +26,9 @@ module apd_lms_win
     input  errq_t     [           LANES-1:0]                                        i_canc_err,
     input  logic      [         SHIFT_W-1:0]                                        i_mu_active,
     input  logic      [         SHIFT_W-1:0]                                        i_mu_shadow,
+    input  logic      [                 3:0]                                        i_gate_shift,
     // cycle E+1, held from E
+    input  logic                                                                    i_gate,
     input  logic      [          LFSR_W-1:0]                                        i_lfsr_state,
     input  logic                                                                    i_leak,
     input  logic      [     WIN_ENGINES-1:0][WIN_BLOCKS-1:0][1:0]                   i_acc_wr,
@@ -89,27 +91,36 @@ module apd_lms_win
   // ===========================================================================
   // Scaled errors of the active engines and the shadow
   // ===========================================================================
-  // the shadow learns the shadow error at the training step
+  // the shadow learns the shadow error at the training step, and both take
+  // the pair's canceller gate
   lms_step_t [LANES-1:0] active_step;
   lms_step_t [LANES-1:0] shadow_step;
 
   for (genvar par = 0; par < LANES; par++) begin : g_scale
-    apd_lms_scale u_active (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (i_en),
-        .i_err  (i_canc_err[par]),
-        .i_shift(i_mu_active),
-        .o_step (active_step[par])
+    apd_lms_scale #(
+        .GATED(1'b1)
+    ) u_active (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_en        (i_en),
+        .i_err       (i_canc_err[par]),
+        .i_shift     (i_mu_active),
+        .i_gate_shift(i_gate_shift),
+        .i_gate      (i_gate),
+        .o_step      (active_step[par])
     );
 
-    apd_lms_scale u_shadow (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (i_en),
-        .i_err  (i_shadow_err[par]),
-        .i_shift(i_mu_shadow),
-        .o_step (shadow_step[par])
+    apd_lms_scale #(
+        .GATED(1'b1)
+    ) u_shadow (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_en        (i_en),
+        .i_err       (i_shadow_err[par]),
+        .i_shift     (i_mu_shadow),
+        .i_gate_shift(i_gate_shift),
+        .i_gate      (i_gate),
+        .o_step      (shadow_step[par])
     );
   end
 

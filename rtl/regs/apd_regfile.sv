@@ -117,6 +117,15 @@ module apd_regfile
     input logic i_mon_apply,
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_apply_deskew,
     input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map,
+    // readiness and canceller gate
+    output logic o_ready_enable,
+    output logic [15:0] o_ready_frames,
+    output logic [19:0] o_ready_mse,
+    output logic [15:0] o_ready_limit,
+    output logic [3:0] o_gate_shift,
+    output logic [19:0] o_gate_mse,
+    input logic i_ready,
+    input logic i_ready_timeout,
     // timing recovery
     output logic o_tim_enable,
     output logic o_tim_freeze,
@@ -194,6 +203,11 @@ module apd_regfile
   // verilog_format: on
 
   localparam logic [31:0] ID_VALUE = 32'h4150_0100;
+
+  // verilog_format: off
+  localparam int STATE_READY_BIT          = 12;
+  localparam int STATUS_READY_TIMEOUT_BIT = 17;
+  // verilog_format: on
 
   // ===========================================================================
   // Reset values
@@ -342,6 +356,10 @@ module apd_regfile
   logic [       31:0] save_read_word;
   logic               save_mapped;
   logic               save_read_only;
+  logic [       31:0] train_read_word;
+  logic               train_mapped;
+  logic               train_read_only;
+  logic               ready_timeout_status;
 
   assign index     = i_paddr[APB_ADDR_W-1:2];
   assign aligned   = (i_paddr[1:0] == 2'd0);
@@ -403,11 +421,17 @@ module apd_regfile
         read_only = 1'b1;
       end
       default: begin
-        read_word = win_read_word | mon_read_word | tim_read_word | save_read_word;
-        mapped    = aligned & (win_mapped | mon_mapped | tim_mapped | save_mapped);
-        read_only = win_read_only | mon_read_only | tim_read_only | save_read_only;
+        read_word = win_read_word | mon_read_word | tim_read_word | save_read_word |
+            train_read_word;
+        mapped = aligned & (win_mapped | mon_mapped | tim_mapped | save_mapped | train_mapped);
+        read_only = win_read_only | mon_read_only | tim_read_only | save_read_only |
+            train_read_only;
       end
     endcase
+
+    // readiness bits of STATE and STATUS
+    if (index == IDX_STATE) read_word[STATE_READY_BIT] = i_ready;
+    if (index == IDX_STATUS) read_word[STATUS_READY_TIMEOUT_BIT] = ready_timeout_status;
   end
 
   // ===========================================================================
@@ -755,6 +779,31 @@ module apd_regfile
       .i_restore_busy (i_restore_busy),
       .i_empty_err    (i_empty_err),
       .i_cycles       (i_store_cycles)
+  );
+
+  // ===========================================================================
+  // Readiness and canceller gate registers
+  // ===========================================================================
+  apd_regs_train u_regs_train (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_soft_rst      (soft_rst_r),
+      .i_index         (index),
+      .i_write         (write_fire),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .o_read_word     (train_read_word),
+      .o_mapped        (train_mapped),
+      .o_read_only     (train_read_only),
+      .o_ready_enable  (o_ready_enable),
+      .o_ready_frames  (o_ready_frames),
+      .o_ready_mse     (o_ready_mse),
+      .o_ready_limit   (o_ready_limit),
+      .o_gate_shift    (o_gate_shift),
+      .o_gate_mse      (o_gate_mse),
+      .i_timeout_event (i_ready_timeout),
+      .i_timeout_clear (clear_word[STATUS_READY_TIMEOUT_BIT]),
+      .o_timeout_status(ready_timeout_status)
   );
 
   // ===========================================================================

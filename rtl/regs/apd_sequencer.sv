@@ -5,34 +5,42 @@
 module apd_sequencer
   import apd_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_en,
-    input  logic                           i_run,
-    input  logic                           i_frame_end,
-    input  logic         [     31:0]       i_symbol_count,
-    input  logic         [ST_DATA:0][15:0] i_dwell,
-    input  logic         [     15:0]       i_agc_dwell,
-    input  logic                           i_cmd_go,
-    input  logic         [      2:0]       i_cmd_target,
-    input  logic                           i_sched_armed,
-    input  logic         [      2:0]       i_sched_target,
-    input  logic         [     31:0]       i_sched_symbol,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_en,
+    input  logic                               i_run,
+    input  logic                               i_frame_end,
+    input  logic         [         31:0]       i_symbol_count,
+    input  logic         [    ST_DATA:0][15:0] i_dwell,
+    input  logic         [         15:0]       i_agc_dwell,
+    input  logic                               i_cmd_go,
+    input  logic         [          2:0]       i_cmd_target,
+    input  logic                               i_sched_armed,
+    input  logic         [          2:0]       i_sched_target,
+    input  logic         [         31:0]       i_sched_symbol,
     // retrain and save store
-    input  logic         [      1:0]       i_retrain_mode,
-    input  logic         [     15:0]       i_retrain_dwell,
-    input  logic         [      2:0]       i_bank_valid,
-    input  logic                           i_save_busy,
-    input  logic                           i_restore_busy,
-    output logic                           o_restore_start,
-    output logic         [      1:0]       o_restore_bank,
-    output logic                           o_empty_err,
-    output logic                           o_retrain_leave,
-    output train_state_e                   o_state,
-    output logic                           o_agc_active,
-    output logic                           o_cmd_taken,
-    output logic                           o_sched_taken,
-    output logic                           o_cmd_err
+    input  logic         [          1:0]       i_retrain_mode,
+    input  logic         [         15:0]       i_retrain_dwell,
+    input  logic         [          2:0]       i_bank_valid,
+    input  logic                               i_save_busy,
+    input  logic                               i_restore_busy,
+    output logic                               o_restore_start,
+    output logic         [          1:0]       o_restore_bank,
+    output logic                               o_empty_err,
+    output logic                               o_retrain_leave,
+    output train_state_e                       o_state,
+    output logic                               o_agc_active,
+    output logic                               o_cmd_taken,
+    output logic                               o_sched_taken,
+    output logic                               o_cmd_err,
+    // readiness
+    input  logic                               i_ready_enable,
+    input  logic         [         15:0]       i_ready_frames,
+    input  logic         [         19:0]       i_ready_mse,
+    input  logic         [         15:0]       i_ready_limit,
+    input  logic         [NUM_PAIRS-1:0][19:0] i_mse,
+    output logic                               o_ready,
+    output logic                               o_ready_timeout
 );
 
   localparam int FRAMES_W = 16;
@@ -54,6 +62,10 @@ module apd_sequencer
   logic                        hold;
   logic                        retrain_jump;
   logic                        bank_ok;
+  logic         [FRAMES_W-1:0] ready_count_r;
+  logic         [FRAMES_W-1:0] ready_count_nxt;
+  logic                        ready;
+  logic                        ready_hold;
 
   // ===========================================================================
   // Requests at the frame boundary
@@ -80,7 +92,7 @@ module apd_sequencer
   assign jump = o_cmd_taken | o_sched_taken;
   assign jump_legal = (jump_target <= 3'(ST_RETRAIN));
   assign o_cmd_err = jump & ~jump_legal;
-  assign advance = boundary & ~jump & dwell_expired;
+  assign advance = boundary & ~jump & dwell_expired & ~ready_hold;
 
   // a retrain restores the bank of its target mode, 3 acting as 2.5G
   assign o_restore_bank = (i_retrain_mode == 2'd3) ? 2'(MODE_2G5) : i_retrain_mode;
@@ -89,6 +101,48 @@ module apd_sequencer
   assign o_restore_start = retrain_jump & bank_ok;
   assign o_empty_err = retrain_jump & ~bank_ok;
   assign o_retrain_leave = (state_r == ST_RETRAIN) && (state_nxt != ST_RETRAIN);
+
+  // ===========================================================================
+  // Readiness
+  // ===========================================================================
+  logic mse_above;
+  logic in_training;
+
+  always_comb begin
+    mse_above = 1'b0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (i_mse[p] > i_ready_mse) mse_above = 1'b1;
+    end
+  end
+
+  // R counts at every frame boundary, including one that a held retrain
+  // request leaves unused
+  always_comb begin
+    ready_count_nxt = ready_count_r;
+    if (!i_run || (state_nxt != state_r)) begin
+      ready_count_nxt = '0;
+    end else if (i_frame_end) begin
+      if (mse_above) ready_count_nxt = '0;
+      else if (ready_count_r != FRAMES_MAX) ready_count_nxt = ready_count_r + FRAMES_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ready_count_r <= '0;
+    else ready_count_r <= ready_count_nxt;
+  end
+
+  assign ready = (ready_count_r >= i_ready_frames);
+  assign ready_hold = i_ready_enable && (state_r == ST_EQUALIZER) && !ready;
+  assign in_training = (state_r == ST_EQUALIZER) || (state_r == ST_DFE_EXPORT) ||
+                       (state_r == ST_RETRAIN);
+
+  // The timeout is also set when the same boundary takes a command or the
+  // dwell move, because the limit counts frames from the entry.
+  assign o_ready = ready && in_training;
+  assign o_ready_timeout = boundary && (state_r == ST_EQUALIZER) && (i_ready_limit != '0) &&
+                           ({1'b0, frames_r} + (FRAMES_W + 1)'(1) == {1'b0, i_ready_limit}) &&
+                           !ready;
 
   // ===========================================================================
   // State and frame counter
@@ -167,6 +221,25 @@ module apd_sequencer
   a_empty_no_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_empty_err |-> !o_restore_start && !i_bank_valid[(i_retrain_mode == 2'd3) ? 2'd2 : i_retrain_mode]);
+
+  // readiness
+  a_not_ready_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_run && state_r == ST_EQUALIZER && i_ready_enable && !ready && !o_cmd_taken &&
+    !o_sched_taken |=> state_r == ST_EQUALIZER);
+
+  a_timeout_at_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    boundary && state_r == ST_EQUALIZER && i_ready_limit != '0 &&
+    32'(frames_r) + 32'd1 == 32'(i_ready_limit) && !ready |-> o_ready_timeout);
+
+  a_timeout_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_ready_timeout |-> !o_ready && state_r == ST_EQUALIZER);
+
+  a_ready_clears_on_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    state_nxt != state_r |=> ready_count_r == '0);
 
   a_empty_goes_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);

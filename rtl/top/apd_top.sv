@@ -211,6 +211,14 @@ module apd_top
   logic [NUM_PAIRS-1:0][DESKEW_W-1:0] mon_apply_deskew;
   logic [NUM_PAIRS-1:0][1:0] mon_apply_lane_map;
   logic [NUM_PAIRS-1:0][LANES-1:0] mon_dec_bit;
+  logic ready_enable;
+  logic [15:0] ready_frames;
+  logic [19:0] ready_mse;
+  logic [15:0] ready_limit;
+  logic [3:0] gate_shift;
+  logic [19:0] gate_mse;
+  logic ready;
+  logic ready_timeout;
 
   apd_regfile u_regfile (
       .i_clk          (i_clk),
@@ -307,6 +315,14 @@ module apd_top
       .i_mon_apply           (mon_apply),
       .i_mon_apply_deskew    (mon_apply_deskew),
       .i_mon_apply_lane_map  (mon_apply_lane_map),
+      .o_ready_enable        (ready_enable),
+      .o_ready_frames        (ready_frames),
+      .o_ready_mse           (ready_mse),
+      .o_ready_limit         (ready_limit),
+      .o_gate_shift          (gate_shift),
+      .o_gate_mse            (gate_mse),
+      .i_ready               (ready),
+      .i_ready_timeout       (ready_timeout),
       .o_fext_dwell          (fext_dwell),
       .o_acc_req      (acc_req),
       .o_acc_addr     (acc_addr),
@@ -396,7 +412,14 @@ module apd_top
       .o_agc_active   (agc_active),
       .o_cmd_taken    (cmd_taken),
       .o_sched_taken  (sched_taken),
-      .o_cmd_err      (cmd_err)
+      .o_cmd_err      (cmd_err),
+      .i_ready_enable (ready_enable),
+      .i_ready_frames (ready_frames),
+      .i_ready_mse    (ready_mse),
+      .i_ready_limit  (ready_limit),
+      .i_mse          (mon_mse),
+      .o_ready        (ready),
+      .o_ready_timeout(ready_timeout)
   );
 
   assign o_sym_strobe = sym_en;
@@ -952,6 +975,9 @@ module apd_top
       .i_clip_active    (clip_active),
       .i_slave_loop     (tim_enable && !tim_freeze && !master),
       .i_step_cfg       (step_cfg),
+      .i_mse            (mon_mse),
+      .i_gate_mse       (gate_mse),
+      .i_gate_shift     (gate_shift),
       .i_res_err        (lms_res_err),
       .i_canc_err       (lms_canc_err),
       .i_canc_err_valid (lms_canc_err_valid),
