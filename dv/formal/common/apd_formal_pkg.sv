@@ -51,6 +51,7 @@ package apd_formal_pkg;
     if ((offset >= 12'h004 && offset <= 12'h014 && offset != 12'h008) ||
         (offset >= 12'h020 && offset <= 12'h034) || (offset >= 12'h040 && offset <= 12'h054) ||
         (offset >= 12'h060 && offset <= 12'h080) || offset == 12'h0C0 ||
+        (offset >= 12'h0D4 && offset <= 12'h0E4) ||
         offset == OFFSET_COEF_DATA || (offset >= 12'h200 && offset <= 12'h214) ||
         offset == 12'h220 || offset == 12'h224 || (offset >= 12'h380 && offset <= 12'h388) ||
         offset == 12'h39C || (offset >= 12'h3C0 && offset <= 12'h3C8)) begin

@@ -67,6 +67,8 @@ module apd_formal_regfile
     input logic i_mon_apply,
     input logic [NUM_PAIRS-1:0][DESKEW_W-1:0] i_mon_apply_deskew,
     input logic [NUM_PAIRS-1:0][1:0] i_mon_apply_lane_map,
+    input logic i_ready,
+    input logic i_ready_timeout,
     input logic i_tim_step_taken,
     input tim_state_t i_tim_state,
     input logic signed [TIM_FRAC_W-1:0] i_tim_fraction,
@@ -159,6 +161,12 @@ module apd_formal_regfile
   logic       [                1:0]                                 retrain_mode;
   logic       [               15:0]                                 retrain_dwell;
   logic       [    STORE_BANKS-1:0]                                 bank_valid;
+  logic                                                             ready_enable;
+  logic       [               15:0]                                 ready_frames;
+  logic       [               19:0]                                 ready_mse;
+  logic       [               15:0]                                 ready_limit;
+  logic       [                3:0]                                 gate_shift;
+  logic       [               19:0]                                 gate_mse;
 
   // ===========================================================================
   // Environment: resets, flush and cadence
@@ -298,6 +306,14 @@ module apd_formal_regfile
       .i_mon_apply(i_mon_apply),
       .i_mon_apply_deskew(i_mon_apply_deskew),
       .i_mon_apply_lane_map(i_mon_apply_lane_map),
+      .o_ready_enable(ready_enable),
+      .o_ready_frames(ready_frames),
+      .o_ready_mse(ready_mse),
+      .o_ready_limit(ready_limit),
+      .o_gate_shift(gate_shift),
+      .o_gate_mse(gate_mse),
+      .i_ready(i_ready),
+      .i_ready_timeout(i_ready_timeout),
       .o_tim_enable(tim_enable),
       .o_tim_freeze(tim_freeze),
       .o_tim_invert(tim_invert),
@@ -492,7 +508,13 @@ module apd_formal_regfile
         tim_walk_train,
         tim_walk_data,
         retrain_mode,
-        retrain_dwell
+        retrain_dwell,
+        ready_enable,
+        ready_frames,
+        ready_mse,
+        ready_limit,
+        gate_shift,
+        gate_mse
       }
   );
 
@@ -550,7 +572,13 @@ module apd_formal_regfile
     tim_walk_train,
     tim_walk_data,
     retrain_mode,
-    retrain_dwell
+    retrain_dwell,
+    ready_enable,
+    ready_frames,
+    ready_mse,
+    ready_limit,
+    gate_shift,
+    gate_mse
   };
   assign request_word = {
     cmd_go, sched_armed, save_go, tim_step_up, tim_step_down, win_cmd_req, win_manual_req

@@ -122,7 +122,14 @@ module apd_formal_retrain
       .o_agc_active   (),
       .o_cmd_taken    (cmd_taken),
       .o_sched_taken  (sched_taken),
-      .o_cmd_err      ()
+      .o_cmd_err      (),
+      .i_ready_enable (1'b0),
+      .i_ready_frames ('0),
+      .i_ready_mse    ('0),
+      .i_ready_limit  ('0),
+      .i_mse          ('0),
+      .o_ready        (),
+      .o_ready_timeout()
   );
 
   apd_regs_save u_regs (

@@ -61,6 +61,7 @@ package apd_regs_model_pkg;
     bit        sched_taken;
     bit        cmd_err;
     bit        agc_active;
+    bit        ready_timeout;
   } model_out_t;
 
   localparam int FLUSH_LEN = 128;
@@ -154,6 +155,15 @@ package apd_regs_model_pkg;
     bit     [19:0] mon_ref;
     bit            mon_restart;
 
+    // readiness and canceller gate
+    bit            ready_enable;
+    bit     [15:0] ready_frames;
+    bit     [19:0] ready_mse;
+    bit     [15:0] ready_limit;
+    bit     [ 3:0] gate_shift;
+    bit     [19:0] gate_mse;
+    bit            st_ready_timeout;
+
     // APB response latched in the setup phase
     bit     [31:0] read_latched;
     bit            err_latched;
@@ -178,13 +188,15 @@ package apd_regs_model_pkg;
     // sequencer
     int            state;
     int            frames;
+    int            ready_count;
 
     function new();
       reset_registers();
       reset_cadence();
-      state  = 0;
-      frames = 0;
-      cycle  = 0;
+      state       = 0;
+      frames      = 0;
+      ready_count = 0;
+      cycle       = 0;
     endfunction
 
     function void reset_registers();
@@ -257,6 +269,13 @@ package apd_regs_model_pkg;
       mon_det_start = 64;
       mon_ref       = 11115;
       mon_restart   = 0;
+      ready_enable     = 0;
+      ready_frames     = 64;
+      ready_mse        = 16384;
+      ready_limit      = 0;
+      gate_shift       = 0;
+      gate_mse         = 20'hFFFFF;
+      st_ready_timeout = 0;
       read_latched  = 0;
       err_latched   = 0;
       acc_req       = 0;
@@ -296,7 +315,16 @@ package apd_regs_model_pkg;
     endfunction
 
     function bit [31:0] word_status();
-      return {15'd0, st_cmd_err, 2'd0, st_sat, 4'd0, st_clip};
+      return {14'd0, st_ready_timeout, st_cmd_err, 2'd0, st_sat, 4'd0, st_clip};
+    endfunction
+
+    // readiness: R as held against FRAMES, shown in states 3, 4 and 6
+    function bit ready();
+      return ready_count >= int'(ready_frames);
+    endfunction
+
+    function bit ready_shown();
+      return ready() && (state == 3 || state == 4 || state == RETRAIN_STATE);
     endfunction
 
     function bit [31:0] word_coef_addr();
@@ -354,7 +382,7 @@ package apd_regs_model_pkg;
       end else if (offset == 12'h004) begin
         value = word_ctrl();
       end else if (offset == 12'h008) begin
-        value     = {23'd0, flush, 2'd0, mode_active, 1'b0, 3'(state)};
+        value     = {19'd0, ready_shown(), 3'd0, flush, 2'd0, mode_active, 1'b0, 3'(state)};
         read_only = 1;
       end else if (offset == 12'h00C) begin
         value = {cmd_go, 28'd0, cmd_target};
@@ -400,6 +428,16 @@ package apd_regs_model_pkg;
         value = word_coef_addr();
       end else if (offset == 12'h0C4) begin
         coef_data = 1;
+      end else if (offset == 12'h0D4) begin
+        value = {ready_frames, 15'd0, ready_enable};
+      end else if (offset == 12'h0D8) begin
+        value = 32'(ready_mse);
+      end else if (offset == 12'h0DC) begin
+        value = 32'(ready_limit);
+      end else if (offset == 12'h0E0) begin
+        value = 32'(gate_shift);
+      end else if (offset == 12'h0E4) begin
+        value = 32'(gate_mse);
       end else if (offset >= 12'h100 && offset <= 12'h1FC) begin
         n         = (offset - 12'h100) / 4;
         value     = sext(32'(in.dfe[n/16][n%16]), 14);
@@ -491,6 +529,9 @@ package apd_regs_model_pkg;
       out.cmd_err     = (out.cmd_taken && cmd_target > RETRAIN_STATE) ||
                         (out.sched_taken && sched_target > RETRAIN_STATE);
       out.agc_active = (state == 3) && (frames < int'(agc_dwell));
+      // the timeout counts frames from the entry, whatever the boundary takes
+      out.ready_timeout = run && frame_end && state == 3 && ready_limit != 0 &&
+                          frames + 1 == int'(ready_limit) && !ready();
       return out;
     endfunction
 
@@ -501,6 +542,8 @@ package apd_regs_model_pkg;
       model_out_t        out;
       int                next_state;
       int                next_frames;
+      int                next_ready_count;
+      bit                mse_above;
       bit                next_en;
       bit                next_dp;
       bit                mapped;
@@ -556,7 +599,7 @@ package apd_regs_model_pkg;
             next_frames = frames + 1;
           end
         end else if (dwell[state] != 0 && frames + 1 >= int'(dwell[state]) &&
-                     state != LAST_STATE) begin
+                     state != LAST_STATE && !(ready_enable && state == 3 && !ready())) begin
           next_state  = state + 1;
           next_frames = 0;
         end else if (frames < 65535) begin
@@ -564,11 +607,20 @@ package apd_regs_model_pkg;
         end
       end
 
+      // readiness count R, cleared by a change of state
+      mse_above = 0;
+      for (int p = 0; p < 4; p++) if (in.mon_mse[p] > ready_mse) mse_above = 1;
+      next_ready_count = ready_count;
+      if (!run || next_state != state) next_ready_count = 0;
+      else if (frame_end && mse_above) next_ready_count = 0;
+      else if (frame_end && ready_count < 65535) next_ready_count = ready_count + 1;
+
       if (!in.rst_n) begin
         reset_registers();
         reset_cadence();
-        state  = next_state;
-        frames = next_frames;
+        state       = next_state;
+        frames      = next_frames;
+        ready_count = next_ready_count;
         cycle++;
         return;
       end
@@ -593,6 +645,7 @@ package apd_regs_model_pkg;
 
       state        = next_state;
       frames       = next_frames;
+      ready_count  = next_ready_count;
 
 
       mask         = {{8{in.pstrb[3]}}, {8{in.pstrb[2]}}, {8{in.pstrb[1]}}, {8{in.pstrb[0]}}};
@@ -625,8 +678,10 @@ package apd_regs_model_pkg;
         st_clip    = 0;
         st_sat     = 0;
         st_cmd_err = 0;
+        st_ready_timeout = 0;
         for (int p = 0; p < 4; p++) clip_count[p] = 0;
       end else begin
+        st_ready_timeout = (st_ready_timeout && !clear[17]) || out.ready_timeout;
         st_clip    = (st_clip & ~clear[3:0]) | in.clip_event;
         st_sat     = (st_sat & ~clear[13:8]) | in.sat_event;
         st_cmd_err = (st_cmd_err & ~clear[16]) | out.cmd_err;
@@ -710,6 +765,14 @@ package apd_regs_model_pkg;
             mon_det_start = merged[31:16];
           end
           12'h224: mon_ref = merged[19:0];
+          12'h0D4: begin
+            ready_enable = merged[0];
+            ready_frames = merged[31:16];
+          end
+          12'h0D8: ready_mse = merged[19:0];
+          12'h0DC: ready_limit = merged[15:0];
+          12'h0E0: gate_shift = merged[3:0];
+          12'h0E4: gate_mse = merged[19:0];
           12'h3C0: if (in.pstrb[3]) store_go = in.pwdata[31];
           12'h3C4: begin
             retrain_mode  = merged[1:0];

@@ -33,6 +33,11 @@ module tb;
   localparam bit [11:0] A_COEF_ADDR = 12'h0C0;
   localparam bit [11:0] A_COEF_DATA = 12'h0C4;
   localparam bit [11:0] A_DFE_TAP = 12'h100;
+  localparam bit [11:0] A_READY_CTRL = 12'h0D4;
+  localparam bit [11:0] A_READY_MSE = 12'h0D8;
+  localparam bit [11:0] A_READY_LIMIT = 12'h0DC;
+  localparam bit [11:0] A_GATE_CTRL = 12'h0E0;
+  localparam bit [11:0] A_GATE_MSE = 12'h0E4;
   localparam bit [11:0] A_PLACER_CTRL = 12'h200;
   localparam bit [11:0] A_PLACER_THRESH = 12'h204;
   localparam bit [11:0] A_PLACER_KEEP = 12'h208;
@@ -192,6 +197,15 @@ module tb;
   logic                                               mon_apply_dir;
   logic         [            3:0][         4:0]       mon_apply_deskew;
   logic         [            3:0][         1:0]       mon_apply_lane_map;
+  // readiness and canceller gate
+  logic                                               ready_enable;
+  logic         [           15:0]                     ready_frames;
+  logic         [           19:0]                     ready_mse;
+  logic         [           15:0]                     ready_limit;
+  logic         [            3:0]                     gate_shift;
+  logic         [           19:0]                     gate_mse;
+  logic                                               ready;
+  logic                                               ready_timeout;
   logic                                               tim_step_up;
   logic                                               tim_step_down;
   logic                                               tim_step_taken;
@@ -269,7 +283,14 @@ module tb;
       .o_restore_start(restore_start),
       .o_restore_bank (restore_bank),
       .o_empty_err    (empty_err),
-      .o_retrain_leave(retrain_leave)
+      .o_retrain_leave(retrain_leave),
+      .i_ready_enable (ready_enable),
+      .i_ready_frames (ready_frames),
+      .i_ready_mse    (ready_mse),
+      .i_ready_limit  (ready_limit),
+      .i_mse          (mon_mse),
+      .o_ready        (ready),
+      .o_ready_timeout(ready_timeout)
   );
 
   apd_regfile u_regfile (
@@ -373,6 +394,14 @@ module tb;
       .i_mon_apply          (mon_apply),
       .i_mon_apply_deskew   (mon_apply_deskew),
       .i_mon_apply_lane_map (mon_apply_lane_map),
+      .o_ready_enable       (ready_enable),
+      .o_ready_frames       (ready_frames),
+      .o_ready_mse          (ready_mse),
+      .o_ready_limit        (ready_limit),
+      .o_gate_shift         (gate_shift),
+      .o_gate_mse           (gate_mse),
+      .i_ready              (ready),
+      .i_ready_timeout      (ready_timeout),
       .o_save_go            (save_go),
       .o_retrain_mode       (retrain_mode),
       .o_retrain_dwell      (retrain_dwell),
@@ -480,6 +509,14 @@ module tb;
     check_value("o_cmd_taken", cmd_taken, mo.cmd_taken);
     check_value("o_sched_taken", sched_taken, mo.sched_taken);
     check_value("o_cmd_err", cmd_err, mo.cmd_err);
+    check_value("o_ready", ready, model.ready_shown());
+    check_value("o_ready_timeout", ready_timeout, mo.ready_timeout);
+    check_value("o_ready_enable", ready_enable, model.ready_enable);
+    check_value("o_ready_frames", ready_frames, model.ready_frames);
+    check_value("o_ready_mse", ready_mse, model.ready_mse);
+    check_value("o_ready_limit", ready_limit, model.ready_limit);
+    check_value("o_gate_shift", gate_shift, model.gate_shift);
+    check_value("o_gate_mse", gate_mse, model.gate_mse);
 
     check_value("o_soft_rst", soft_rst, model.soft_rst);
     check_value("o_freeze", freeze, model.freeze);
@@ -975,7 +1012,7 @@ module tb;
   function automatic void build_table();
     add(A_ID, RO, 32'h4150_0100, '1);
     add(A_CTRL, RW, 32'h0, 32'h0000_001F);
-    add(A_STATE, RO, 32'h0, 32'h0000_0137, 1);
+    add(A_STATE, RO, 32'h0, 32'h0000_1137, 1);
     add(A_CMD, RW, 32'h0, 32'h8000_0007);
     add(A_SCHED_CTRL, RW, 32'h0, 32'h8000_0007);
     add(A_SCHED_SYMBOL, RW, 32'h0, '1);
@@ -990,12 +1027,17 @@ module tb;
     add(12'h074, RW, 32'h0000_0000, 32'h0000_007F);
     add(12'h078, RW, 32'h0000_0000, 32'h1F1F_1F1F);
     add(12'h07C, RW, 32'h0000_00E4, 32'h0000_00FF);
-    add(A_STATUS, W1C, 32'h0, 32'h0001_3F0F);
+    add(A_STATUS, W1C, 32'h0, 32'h0003_3F0F);
     for (int p = 0; p < 4; p++) add(A_CLIP_COUNT + 12'(4 * p), RO, 32'h0, 32'h0000_FFFF);
     for (int p = 0; p < 4; p++) add(A_GAIN + 12'(4 * p), RO, 32'h0, 32'h0000_3FFF, 1);
     for (int p = 0; p < 4; p++) add(A_OFFSET + 12'(4 * p), RO, 32'h0, '1, 1);
     add(A_COEF_ADDR, RW, 32'h0, 32'h0007_3FFF);
     for (int n = 0; n < 64; n++) add(A_DFE_TAP + 12'(4 * n), RO, 32'h0, '1, 1);
+    add(A_READY_CTRL, RW, 32'h0040_0000, 32'hFFFF_0001);
+    add(A_READY_MSE, RW, 32'h0000_4000, 32'h000F_FFFF);
+    add(A_READY_LIMIT, RW, 32'h0, 32'h0000_FFFF);
+    add(A_GATE_CTRL, RW, 32'h0, 32'h0000_000F);
+    add(A_GATE_MSE, RW, 32'h000F_FFFF, 32'h000F_FFFF);
     add(A_PLACER_CTRL, RW, 32'h4008_2000, 32'hFFFF_FF01);
     add(A_PLACER_THRESH, RW, 32'h0000_1000, 32'h00FF_FFFF);
     add(A_PLACER_KEEP, RW, 32'h0000_0100, 32'h0000_FFFF);
@@ -1504,6 +1546,76 @@ module tb;
     end
     wr(A_AGC_CTRL, {16'd256, 16'd8});
     for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'd0);
+  endtask
+
+  // readiness count, the dwell wait and the timeout, against the model and
+  // the rules of the state table
+  task automatic test_readiness();
+    live_random = 0;
+    mon_mse     = {4{20'd1001}};
+    wr(A_DWELL + 12'd12, 32'd2);
+    wr(A_READY_MSE, 32'd1000);
+    wr(A_READY_CTRL, {16'd3, 16'd1});
+    wr(A_READY_LIMIT, 32'd6);
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+
+    // above the level: the dwell waits and the limit sets the timeout
+    wait_boundaries(8);
+    if (state != ST_EQUALIZER) fail("equalizer state left by its dwell while not ready");
+    rd_expect(A_STATE, 32'h0000_0003, 32'h0000_1007);
+    rd_expect(A_STATUS, 32'h0002_0000, 32'h0002_0000);
+    wr(A_STATUS, 32'h0002_0000);
+    rd_expect(A_STATUS, 32'h0, 32'h0002_0000);
+
+    // one pair at the level is not enough, all four make the link ready
+    mon_mse[2] = 20'd1000;
+    wait_boundaries(5);
+    if (state != ST_EQUALIZER) fail("equalizer state left with one pair above the level");
+    mon_mse = {4{20'd1000}};
+    wait_state(4);
+    rd_expect(A_STATE, 32'h0000_0004, 32'h0000_1007);
+    wait_boundaries(3);
+    rd_expect(A_STATE, 32'h0000_1004, 32'h0000_1007);
+    mon_mse[1] = 20'd4000;
+    wait_boundaries(1);
+    rd_expect(A_STATE, 32'h0000_0004, 32'h0000_1007);
+    rd_expect(A_STATUS, 32'h0, 32'h0002_0000);
+
+    // a command leaves a state that is not ready
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    wr(A_CMD, GO | 32'd4);
+    wait_state(4);
+
+    // without ENABLE the dwell moves, and a limit at the same boundary still sets
+    wr(A_READY_CTRL, {16'd3, 16'd0});
+    wr(A_READY_LIMIT, 32'd2);
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    wait_state(4);
+    rd_expect(A_STATUS, 32'h0002_0000, 32'h0002_0000);
+
+    // the soft reset clears the timeout
+    wr(A_CTRL, 32'h1);
+    rd_expect(A_STATUS, 32'h0, 32'h0002_0000);
+    wr(A_CTRL, 32'h0);
+    wait_run();
+
+    // FRAMES of 0 reads ready from the entry on
+    wr(A_READY_CTRL, {16'd0, 16'd1});
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    rd_expect(A_STATE, 32'h0000_1003, 32'h0000_1007);
+    wait_state(4);
+
+    wr(A_DWELL + 12'd12, 32'd0);
+    wr(A_READY_CTRL, 32'h0040_0000);
+    wr(A_READY_MSE, 32'h0000_4000);
+    wr(A_READY_LIMIT, 32'd0);
+    wr(A_CMD, GO | 32'd0);
+    wait_state(0);
+    live_random = 1;
   endtask
 
   task automatic test_commands();
@@ -2166,6 +2278,7 @@ module tb;
     test_monitor();
     test_timing_step();
     test_timing_fields();
+    test_readiness();
     soak();
     idle(50);
 
