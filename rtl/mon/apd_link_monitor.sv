@@ -25,6 +25,8 @@ module apd_link_monitor
     input  logic         [         15:0]               i_det_start,
     input  logic         [         19:0]               i_ref,
     output logic         [NUM_PAIRS-1:0][        19:0] o_mse,
+    // MSEp is loaded at the end of a cycle in which its bit is set
+    output logic         [NUM_PAIRS-1:0]               o_mse_load,
     output logic         [NUM_PAIRS-1:0][        11:0] o_margin,
     output logic                                       o_done,
     output logic                                       o_skew_err,
@@ -78,6 +80,7 @@ module apd_link_monitor
         .i_mse_w    (i_mse_w),
         .i_ref_log  (ref_log_r),
         .o_mse      (o_mse[p]),
+        .o_mse_load (o_mse_load[p]),
         .o_margin   (o_margin[p])
     );
   end

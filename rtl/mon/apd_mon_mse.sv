@@ -17,6 +17,7 @@ module apd_mon_mse
     input  logic  [         4:0] i_mse_w,
     input  logic  [   LOG_W-1:0] i_ref_log,
     output logic  [   MSE_W-1:0] o_mse,
+    output logic                 o_mse_load,
     output logic  [MARGIN_W-1:0] o_margin
 );
 
@@ -230,6 +231,7 @@ module apd_mon_mse
   end
 
   assign o_mse    = mse_r;
+  assign o_mse_load = done_r;
   assign o_margin = margin_r;
 
   // ===========================================================================

@@ -39,6 +39,7 @@ module apd_sequencer
     input  logic         [         19:0]       i_ready_mse,
     input  logic         [         15:0]       i_ready_limit,
     input  logic         [NUM_PAIRS-1:0][19:0] i_mse,
+    input  logic         [NUM_PAIRS-1:0]       i_mse_load,
     output logic                               o_ready,
     output logic                               o_ready_timeout
 );
@@ -105,8 +106,10 @@ module apd_sequencer
   // ===========================================================================
   // Readiness
   // ===========================================================================
-  logic mse_above;
-  logic in_training;
+  logic                 mse_above;
+  logic                 in_training;
+  logic [NUM_PAIRS-1:0] loaded_r;
+  logic [NUM_PAIRS-1:0] loaded_nxt;
 
   always_comb begin
     mse_above = 1'b0;
@@ -115,6 +118,12 @@ module apd_sequencer
     end
   end
 
+  // An MSEp counts once the monitor has loaded it in the current state. The
+  // flag is set with the MSEp register, so a load at the end of a boundary
+  // counts from the next one, and a load at a state change is dropped with
+  // the old state's symbols.
+  assign loaded_nxt = (!i_run || (state_nxt != state_r)) ? '0 : (loaded_r | i_mse_load);
+
   // R counts at every frame boundary, including one that a held retrain
   // request leaves unused
   always_comb begin
@@ -122,14 +131,19 @@ module apd_sequencer
     if (!i_run || (state_nxt != state_r)) begin
       ready_count_nxt = '0;
     end else if (i_frame_end) begin
-      if (mse_above) ready_count_nxt = '0;
+      if (!(&loaded_r) || mse_above) ready_count_nxt = '0;
       else if (ready_count_r != FRAMES_MAX) ready_count_nxt = ready_count_r + FRAMES_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ready_count_r <= '0;
-    else ready_count_r <= ready_count_nxt;
+    if (!i_rst_n) begin
+      ready_count_r <= '0;
+      loaded_r      <= '0;
+    end else begin
+      ready_count_r <= ready_count_nxt;
+      loaded_r      <= loaded_nxt;
+    end
   end
 
   assign ready = (ready_count_r >= i_ready_frames);
@@ -236,6 +250,10 @@ module apd_sequencer
   a_timeout_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_ready_timeout |-> !o_ready && state_r == ST_EQUALIZER);
+
+  a_ready_waits_for_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    !(&loaded_r) |=> ready_count_r == '0);
 
   a_ready_clears_on_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

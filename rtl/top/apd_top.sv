@@ -219,6 +219,7 @@ module apd_top
   logic [19:0] gate_mse;
   logic ready;
   logic ready_timeout;
+  logic [NUM_PAIRS-1:0] mon_mse_load;
 
   apd_regfile u_regfile (
       .i_clk          (i_clk),
@@ -418,6 +419,7 @@ module apd_top
       .i_ready_mse    (ready_mse),
       .i_ready_limit  (ready_limit),
       .i_mse          (mon_mse),
+      .i_mse_load     (mon_mse_load),
       .o_ready        (ready),
       .o_ready_timeout(ready_timeout)
   );
@@ -869,6 +871,7 @@ module apd_top
       .i_det_start     (mon_det_start),
       .i_ref           (mon_ref),
       .o_mse           (mon_mse),
+      .o_mse_load      (mon_mse_load),
       .o_margin        (mon_margin),
       .o_done          (mon_done),
       .o_skew_err      (mon_skew_err),

@@ -128,6 +128,7 @@ module apd_formal_retrain
       .i_ready_mse    ('0),
       .i_ready_limit  ('0),
       .i_mse          ('0),
+      .i_mse_load     ('0),
       .o_ready        (),
       .o_ready_timeout()
   );

@@ -42,6 +42,7 @@ package apd_regs_model_pkg;
     bit [3:0][3:0][23:0]  placer_energy;
     // link monitor
     bit [3:0][19:0]       mon_mse;
+    bit [3:0]             mon_mse_load;
     bit [3:0][11:0]       mon_margin;
     bit [4:0]             mon_status;
     bit [3:0][1:0]        mon_lanes;
@@ -189,6 +190,7 @@ package apd_regs_model_pkg;
     int            state;
     int            frames;
     int            ready_count;
+    bit     [ 3:0] mse_loaded;
 
     function new();
       reset_registers();
@@ -196,6 +198,7 @@ package apd_regs_model_pkg;
       state       = 0;
       frames      = 0;
       ready_count = 0;
+      mse_loaded  = 0;
       cycle       = 0;
     endfunction
 
@@ -543,6 +546,7 @@ package apd_regs_model_pkg;
       int                next_state;
       int                next_frames;
       int                next_ready_count;
+      bit         [ 3:0] next_loaded;
       bit                mse_above;
       bit                next_en;
       bit                next_dp;
@@ -607,12 +611,14 @@ package apd_regs_model_pkg;
         end
       end
 
-      // readiness count R, cleared by a change of state
+      // readiness count R, cleared by a change of state and held at zero until
+      // every MSEp has been loaded in the state
       mse_above = 0;
       for (int p = 0; p < 4; p++) if (in.mon_mse[p] > ready_mse) mse_above = 1;
+      next_loaded = (!run || next_state != state) ? 4'd0 : (mse_loaded | in.mon_mse_load);
       next_ready_count = ready_count;
       if (!run || next_state != state) next_ready_count = 0;
-      else if (frame_end && mse_above) next_ready_count = 0;
+      else if (frame_end && (mse_loaded != 4'hF || mse_above)) next_ready_count = 0;
       else if (frame_end && ready_count < 65535) next_ready_count = ready_count + 1;
 
       if (!in.rst_n) begin
@@ -621,6 +627,7 @@ package apd_regs_model_pkg;
         state       = next_state;
         frames      = next_frames;
         ready_count = next_ready_count;
+        mse_loaded  = next_loaded;
         cycle++;
         return;
       end
@@ -646,6 +653,7 @@ package apd_regs_model_pkg;
       state        = next_state;
       frames       = next_frames;
       ready_count  = next_ready_count;
+      mse_loaded   = next_loaded;
 
 
       mask         = {{8{in.pstrb[3]}}, {8{in.pstrb[2]}}, {8{in.pstrb[1]}}, {8{in.pstrb[0]}}};

@@ -188,6 +188,8 @@ module tb;
   logic         [           15:0]                     mon_det_start;
   logic         [           19:0]                     mon_ref;
   logic         [            3:0][        19:0]       mon_mse;
+  logic         [            3:0]                     mon_mse_load;
+  bit                                                 mse_load_all;
   logic         [            3:0][        11:0]       mon_margin;
   logic         [            4:0]                     mon_status;
   logic         [            3:0][         1:0]       mon_lanes;
@@ -289,6 +291,7 @@ module tb;
       .i_ready_mse    (ready_mse),
       .i_ready_limit  (ready_limit),
       .i_mse          (mon_mse),
+      .i_mse_load     (mon_mse_load),
       .o_ready        (ready),
       .o_ready_timeout(ready_timeout)
   );
@@ -467,6 +470,7 @@ module tb;
     in.placer_bin         = placer_bin;
     in.placer_energy      = placer_energy;
     in.mon_mse            = mon_mse;
+    in.mon_mse_load       = mon_mse_load;
     in.mon_margin         = mon_margin;
     in.mon_status         = mon_status;
     in.mon_lanes          = mon_lanes;
@@ -733,6 +737,8 @@ module tb;
   // ===========================================================================
   initial begin
     mon_mse            = '0;
+    mon_mse_load       = '0;
+    mse_load_all       = 0;
     mon_margin         = '0;
     mon_status         = '0;
     mon_lanes          = '0;
@@ -744,6 +750,9 @@ module tb;
       @(posedge clk);
       #1;
       mon_apply_rand = (event_rate > 0) && ($urandom % event_rate == 0);
+      for (int p = 0; p < 4; p++) begin
+        mon_mse_load[p] = live_random ? ($urandom % 16 == 0) : mse_load_all;
+      end
       if (live_random) begin
         mon_mse[$urandom%4]            = 20'($urandom);
         mon_margin[$urandom%4]         = 12'($urandom);
@@ -1551,11 +1560,21 @@ module tb;
   // readiness count, the dwell wait and the timeout, against the model and
   // the rules of the state table
   task automatic test_readiness();
-    live_random = 0;
-    mon_mse     = {4{20'd1001}};
+    live_random  = 0;
+    mse_load_all = 0;
+    mon_mse      = {4{20'd1000}};
     wr(A_DWELL + 12'd12, 32'd2);
     wr(A_READY_MSE, 32'd1000);
     wr(A_READY_CTRL, {16'd3, 16'd1});
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+
+    // R waits for an MSEp load of every pair in the state
+    wait_boundaries(8);
+    if (state != ST_EQUALIZER) fail("equalizer state left before every MSEp was loaded");
+    mse_load_all = 1;
+    wait_state(4);
+    mon_mse = {4{20'd1001}};
     wr(A_READY_LIMIT, 32'd6);
     wr(A_CMD, GO | 32'd3);
     wait_state(3);
@@ -1615,7 +1634,8 @@ module tb;
     wr(A_READY_LIMIT, 32'd0);
     wr(A_CMD, GO | 32'd0);
     wait_state(0);
-    live_random = 1;
+    mse_load_all = 0;
+    live_random  = 1;
   endtask
 
   task automatic test_commands();
