@@ -60,6 +60,9 @@ module lms_env #(
   logic         [            3:0]                        clip;
   logic                                                  slave_loop;
   step_cfg_t    [NUM_CLASSES-1:0]                        step_cfg;
+  logic         [            3:0][  19:0]                mse;
+  logic         [           19:0]                        gate_mse;
+  logic         [            3:0]                        gate_shift;
   errq_t        [            3:0][   1:0]                res_err;
   errq_t        [            3:0][   1:0]                canc_err;
   logic         [            3:0][   1:0]                canc_valid;
@@ -129,9 +132,9 @@ module lms_env #(
       .i_clip_active   (clip),
       .i_slave_loop    (slave_loop),
       .i_step_cfg      (step_cfg),
-      .i_mse           ('0),
-      .i_gate_mse      ('1),
-      .i_gate_shift    ('0),
+      .i_mse           (mse),
+      .i_gate_mse      (gate_mse),
+      .i_gate_shift    (gate_shift),
       .i_res_err       (res_err),
       .i_canc_err      (canc_err),
       .i_canc_err_valid(canc_valid),
@@ -475,7 +478,7 @@ module lms_env #(
   longint                     round_sum;
   longint                     round_count;
   // the same per scenario, in the order of the main sequence
-  localparam int SCENARIOS = 7;
+  localparam int SCENARIOS = 8;
   int                         scenario;
   longint                     part_sum           [SCENARIOS];
   longint                     part_count         [SCENARIOS];
@@ -982,6 +985,7 @@ module lms_env #(
               win_mode(win_shadow[l.pair] == l.unit % WIN_ENGINES, int'(state)) : 0;
         end else mode = class_mode(l.cls, int'(state));
         mu = (mode == 2) ? int'(step_cfg[l.cls].mu_track) : int'(step_cfg[l.cls].mu_train);
+        if (gate_on(l.cls, l.pair)) mu = (mu + int'(gate_shift) > 31) ? 31 : mu + int'(gate_shift);
         adapt = run && !freeze && valid && mode != 0 && !clip[l.pair];
         if (adapt && ffe_pre_hold(l.cls, tap, int'(state), slave_loop)) begin
           ffe_held++;
@@ -993,6 +997,7 @@ module lms_env #(
           decided[n].err = e;
           decided[n].regr = lane_regr(n);
           decided[n].shift = mu;
+          if (gate_on(l.cls, l.pair) && gate_shift != 0) gate_updates++;
           decided[n].read_cycle = lms_cycle;
           decided[n].value = lms_update(
               decided[n].old,
@@ -1613,6 +1618,15 @@ module lms_env #(
     end
   endfunction
 
+  // canceller gate of Section 10.2 on the echo, NEXT and window lanes of a pair
+  int p_gate;
+  int gate_updates;
+
+  function automatic bit gate_on(int cls, int pair);
+    return (cls == ECHO || cls == NEXT || cls == WIN) &&
+        (state == ST_EQUALIZER || state == ST_DFE_EXPORT) && mse[pair] > gate_mse;
+  endfunction
+
   function automatic void randomize_inputs();
     if (random_data) begin
       for (int p = 0; p < 4; p++) begin
@@ -1641,6 +1655,13 @@ module lms_env #(
     if (chance(p_freeze)) freeze = !freeze;
     for (int p = 0; p < 4; p++) if (chance(p_clip)) clip[p] = !clip[p];
     if (chance(p_cfg)) step_cfg[rnd(0, NUM_CLASSES-1)] = random_cfg();
+    // drawn only while a scenario asks for it, so the other scenarios keep
+    // their random streams
+    if (p_gate != 0) begin
+      for (int p = 0; p < 4; p++) if (chance(p_gate)) mse[p] = gate_mse + 20'(rnd(-2, 2));
+      if (chance(p_gate)) gate_shift = 4'(rnd(0, 15));
+      if (chance(1)) gate_mse = 20'(rnd32());
+    end
   endfunction
 
   function automatic void init_memories(int how);
@@ -2047,6 +2068,27 @@ module lms_env #(
     drain_access();
   endtask
 
+  // per-pair MSE around the gate level while the state moves through 3 and 4
+  task automatic scenario_gate();
+    random_data = 1'b1;
+    p_valid = 85;
+    p_state = 3;
+    p_freeze = 1;
+    p_clip = 2;
+    p_cfg = 2;
+    p_win = 30;
+    p_win_force = 1;
+    gate_mse = 20'(rnd32());
+    p_gate = 20;
+    for (int c = 0; c < NUM_CLASSES; c++) step_cfg[c] = random_cfg();
+    wait_cycles(SOAK_CYCLES / 4);
+    p_gate = 0;
+    mse = '0;
+    gate_mse = '1;
+    gate_shift = '0;
+    drain_access();
+  endtask
+
   // window lanes under live control: lags in every rotation, role swaps,
   // settle flags, copy and clear bursts, stray forced writes, class-4 accesses
   task automatic scenario_window();
@@ -2229,6 +2271,11 @@ module lms_env #(
     bf_valid_seen = 0;
     bf_unsat_seen = 0;
     origin_neg = 1'b0;
+    mse = '0;
+    gate_mse = '1;
+    gate_shift = '0;
+    p_gate = 0;
+    gate_updates = 0;
     for (int p = 0; p < 4; p++) reset_ffe(p);
     randomize_inputs();
 
@@ -2247,7 +2294,11 @@ module lms_env #(
     scenario_access();
     scenario = 6;
     scenario_window();
+    scenario = 7;
+    scenario_gate();
     compare_memories();
+    $display("env%0d gate: %0d updates at a gated step", ENV_ID, gate_updates);
+    if (gate_updates < 1000) fail($sformatf("%0d updates at a gated step", gate_updates));
 
     // coverage of the saturation limits of every stored width
     for (int n = 0; n < NUM_LANES; n++) begin
