@@ -133,7 +133,7 @@ class apd_regmap;
     add(REG_PI_CODE,      ACC_RW,   32'h0000_007F, 32'h0,        1);
     add(REG_DESKEW,       ACC_RW,   32'h1F1F_1F1F, 32'h0,        1);
     add(REG_LANE_MAP,     ACC_RW,   32'h0000_00FF, 32'h0000_00E4, 1);
-    add(REG_STATUS,       ACC_W1C,  32'h0001_3F0F, 32'h0,        1);
+    add(REG_STATUS,       ACC_W1C,  32'h00F3_3F0F, 32'h0,        1);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       add(REG_CLIP_COUNT + 4 * p, ACC_RO, 32'h0, 32'h0,          1);
       add(REG_GAIN + 4 * p,       ACC_RO, 32'h0, 32'h0000_0800,  1);
@@ -141,6 +141,12 @@ class apd_regmap;
     end
     add(REG_COEF_ADDR,    ACC_RW,   32'h0007_3FFF, 32'h0,        1);
     add(REG_COEF_DATA,    ACC_COEF, 32'h0,         32'h0,        0);
+    add(REG_REF_CTRL,     ACC_RW,   32'hFFFF_0F01, 32'h4008_0800, 1);
+    add(REG_READY_CTRL,   ACC_RW,   32'hFFFF_0001, 32'h0040_0000, 1);
+    add(REG_READY_MSE,    ACC_RW,   32'h000F_FFFF, 32'h0000_4000, 1);
+    add(REG_READY_LIMIT,  ACC_RW,   32'h0000_FFFF, 32'h0,        1);
+    add(REG_GATE_CTRL,    ACC_RW,   32'h0000_000F, 32'h0,        1);
+    add(REG_GATE_MSE,     ACC_RW,   32'h000F_FFFF, 32'h000F_FFFF, 1);
     for (int i = 0; i < NUM_PAIRS * DFE_TAPS; i++)
       add(REG_DFE_TAP + 4 * i, ACC_RO, 32'h0,     32'h0,        1);
     add(REG_PLACER_CTRL,  ACC_RW,   32'hFFFF_FF01, PLACER_CTRL_RESET, 1);

@@ -31,6 +31,12 @@ class apd_model_ctrl;
   int unsigned     lane_map_word;
   int unsigned     coef_addr;
   int              fext_dwell;
+  int unsigned     ref_word;
+  int unsigned     ready_word;
+  int unsigned     ready_mse;
+  int unsigned     ready_limit;
+  int unsigned     gate_word;
+  int unsigned     gate_mse;
 
   // ===========================================================================
   // Status
@@ -38,11 +44,15 @@ class apd_model_ctrl;
   bit [NUM_PAIRS-1:0]   clip_sticky;
   bit [NUM_CLASSES-1:0] sat_sticky;
   bit                   cmd_err;
+  bit                   ready_timeout;
+  bit [NUM_PAIRS-1:0]   ref_loss;
   int                   clip_count [NUM_PAIRS];
   // A W1C write leaves a bit set that hardware sets in the same clock.
   bit [NUM_PAIRS-1:0]   clip_set_now;
   bit [NUM_CLASSES-1:0] sat_set_now;
   bit                   cmd_err_set_now;
+  bit                   ready_timeout_set_now;
+  bit [NUM_PAIRS-1:0]   ref_loss_set_now;
 
   // ===========================================================================
   // Sequencer and cycle state
@@ -57,6 +67,14 @@ class apd_model_ctrl;
   int              deskew_active [NUM_PAIRS];
   int              deskew_seen   [NUM_PAIRS][DESKEW_SEEN];
   int              clip_timer    [NUM_PAIRS];
+  int              ready_count;
+
+  // ===========================================================================
+  // Training reference per pair
+  // ===========================================================================
+  bit              ref_lock      [NUM_PAIRS];
+  int              ref_count     [NUM_PAIRS];
+  int              ref_wpos      [NUM_PAIRS];
 
   function new();
     reset_registers();
@@ -92,6 +110,12 @@ class apd_model_ctrl;
     lane_map_word = 'hE4;
     coef_addr     = 0;
     fext_dwell    = FEXT_DWELL_RESET;
+    ref_word      = REF_CTRL_RESET;
+    ready_word    = READY_CTRL_RESET;
+    ready_mse     = READY_MSE_RESET;
+    ready_limit   = 0;
+    gate_word     = 0;
+    gate_mse      = GATE_MSE_RESET;
     mode_active   = 0;
     clear_control();
   endfunction
@@ -103,14 +127,20 @@ class apd_model_ctrl;
     clip_sticky     = '0;
     sat_sticky      = '0;
     cmd_err         = 0;
+    ready_timeout   = 0;
+    ref_loss        = '0;
     clear_status_set_now();
     cycle           = 0;
     symbol_count    = 0;
     train_state     = SILENT_STATE;
     frames_in_state = 0;
+    ready_count     = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       clip_count[p]    = 0;
       clip_timer[p]    = 0;
+      ref_lock[p]      = 0;
+      ref_count[p]     = 0;
+      ref_wpos[p]      = 0;
       deskew_active[p] = deskew_of(p);
       foreach (deskew_seen[p][c]) deskew_seen[p][c] = deskew_active[p];
     end
@@ -194,6 +224,7 @@ class apd_model_ctrl;
         addr == REG_ADDR_SCHED_SYMBOL || addr == REG_ADDR_STATUS || addr == REG_ADDR_COEF_ADDR ||
         addr == REG_ADDR_COEF_DATA || addr == REG_ADDR_FEXT_CTRL)
       return 1;
+    if (addr >= REG_ADDR_REF_CTRL && addr <= REG_ADDR_GATE_MSE && addr % 4 == 0) return 1;
     if (datapath_reg_writable(addr)) return 1;
     if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES && addr % 4 == 0)
       return 1;
@@ -287,14 +318,22 @@ class apd_model_ctrl;
         if (!monitor_holds_lanes() && !store_holds_header())
           lane_map_word = merge(lane_map_word, data, strb, 'hFF);
       REG_ADDR_STATUS: begin
-        value       = merge(0, data, strb, 'h0001_3F0F);
+        value       = merge(0, data, strb, STATUS_W1C_MASK);
         clip_sticky &= ~(value[3:0] & ~clip_set_now);
         sat_sticky  &= ~(value[13:8] & ~sat_set_now);
         if (value[16] && !cmd_err_set_now) cmd_err = 0;
+        if (value[STATUS_TIMEOUT_BIT] && !ready_timeout_set_now) ready_timeout = 0;
+        ref_loss &= ~(value[STATUS_REF_LOSS_LSB +: NUM_PAIRS] & ~ref_loss_set_now);
       end
       REG_ADDR_COEF_ADDR:    coef_addr = merge(coef_addr, data, strb, 'h0007_3FFF);
       REG_ADDR_COEF_DATA:    ;
       REG_ADDR_FEXT_CTRL:    fext_dwell = int'(merge(fext_dwell, data, strb, FEXT_DWELL_MASK));
+      REG_ADDR_REF_CTRL:     ref_word    = merge(ref_word, data, strb, REF_CTRL_MASK);
+      REG_ADDR_READY_CTRL:   ready_word  = merge(ready_word, data, strb, READY_CTRL_MASK);
+      REG_ADDR_READY_MSE:    ready_mse   = merge(ready_mse, data, strb, MSE_LEVEL_MASK);
+      REG_ADDR_READY_LIMIT:  ready_limit = merge(ready_limit, data, strb, READY_LIMIT_MASK);
+      REG_ADDR_GATE_CTRL:    gate_word   = merge(gate_word, data, strb, GATE_CTRL_MASK);
+      REG_ADDR_GATE_MSE:     gate_mse    = merge(gate_mse, data, strb, MSE_LEVEL_MASK);
       default: begin
         if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES) begin
           index               = int'(addr - REG_ADDR_DWELL) / 4;
@@ -326,7 +365,8 @@ class apd_model_ctrl;
       REG_ADDR_ID:           return REG_ID_VALUE;
       REG_ADDR_CTRL:         return ctrl_word();
       REG_ADDR_STATE:
-        return {23'd0, flushing(), 2'd0, mode_active[1:0], 1'b0, train_state[2:0]};
+        return {12'd0, ref_lock_bits(), 3'd0, ready_bit(), 3'd0, flushing(), 2'd0,
+                mode_active[1:0], 1'b0, train_state[2:0]};
       REG_ADDR_CMD:          return {cmd_go, 28'd0, cmd_target[2:0]};
       REG_ADDR_SCHED_CTRL:   return {sched_armed, 28'd0, sched_target[2:0]};
       REG_ADDR_SCHED_SYMBOL: return sched_symbol;
@@ -339,9 +379,16 @@ class apd_model_ctrl;
       REG_ADDR_PI_CODE:      return pi_code;
       REG_ADDR_DESKEW:       return deskew_word;
       REG_ADDR_LANE_MAP:     return lane_map_word;
-      REG_ADDR_STATUS:       return {15'd0, cmd_err, 2'd0, sat_sticky, 4'd0, clip_sticky};
+      REG_ADDR_STATUS:
+        return {8'd0, ref_loss, 2'd0, ready_timeout, cmd_err, 2'd0, sat_sticky, 4'd0, clip_sticky};
       REG_ADDR_COEF_ADDR:    return coef_addr;
       REG_ADDR_FEXT_CTRL:    return fext_dwell;
+      REG_ADDR_REF_CTRL:     return ref_word;
+      REG_ADDR_READY_CTRL:   return ready_word;
+      REG_ADDR_READY_MSE:    return ready_mse;
+      REG_ADDR_READY_LIMIT:  return ready_limit;
+      REG_ADDR_GATE_CTRL:    return gate_word;
+      REG_ADDR_GATE_MSE:     return gate_mse;
       default: begin
         if (addr >= REG_ADDR_DWELL && addr < REG_ADDR_DWELL + 4 * NUM_STATES)
           return dwell_frames[(addr - REG_ADDR_DWELL) / 4];
@@ -436,6 +483,24 @@ class apd_model_ctrl;
     return train ? mu_train[cls] : mu_track[cls];
   endfunction
 
+  // MSEp as held in this clock, from the model's own monitor
+  virtual function int unsigned mse_held(input int pair);
+    return 0;
+  endfunction
+
+  // Canceller gate: the echo, NEXT and window lanes of a pair whose MSE is
+  // above GATE_MSE take a longer shift in the equalizer and DFE-export states.
+  // The LMS engine keeps state 6 apart, so the retrain state is not gated.
+  function int gated_shift(input int cls, input int pair, input int shift);
+    int widened;
+    if (gate_word == 0) return shift;
+    if (cls != ECHO_CLASS && cls != NEXT_CLASS && cls != WINDOW_CLASS) return shift;
+    if (train_state != EQUALIZER_STATE && train_state != EXPORT_STATE) return shift;
+    if (mse_held(pair) <= gate_mse) return shift;
+    widened = shift + int'(gate_word);
+    return (widened > STEP_SHIFT_MAX) ? STEP_SHIFT_MAX : widened;
+  endfunction
+
   function bit slicer_on();
     return unit_state() >= EQUALIZER_STATE && unit_state() <= DATA_STATE;
   endfunction
@@ -465,6 +530,86 @@ class apd_model_ctrl;
     return 2 * (cycle - CANC_ERR_LAT) + par + d1;
   endfunction
 
+  // ===========================================================================
+  // Training reference
+  // ===========================================================================
+  function bit ref_enabled();
+    return ref_word[0];
+  endfunction
+
+  function int ref_window();
+    int field;
+    field = int'(ref_word[11:8]);
+    return (field < REF_WINDOW_MIN) ? REF_WINDOW_MIN : field;
+  endfunction
+
+  // the tentative slicer decides training symbols for the reference now
+  function bit ref_training();
+    return ref_enabled() && slicer_on() &&
+           (train_state == EQUALIZER_STATE || train_state == EXPORT_STATE ||
+            train_state == RETRAIN_STATE);
+  endfunction
+
+  // Next bit of the partner's sequence. Bit i of history is the bit of
+  // symbol n - 1 - i, so bit 13 is x[n - 14].
+  function bit ref_predict(input bit [14:0] history);
+    bit value;
+    value = history[13] ^ history[14];
+    if (master) value ^= history[4] ^ history[9];
+    return value;
+  endfunction
+
+  // end of the enabled cycle whose tentative register holds the two symbols
+  function void ref_update(input int pair, input bit train, input bit state_changed,
+                           input bit clip, input int mismatches);
+    if (!train || state_changed) begin
+      ref_lock[pair]  = 0;
+      ref_count[pair] = 0;
+      ref_wpos[pair]  = 0;
+      return;
+    end
+    if (clip) return;
+
+    ref_count[pair] += mismatches;
+    if (ref_count[pair] > REF_COUNT_MAX) ref_count[pair] = REF_COUNT_MAX;
+    ref_wpos[pair] += LANES;
+    if (ref_wpos[pair] < (1 << ref_window())) return;
+
+    // window end
+    if (!ref_lock[pair] && ref_count[pair] < int'(ref_word[23:16])) begin
+      ref_lock[pair] = 1;
+    end else if (ref_lock[pair] && ref_count[pair] > int'(ref_word[31:24])) begin
+      ref_lock[pair]         = 0;
+      ref_loss[pair]         = 1;
+      ref_loss_set_now[pair] = 1;
+    end
+    ref_count[pair] = 0;
+    ref_wpos[pair]  = 0;
+  endfunction
+
+  function bit [NUM_PAIRS-1:0] ref_lock_bits();
+    bit [NUM_PAIRS-1:0] bits;
+    for (int p = 0; p < NUM_PAIRS; p++) bits[p] = ref_lock[p];
+    return bits;
+  endfunction
+
+  // ===========================================================================
+  // Readiness
+  // ===========================================================================
+  function bit link_ready();
+    return ready_count >= int'(ready_word[31:16]);
+  endfunction
+
+  function bit ready_bit();
+    return (train_state == EQUALIZER_STATE || train_state == EXPORT_STATE ||
+            train_state == RETRAIN_STATE) && link_ready();
+  endfunction
+
+  function bit all_pairs_ready();
+    for (int p = 0; p < NUM_PAIRS; p++) if (mse_held(p) > ready_mse) return 0;
+    return 1;
+  endfunction
+
   // offset loop, only while the partner is silent
   function bit offset_on();
     return unit_state() <= XTALK_STATE;
@@ -485,6 +630,10 @@ class apd_model_ctrl;
     int target;
     int held_mode;
     int bank;
+    int state_before;
+    int count_before;
+    bit ready_held;
+    bit below;
     for (int p = 0; p < NUM_PAIRS; p++)
       deskew_seen[p][cycle & (DESKEW_SEEN - 1)] = deskew_active[p];
 
@@ -497,7 +646,11 @@ class apd_model_ctrl;
     end
 
     if (frame_phase() == FRAME_CYCLES - 1) begin
-      held_mode = mode_active;
+      held_mode    = mode_active;
+      state_before = train_state;
+      count_before = frames_in_state;
+      ready_held   = link_ready();
+      below        = all_pairs_ready();
       if (train_state == SILENT_STATE) mode_active = mode_taken();
       for (int p = 0; p < NUM_PAIRS; p++) deskew_active[p] = deskew_of(p);
       count_held = train_state == RETRAIN_STATE && restore_running();
@@ -515,7 +668,7 @@ class apd_model_ctrl;
         taken        = 1;
         from_request = 1;
         target       = sched_target;
-      end else if (dwell_expired(count_held)) begin
+      end else if (dwell_expired(count_held, ready_held)) begin
         taken  = 1;
         target = (train_state == RETRAIN_STATE) ? DATA_STATE : train_state + 1;
       end
@@ -527,6 +680,13 @@ class apd_model_ctrl;
       end else if (taken && from_request) begin
         if (cmd_go) cmd_go = 0;
         else sched_armed = 0;
+      end
+
+      // readiness timeout, judged on R as held at this boundary
+      if (state_before == EQUALIZER_STATE && ready_limit != 0 && frames_in_state != count_before &&
+          frames_in_state == int'(ready_limit) && !ready_held) begin
+        ready_timeout         = 1;
+        ready_timeout_set_now = 1;
       end
 
       if (taken) begin
@@ -553,6 +713,9 @@ class apd_model_ctrl;
         end
       end
       store_boundary(held_mode);
+
+      if (train_state != state_before || !below) ready_count = 0;
+      else if (ready_count < READY_COUNT_MAX) ready_count++;
     end
 
     cycle++;
@@ -561,14 +724,18 @@ class apd_model_ctrl;
 
   // end of every clock, after the writes of that clock
   function void clear_status_set_now();
-    clip_set_now    = '0;
-    sat_set_now     = '0;
-    cmd_err_set_now = 0;
+    clip_set_now          = '0;
+    sat_set_now           = '0;
+    cmd_err_set_now       = 0;
+    ready_timeout_set_now = 0;
+    ref_loss_set_now      = '0;
   endfunction
 
-  function bit dwell_expired(input bit count_held);
+  // with READY_CTRL.ENABLE the equalizer state also waits for readiness
+  function bit dwell_expired(input bit count_held, input bit ready_held);
     if (train_state == RETRAIN_STATE)
       return !count_held && retrain_dwell() != 0 && frames_in_state >= retrain_dwell();
+    if (train_state == EQUALIZER_STATE && ready_word[0] && !ready_held) return 0;
     return train_state < DATA_STATE && dwell_frames[train_state] != 0 &&
            frames_in_state >= dwell_frames[train_state];
   endfunction

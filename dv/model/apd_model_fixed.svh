@@ -44,6 +44,7 @@ class apd_model extends apd_model_ctrl;
   bit          tent_valid   [NUM_PAIRS][SYM_RING];
   int          desk_u       [NUM_PAIRS][SYM_RING];
   int          desk_d       [NUM_PAIRS][SYM_RING];
+  int          desk_t       [NUM_PAIRS][SYM_RING];
   bit          desk_data    [NUM_PAIRS][SYM_RING];
   bit          desk_valid   [NUM_PAIRS][SYM_RING];
   int          final_err    [NUM_PAIRS][SYM_RING];
@@ -54,6 +55,13 @@ class apd_model extends apd_model_ctrl;
   int          gain         [NUM_PAIRS];
   int          agc_sum      [NUM_PAIRS];
   bit          agc_full     [NUM_PAIRS];
+
+  // training decision and reference flags of each tentative symbol
+  int          tent_t       [NUM_PAIRS][SYM_RING];
+  int          tent_state   [NUM_PAIRS][SYM_RING];
+  bit          tent_train   [NUM_PAIRS][SYM_RING];
+  bit          tent_clip    [NUM_PAIRS][SYM_RING];
+  bit          tent_miss    [NUM_PAIRS][SYM_RING];
 
   // canceller error port and back-filter taps per enabled cycle
   int          back_err     [NUM_PAIRS][SYM_RING];
@@ -198,8 +206,14 @@ class apd_model extends apd_model_ctrl;
       tent_level[p][n]  = PAM2_LEVEL;
       tent_data[p][n]   = 0;
       tent_valid[p][n]  = 0;
+      tent_t[p][n]      = 1;
+      tent_state[p][n]  = SILENT_STATE;
+      tent_train[p][n]  = 0;
+      tent_clip[p][n]   = 0;
+      tent_miss[p][n]   = 0;
       desk_u[p][n]      = 0;
       desk_d[p][n]      = 1;
+      desk_t[p][n]      = 1;
       desk_data[p][n]   = 0;
       desk_valid[p][n]  = 0;
       final_err[p][n]   = -PAM2_TARGET;
@@ -417,6 +431,10 @@ class apd_model extends apd_model_ctrl;
     return tim.code;
   endfunction
 
+  virtual function int unsigned mse_held(input int pair);
+    return mon.mse[pair];
+  endfunction
+
   virtual function bit monitor_holds_lanes();
     return mon.holds_lanes();
   endfunction
@@ -514,7 +532,7 @@ class apd_model extends apd_model_ctrl;
   endfunction
 
   function int decision(input int p, input int n);
-    return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] : 8 * tent_d[p][n & SYM_MASK];
+    return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] : 8 * tent_t[p][n & SYM_MASK];
   endfunction
 
   function void stage_gain(input int p);
@@ -562,32 +580,60 @@ class apd_model extends apd_model_ctrl;
   // ===========================================================================
   // Tentative slicer, deskew and final slicer
   // ===========================================================================
+  // end of this cycle for the two symbols that the tentative register holds
+  function void reference_update(input int p);
+    int n;
+    n = (2 * (cycle - 8)) & SYM_MASK;
+    ref_update(p, tent_train[p][n], tent_state[p][n] != tent_state[p][(n - 1) & SYM_MASK],
+               tent_clip[p][n], int'(tent_miss[p][n]) + int'(tent_miss[p][(n + 1) & SYM_MASK]));
+  endfunction
+
+  // partner's bit for symbol n from the training decisions before it
+  function bit reference_bit(input int p, input int n);
+    bit [14:0] history;
+    for (int i = 0; i < 15; i++) history[i] = tent_t[p][(n - 1 - i) & SYM_MASK] > 0;
+    return ref_predict(history);
+  endfunction
+
   function void stage_tentative(input int p);
     int n;
     int y;
     int u;
     int d;
+    int t;
     int level;
+    bit train;
+    bit predicted;
     longint feedback;
+    reference_update(p);
+    train = ref_training();
     for (int l = 0; l < LANES; l++) begin
-      n = 2 * (cycle - 7) + l;
-      y = ffe_out[p][n & SYM_MASK];
+      n         = 2 * (cycle - 7) + l;
+      y         = ffe_out[p][n & SYM_MASK];
+      predicted = reference_bit(p, n);
       if (train_state == DATA_STATE) begin
         u     = y;
         d     = (u >= 0) ? 1 : -1;
+        t     = d;
         level = 2 * (u >>> FOLD_SHIFT) + 1;
         tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
         tent_level[p][n & SYM_MASK] = level;
       end else begin
         feedback = 0;
         for (int k = 1; k <= DFE_TAPS; k++)
-          feedback += longint'(tent_d[p][(n - k) & SYM_MASK]) * dfe_held[p][k];
+          feedback += longint'(tent_t[p][(n - k) & SYM_MASK]) * dfe_held[p][k];
         u = int'(sat_signed(longint'(y) - feedback, EQ_W));
         d = (u >= 0) ? 1 : -1;
-        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * d;
+        t = (ref_lock[p] && train) ? (predicted ? 1 : -1) : d;
+        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * t;
       end
       tent_u[p][n & SYM_MASK]     = u;
       tent_d[p][n & SYM_MASK]     = d;
+      tent_t[p][n & SYM_MASK]     = t;
+      tent_state[p][n & SYM_MASK] = train_state;
+      tent_train[p][n & SYM_MASK] = train;
+      tent_clip[p][n & SYM_MASK]  = clip_open(p);
+      tent_miss[p][n & SYM_MASK]  = (d > 0) != predicted;
       tent_data[p][n & SYM_MASK]  = (train_state == DATA_STATE);
       tent_valid[p][n & SYM_MASK] = slicer_on();
     end
@@ -601,6 +647,7 @@ class apd_model extends apd_model_ctrl;
       source = (m - deskew_active[p]) & SYM_MASK;
       desk_u[p][m & SYM_MASK]     = tent_u[p][source];
       desk_d[p][m & SYM_MASK]     = tent_d[p][source];
+      desk_t[p][m & SYM_MASK]     = tent_t[p][source];
       desk_data[p][m & SYM_MASK]  = tent_data[p][source];
       desk_valid[p][m & SYM_MASK] = tent_valid[p][source];
     end
@@ -623,7 +670,7 @@ class apd_model extends apd_model_ctrl;
       end else begin
         v = u;
         pair_hard[p][l] = (desk_d[p][m] > 0) ? 1 : 0;
-        pair_err[p][l]  = u - PAM2_TARGET * desk_d[p][m];
+        pair_err[p][l]  = u - PAM2_TARGET * desk_t[p][m];
       end
       pair_soft[p][l]   = int'(sat_signed(
           (longint'(v) * soft_scale + (1 << (SOFT_SHIFT - 1))) >>> SOFT_SHIFT, SOFT_W));
@@ -769,7 +816,7 @@ class apd_model extends apd_model_ctrl;
     if (!enable || lanes_held() || access_slot(cls, pair, path, tap)) return;
     stored  = get_coef(cls, pair, path, tap);
     updated = lms_update(cls, pair, path, tap, stored, err_code, err_exact, regr_code, regr_exact,
-                         mu_shift(cls), lane, saturated);
+                         gated_shift(cls, pair, mu_shift(cls)), lane, saturated);
     if (saturated) begin
       sat_sticky[cls]  = 1;
       sat_set_now[cls] = 1;
@@ -933,8 +980,8 @@ class apd_model extends apd_model_ctrl;
 
         tap       = 2 * eq_phase + par;
         if (tap == 0) tap = DFE_TAPS;
-        regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
-                                        tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
+        regressor = (tap == DFE_TAPS) ? tent_t[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
+                                        tent_t[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
         lane_update(DFE_CLASS, p, 0, tap, eq_code, eq_exact, regressor, real'(regressor),
                     LANE_BASE_DFE + par, eq_ok && class_enabled(DFE_CLASS));
       end

@@ -47,6 +47,21 @@ class apd_real_model extends apd_model_ctrl;
   bit  desk_valid  [NUM_PAIRS][SYM_RING];
   real final_err   [NUM_PAIRS][SYM_RING];
   bit  final_valid [NUM_PAIRS][SYM_RING];
+  int  desk_t      [NUM_PAIRS][SYM_RING];
+
+  // training decision and reference flags of each tentative symbol
+  int  tent_t      [NUM_PAIRS][SYM_RING];
+  int  tent_state  [NUM_PAIRS][SYM_RING];
+  bit  tent_train  [NUM_PAIRS][SYM_RING];
+  bit  tent_clip   [NUM_PAIRS][SYM_RING];
+  bit  tent_miss   [NUM_PAIRS][SYM_RING];
+
+  // MSE blocks of the link monitor, unquantized
+  int unsigned mon_ctrl_word;
+  real         mse_sum   [NUM_PAIRS];
+  int          mse_count [NUM_PAIRS];
+  int          mse_w_prev;
+  int unsigned mse_level [NUM_PAIRS];
   real replica_acc [NUM_PAIRS][LANES][CYC_RING];
   real replica     [NUM_PAIRS][LANES][CYC_RING];
   real offset      [NUM_PAIRS];
@@ -113,8 +128,9 @@ class apd_real_model extends apd_model_ctrl;
         path_source[p][1 + j] = (j < p) ? j : j + 1;
       meter[p] = new();
     end
-    tim_regs = new(this);
-    tim      = new(this, tim_regs);
+    tim_regs      = new(this);
+    tim           = new(this, tim_regs);
+    mon_ctrl_word = MON_CTRL_RESET;
     hard_reset();
   endfunction
 
@@ -149,8 +165,14 @@ class apd_real_model extends apd_model_ctrl;
         tent_err[p][n]    = -PAM2_TARGET;
         tent_data[p][n]   = 0;
         tent_valid[p][n]  = 0;
+        tent_t[p][n]      = 1;
+        tent_state[p][n]  = SILENT_STATE;
+        tent_train[p][n]  = 0;
+        tent_clip[p][n]   = 0;
+        tent_miss[p][n]   = 0;
         desk_u[p][n]      = 0.0;
         desk_d[p][n]      = 1;
+        desk_t[p][n]      = 1;
         desk_data[p][n]   = 0;
         desk_valid[p][n]  = 0;
         final_err[p][n]   = -PAM2_TARGET;
@@ -171,7 +193,11 @@ class apd_real_model extends apd_model_ctrl;
       agc_full[p] = 0;
       for (int l = 0; l < LANES; l++) pair_err[p][l] = -PAM2_TARGET / real'(PAM16_STEP);
       meter[p].clear();
+      mse_sum[p]   = 0.0;
+      mse_count[p] = 0;
+      mse_level[p] = 0;
     end
+    mse_w_prev = -1;
     valid_out = 0;
     for (int s = 0; s < 4; s++) write_count[s] = 0;
     tim.clear();
@@ -243,7 +269,7 @@ class apd_real_model extends apd_model_ctrl;
 
   function real decision(input int p, input int n);
     return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] :
-                                        8.0 * real'(tent_d[p][n & SYM_MASK]);
+                                        8.0 * real'(tent_t[p][n & SYM_MASK]);
   endfunction
 
   virtual function void on_soft_reset_set();
@@ -312,6 +338,10 @@ class apd_real_model extends apd_model_ctrl;
            apd_model_timing::reg_writable(addr);
   endfunction
 
+  virtual function int unsigned mse_held(input int pair);
+    return mse_level[pair];
+  endfunction
+
   // Only the lag registers and WIN_CMD act here, because the real-valued
   // model has no placer and no monitor apply.
   virtual function void write_datapath_reg(input int unsigned addr, input int unsigned data,
@@ -321,6 +351,10 @@ class apd_real_model extends apd_model_ctrl;
     int unsigned value;
     if (apd_model_timing::reg_writable(addr)) begin
       tim_regs.write_reg(addr, data, strb);
+      return;
+    end
+    if (addr == REG_ADDR_MON_CTRL) begin
+      mon_ctrl_word = apd_model_ctrl::merge(mon_ctrl_word, data, strb, MON_CTRL_MASK);
       return;
     end
     if (addr == REG_ADDR_WIN_CMD) begin
@@ -373,32 +407,61 @@ class apd_real_model extends apd_model_ctrl;
     end
   endfunction
 
+  // ===========================================================================
+  // Training reference on the model's own decisions
+  // ===========================================================================
+  function void reference_update(input int p);
+    int n;
+    n = (2 * (cycle - 8)) & SYM_MASK;
+    ref_update(p, tent_train[p][n], tent_state[p][n] != tent_state[p][(n - 1) & SYM_MASK],
+               tent_clip[p][n], int'(tent_miss[p][n]) + int'(tent_miss[p][(n + 1) & SYM_MASK]));
+  endfunction
+
+  function bit reference_bit(input int p, input int n);
+    bit [14:0] history;
+    for (int i = 0; i < 15; i++) history[i] = tent_t[p][(n - 1 - i) & SYM_MASK] > 0;
+    return ref_predict(history);
+  endfunction
+
   function void stage_tentative(input int p);
     int  n;
     real y;
     real u;
     real feedback;
     int  d;
+    int  t;
     real level;
+    bit  train;
+    bit  predicted;
+    reference_update(p);
+    train = ref_training();
     for (int l = 0; l < LANES; l++) begin
-      n = 2 * (cycle - 7) + l;
-      y = ffe_out[p][n & SYM_MASK];
+      n         = 2 * (cycle - 7) + l;
+      y         = ffe_out[p][n & SYM_MASK];
+      predicted = reference_bit(p, n);
       if (train_state == DATA_STATE) begin
         u     = y;
         d     = (u >= 0.0) ? 1 : -1;
+        t     = d;
         level = 2.0 * $floor(u / (1 << FOLD_SHIFT)) + 1.0;
         tent_err[p][n & SYM_MASK] = u - PAM16_STEP * level;
         tent_level[p][n & SYM_MASK] = level;
       end else begin
         feedback = 0.0;
         for (int k = 1; k <= DFE_TAPS; k++)
-          feedback += tent_d[p][(n - k) & SYM_MASK] * dfe_held[p][k];
+          feedback += tent_t[p][(n - k) & SYM_MASK] * dfe_held[p][k];
         u = y - feedback;
         d = (u >= 0.0) ? 1 : -1;
-        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * d;
+        t = (ref_lock[p] && train) ? (predicted ? 1 : -1) : d;
+        tent_err[p][n & SYM_MASK] = u - PAM2_TARGET * t;
       end
       tent_u[p][n & SYM_MASK]     = u;
       tent_d[p][n & SYM_MASK]     = d;
+      tent_t[p][n & SYM_MASK]     = t;
+      tent_state[p][n & SYM_MASK] = train_state;
+      tent_train[p][n & SYM_MASK] = train;
+      tent_clip[p][n & SYM_MASK]  = clip_open(p);
+      tent_miss[p][n & SYM_MASK]  = (d > 0) != predicted;
       tent_data[p][n & SYM_MASK]  = (train_state == DATA_STATE);
       tent_valid[p][n & SYM_MASK] = slicer_on();
 
@@ -417,6 +480,7 @@ class apd_real_model extends apd_model_ctrl;
       source = (m - deskew_active[p]) & SYM_MASK;
       desk_u[p][m & SYM_MASK]     = tent_u[p][source];
       desk_d[p][m & SYM_MASK]     = tent_d[p][source];
+      desk_t[p][m & SYM_MASK]     = tent_t[p][source];
       desk_data[p][m & SYM_MASK]  = tent_data[p][source];
       desk_valid[p][m & SYM_MASK] = tent_valid[p][source];
     end
@@ -435,12 +499,47 @@ class apd_real_model extends apd_model_ctrl;
         level = 2.0 * $floor(v / (1 << FOLD_SHIFT)) + 1.0;
         final_err[p][m] = v - PAM16_STEP * level;
       end else begin
-        final_err[p][m] = u - PAM2_TARGET * desk_d[p][m];
+        final_err[p][m] = u - PAM2_TARGET * desk_t[p][m];
       end
       final_valid[p][m] = desk_valid[p][m];
       pair_err[p][l]    = final_err[p][m] / real'(PAM16_STEP);
       if (desk_valid[p][m]) meter[p].add(pair_err[p][l], desk_data[p][m]);
       valid_out |= desk_valid[p][m];
+    end
+  endfunction
+
+  // MSEp of the monitor's block rule, in its LSB of 2^-16 unit^2
+  function void stage_mse(input int p);
+    int  raw;
+    int  w;
+    int  m;
+    real error;
+    raw = int'(mon_ctrl_word & 'h1F);
+    w   = (raw < MSE_W_MIN) ? MSE_W_MIN : (raw > MSE_W_MAX) ? MSE_W_MAX : raw;
+    if (p == 0) begin
+      if (raw != mse_w_prev)
+        for (int q = 0; q < NUM_PAIRS; q++) begin
+          mse_sum[q]   = 0.0;
+          mse_count[q] = 0;
+        end
+      mse_w_prev = raw;
+    end
+    for (int l = 0; l < LANES; l++) begin
+      m = (2 * (cycle - 11) + l) & SYM_MASK;
+      if (!final_valid[p][m]) begin
+        mse_sum[p]   = 0.0;
+        mse_count[p] = 0;
+        continue;
+      end
+      error         = final_err[p][m] / real'(1 << SLICER_ERR_SHIFT);
+      mse_sum[p]   += error * error;
+      mse_count[p] += 1;
+      if (mse_count[p] == (1 << w)) begin
+        error        = mse_sum[p] / real'(1 << (w - MSE_W_MIN));
+        mse_level[p] = (error > real'(MSE_LEVEL_MASK)) ? MSE_LEVEL_MASK : int'($floor(error));
+        mse_sum[p]   = 0.0;
+        mse_count[p] = 0;
+      end
     end
   endfunction
 
@@ -600,9 +699,10 @@ class apd_real_model extends apd_model_ctrl;
     bit  adapt;
     phase = (cycle - CANC_ERR_LAT) & (FRAME_CYCLES - 1);
     frame = (cycle - CANC_ERR_LAT) >>> PHASE_W;
-    shift = (train_state <= XTALK_STATE) ? mu_train[WINDOW_CLASS] : mu_track[WINDOW_CLASS];
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int w = 0; w < WIN_ENGINES; w++) begin
+        shift = gated_shift(WINDOW_CLASS, p, (train_state <= XTALK_STATE) ?
+                                                 mu_train[WINDOW_CLASS] : mu_track[WINDOW_CLASS]);
         adapt = win_active(p, w) && train_state >= ECHO_STATE && train_state <= DATA_STATE &&
                 win_settle[p][w] == 0;
         for (int b = 0; b < WIN_BLOCKS; b++)
@@ -787,7 +887,7 @@ class apd_real_model extends apd_model_ctrl;
               lane_update(cls, p, (path == 0) ? 0 : path - 1, tap, canc_err,
                           dac_regr[path_source[p][path]][(canc_frame - b - 2 - regressor_offset()) &
                                                          FRAME_MASK],
-                          mu_shift(cls), 1);
+                          gated_shift(cls, p, mu_shift(cls)), 1);
             end
         end
 
@@ -804,8 +904,8 @@ class apd_real_model extends apd_model_ctrl;
 
         tap       = 2 * eq_phase + par;
         if (tap == 0) tap = DFE_TAPS;
-        regressor = (tap == DFE_TAPS) ? tent_d[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
-                                        tent_d[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
+        regressor = (tap == DFE_TAPS) ? tent_t[p][(FRAME_SYMBOLS * (eq_frame - 1)) & SYM_MASK] :
+                                        tent_t[p][(FRAME_SYMBOLS * eq_frame) & SYM_MASK];
         lane_update(DFE_CLASS, p, 0, tap, eq_err, regressor, mu_shift(DFE_CLASS),
                     eq_ok && class_enabled(DFE_CLASS));
       end
@@ -858,6 +958,7 @@ class apd_real_model extends apd_model_ctrl;
       stage_deskew(p);
       stage_fext(p);
       stage_final(p);
+      stage_mse(p);
       stage_canceller(p);
       stage_windows(p);
     end

@@ -28,9 +28,35 @@ localparam int unsigned REG_ADDR_GAIN         = 'h0A0;
 localparam int unsigned REG_ADDR_OFFSET       = 'h0B0;
 localparam int unsigned REG_ADDR_COEF_ADDR    = 'h0C0;
 localparam int unsigned REG_ADDR_COEF_DATA    = 'h0C4;
+localparam int unsigned REG_ADDR_REF_CTRL     = 'h0D0;
+localparam int unsigned REG_ADDR_READY_CTRL   = 'h0D4;
+localparam int unsigned REG_ADDR_READY_MSE    = 'h0D8;
+localparam int unsigned REG_ADDR_READY_LIMIT  = 'h0DC;
+localparam int unsigned REG_ADDR_GATE_CTRL    = 'h0E0;
+localparam int unsigned REG_ADDR_GATE_MSE     = 'h0E4;
 localparam int unsigned REG_ADDR_DFE_TAP      = 'h100;
 
 localparam int unsigned REG_ID_VALUE          = 32'h4150_0100;
+
+// training reference, readiness and canceller gate
+localparam int unsigned REF_CTRL_RESET        = 32'h4008_0800;
+localparam int unsigned REF_CTRL_MASK         = 32'hFFFF_0F01;
+localparam int unsigned READY_CTRL_RESET      = 32'h0040_0000;
+localparam int unsigned READY_CTRL_MASK       = 32'hFFFF_0001;
+localparam int unsigned READY_MSE_RESET       = 16384;
+localparam int unsigned MSE_LEVEL_MASK        = 32'h000F_FFFF;
+localparam int unsigned READY_LIMIT_MASK      = 32'h0000_FFFF;
+localparam int unsigned GATE_CTRL_MASK        = 32'h0000_000F;
+localparam int unsigned GATE_MSE_RESET        = 32'h000F_FFFF;
+localparam int unsigned STATUS_W1C_MASK       = 32'h00F3_3F0F;
+localparam int          STATE_READY_BIT       = 12;
+localparam int          STATE_REF_LOCK_LSB    = 16;
+localparam int          STATUS_TIMEOUT_BIT    = 17;
+localparam int          STATUS_REF_LOSS_LSB   = 20;
+localparam int          REF_WINDOW_MIN        = 4;
+localparam int          REF_COUNT_MAX         = 255;
+localparam int          READY_COUNT_MAX       = 65535;
+localparam int          STEP_SHIFT_MAX        = 31;
 
 // =============================================================================
 // Model constants

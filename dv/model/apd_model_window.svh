@@ -466,6 +466,7 @@ class apd_model_window;
                   !settling(p, w);
           shift = model.mu_train[WINDOW_CLASS];
         end
+        shift = model.gated_shift(WINDOW_CLASS, p, shift);
 
         for (int b = 0; b < WIN_BLOCKS; b++)
           for (tp = 0; tp < LANES; tp++) begin
