@@ -68,6 +68,9 @@ class apd_model_ctrl;
   int              deskew_seen   [NUM_PAIRS][DESKEW_SEEN];
   int              clip_timer    [NUM_PAIRS];
   int              ready_count;
+  // MSEp loaded since the last change of the state code
+  bit              mse_loaded    [NUM_PAIRS];
+  bit              state_changed_now;
 
   // ===========================================================================
   // Training reference per pair
@@ -135,12 +138,14 @@ class apd_model_ctrl;
     train_state     = SILENT_STATE;
     frames_in_state = 0;
     ready_count     = 0;
+    state_changed_now = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       clip_count[p]    = 0;
       clip_timer[p]    = 0;
       ref_lock[p]      = 0;
       ref_count[p]     = 0;
       ref_wpos[p]      = 0;
+      mse_loaded[p]    = 0;
       deskew_active[p] = deskew_of(p);
       foreach (deskew_seen[p][c]) deskew_seen[p][c] = deskew_active[p];
     end
@@ -605,9 +610,16 @@ class apd_model_ctrl;
             train_state == RETRAIN_STATE) && link_ready();
   endfunction
 
+  // every MSEp loaded in this state and at or below READY_MSE
   function bit all_pairs_ready();
-    for (int p = 0; p < NUM_PAIRS; p++) if (mse_held(p) > ready_mse) return 0;
+    for (int p = 0; p < NUM_PAIRS; p++) if (!mse_loaded[p] || mse_held(p) > ready_mse) return 0;
     return 1;
+  endfunction
+
+  // A load in the clock of a state change was measured in the old state, so
+  // the cleared flag stands.
+  function void mse_load_seen(input int pair);
+    if (!state_changed_now) mse_loaded[pair] = 1;
   endfunction
 
   // offset loop, only while the partner is silent
@@ -714,6 +726,10 @@ class apd_model_ctrl;
       end
       store_boundary(held_mode);
 
+      if (train_state != state_before) begin
+        state_changed_now = 1;
+        for (int p = 0; p < NUM_PAIRS; p++) mse_loaded[p] = 0;
+      end
       if (train_state != state_before || !below) ready_count = 0;
       else if (ready_count < READY_COUNT_MAX) ready_count++;
     end

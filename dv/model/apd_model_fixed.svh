@@ -1143,6 +1143,7 @@ class apd_model extends apd_model_ctrl;
     mon.end_of_clock();
     tim.end_of_clock();
     store.end_of_clock();
+    state_changed_now = 0;
   endfunction
 
   // ===========================================================================

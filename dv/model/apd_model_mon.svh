@@ -553,6 +553,7 @@ class apd_model_mon;
       case (load_kind[i])
         LOAD_MSE: begin
           mse[load_pair[i]] = load_value[i];
+          model.mse_load_seen(load_pair[i]);
           // the MON_REF of the next clock, after this clock's writes
           push_load(MARGIN_LOAD_CLOCKS, LOAD_MARGIN, load_pair[i],
                     mon_margin(ref_word, load_value[i]));

@@ -62,6 +62,7 @@ class apd_real_model extends apd_model_ctrl;
   int          mse_count [NUM_PAIRS];
   int          mse_w_prev;
   int unsigned mse_level [NUM_PAIRS];
+  bit          mse_load  [NUM_PAIRS];
   real replica_acc [NUM_PAIRS][LANES][CYC_RING];
   real replica     [NUM_PAIRS][LANES][CYC_RING];
   real offset      [NUM_PAIRS];
@@ -196,6 +197,7 @@ class apd_real_model extends apd_model_ctrl;
       mse_sum[p]   = 0.0;
       mse_count[p] = 0;
       mse_level[p] = 0;
+      mse_load[p]  = 0;
     end
     mse_w_prev = -1;
     valid_out = 0;
@@ -537,6 +539,7 @@ class apd_real_model extends apd_model_ctrl;
       if (mse_count[p] == (1 << w)) begin
         error        = mse_sum[p] / real'(1 << (w - MSE_W_MIN));
         mse_level[p] = (error > real'(MSE_LEVEL_MASK)) ? MSE_LEVEL_MASK : int'($floor(error));
+        mse_load[p]  = 1;
         mse_sum[p]   = 0.0;
         mse_count[p] = 0;
       end
@@ -1016,6 +1019,13 @@ class apd_real_model extends apd_model_ctrl;
     apply_writes();
     tim.end_cycle();
     end_of_cycle();
+
+    // loads of this cycle count from the next boundary
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (mse_load[p]) mse_load_seen(p);
+      mse_load[p] = 0;
+    end
+    state_changed_now = 0;
   endfunction
 
   // ===========================================================================
