@@ -18,6 +18,7 @@ class apd_partner;
 
   apd_prbs  prbs;                          // the partner's role, set by the environment
   int       prbs_start;                    // sequence index at partner time 0
+  int       prbs_jump;                     // added to the index from the time it is set
   tx_mode_e mode;
   int       thp_taps   [NUM_PAIRS][DFE_TAPS];
   longint   data_start;                     // first THP symbol time
@@ -28,6 +29,7 @@ class apd_partner;
   function new(longint seed, apd_prbs prbs);
     this.prbs = prbs;
     prbs_start = 0;
+    prbs_jump  = 0;
     srandom(apd_rng::seed_of(seed, 3));
     batch_taken = BATCH;
     mode       = TX_OFF;
@@ -64,7 +66,7 @@ class apd_partner;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       real value;
       case (mode)
-        TX_PAM2: value = PAM2_UNITS * prbs.level(t + prbs_start + PRBS_LANE_STEP * p);
+        TX_PAM2: value = PAM2_UNITS * prbs.level(t + prbs_start + prbs_jump + PRBS_LANE_STEP * p);
         TX_DATA: begin
           int  symbol;
           real feedback;

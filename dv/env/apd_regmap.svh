@@ -64,6 +64,35 @@ localparam int unsigned MON_APPLIED       = 32'h08;
 localparam int unsigned MON_BUSY          = 32'h10;
 
 // =============================================================================
+// Training reference, readiness and canceller gate registers
+// =============================================================================
+localparam int unsigned REG_REF_CTRL      = 32'h0D0;
+localparam int unsigned REG_READY_CTRL    = 32'h0D4;
+localparam int unsigned REG_READY_MSE     = 32'h0D8;
+localparam int unsigned REG_READY_LIMIT   = 32'h0DC;
+localparam int unsigned REG_GATE_CTRL     = 32'h0E0;
+localparam int unsigned REG_GATE_MSE      = 32'h0E4;
+
+localparam int unsigned REF_CTRL_RESET    = 32'h4008_0800;
+localparam int unsigned REF_CTRL_MASK     = 32'hFFFF_0F01;
+localparam int unsigned REF_ENABLE        = 32'h0000_0001;
+localparam int          REF_WINDOW_LSB    = 8;
+localparam int          REF_LOCK_LEVEL_LSB = 16;
+localparam int          REF_LOSS_LEVEL_LSB = 24;
+localparam int unsigned READY_CTRL_RESET  = 32'h0040_0000;
+localparam int unsigned READY_CTRL_MASK   = 32'hFFFF_0001;
+localparam int unsigned READY_ENABLE      = 32'h0000_0001;
+localparam int          READY_FRAMES_LSB  = 16;
+localparam int unsigned READY_MSE_RESET   = 32'd16384;
+localparam int unsigned MSE_LEVEL_MASK    = 32'h000F_FFFF;
+localparam int unsigned GATE_MSE_RESET    = 32'h000F_FFFF;
+
+localparam int          STATE_READY_BIT   = 12;
+localparam int          STATE_REF_LOCK_LSB = 16;
+localparam int unsigned STATUS_READY_TIMEOUT = 32'h0002_0000;
+localparam int          STATUS_REF_LOSS_LSB  = 20;
+
+// =============================================================================
 // Save store registers
 // =============================================================================
 localparam int unsigned REG_STORE_CMD     = 32'h3C0;
@@ -133,7 +162,7 @@ class apd_regmap;
     add(REG_PI_CODE,      ACC_RW,   32'h0000_007F, 32'h0,        1);
     add(REG_DESKEW,       ACC_RW,   32'h1F1F_1F1F, 32'h0,        1);
     add(REG_LANE_MAP,     ACC_RW,   32'h0000_00FF, 32'h0000_00E4, 1);
-    add(REG_STATUS,       ACC_W1C,  32'h0001_3F0F, 32'h0,        1);
+    add(REG_STATUS,       ACC_W1C,  32'h00F3_3F0F, 32'h0,        1);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       add(REG_CLIP_COUNT + 4 * p, ACC_RO, 32'h0, 32'h0,          1);
       add(REG_GAIN + 4 * p,       ACC_RO, 32'h0, 32'h0000_0800,  1);
@@ -141,6 +170,12 @@ class apd_regmap;
     end
     add(REG_COEF_ADDR,    ACC_RW,   32'h0007_3FFF, 32'h0,        1);
     add(REG_COEF_DATA,    ACC_COEF, 32'h0,         32'h0,        0);
+    add(REG_REF_CTRL,     ACC_RW,   REF_CTRL_MASK, REF_CTRL_RESET, 1);
+    add(REG_READY_CTRL,   ACC_RW,   READY_CTRL_MASK, READY_CTRL_RESET, 1);
+    add(REG_READY_MSE,    ACC_RW,   MSE_LEVEL_MASK, READY_MSE_RESET, 1);
+    add(REG_READY_LIMIT,  ACC_RW,   32'h0000_FFFF, 32'h0,        1);
+    add(REG_GATE_CTRL,    ACC_RW,   32'h0000_000F, 32'h0,        1);
+    add(REG_GATE_MSE,     ACC_RW,   MSE_LEVEL_MASK, GATE_MSE_RESET, 1);
     for (int i = 0; i < NUM_PAIRS * DFE_TAPS; i++)
       add(REG_DFE_TAP + 4 * i, ACC_RO, 32'h0,     32'h0,        1);
     add(REG_PLACER_CTRL,  ACC_RW,   32'hFFFF_FF01, PLACER_CTRL_RESET, 1);

@@ -87,6 +87,8 @@ class apd_test;
       "tim_step_frame":    test_tim_step_frame();
       "tim_drift":         test_tim_drift();
       "window_top":        test_window_top();
+      "ref_lock", "ref_jump", "ref_wrong_poly", "ref_retrain", "ref_soft_reset", "ref_clip",
+      "ready_late", "ready_never", "ready_export", "gate_step", "ref_start": run_ref_test();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -3649,6 +3651,7 @@ class apd_test;
 
   `include "apd_test_save.svh"
   `include "apd_test_phase.svh"
+  `include "apd_test_ref.svh"
 
   // ===========================================================================
   // Training pattern with a short lane delay on the local transmitter

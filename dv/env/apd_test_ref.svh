@@ -1,0 +1,737 @@
+// =============================================================================
+// apd_test_ref.svh : training reference, readiness and gate tests
+// =============================================================================
+
+  // ===========================================================================
+  // Settings and bounds
+  // ===========================================================================
+  localparam int REF_WINDOW         = 8;
+  localparam int REF_LOCK_LEVEL     = 8;
+  localparam int REF_LOSS_LEVEL     = 64;
+  // windows from a training state entry until every pair reads locked
+  localparam int REF_LOCK_WINDOWS   = 24;
+  // windows from the partner's jump until every pair has lost its lock, and
+  // from the loss until every pair has locked again
+  localparam int REF_LOSS_WINDOWS   = 4;
+  localparam int REF_RELOCK_WINDOWS = 4;
+  localparam int REF_JUMP_SYMBOLS   = 5000;
+  localparam int REF_HOLD_WINDOWS   = 16;
+  localparam int REF_RETRAIN_DWELL  = 128;
+  localparam int REF_SOAK_CYCLES    = 16000;
+  localparam int REF_CLIP_CYCLES    = 12;
+
+  localparam int READY_FRAMES_TEST  = 16;
+  localparam int READY_DWELL        = 64;
+  localparam int READY_LIMIT_FRAMES = 128;
+  localparam int READY_HOLD_FRAMES  = 96;
+  localparam int READY_EXPORT_FRAMES = 160;
+
+  localparam int GATE_SHIFT_TEST    = 4;
+  localparam int GATE_SPAN_CYCLES   = 4000;
+  // ungated movement over gated movement, at least
+  localparam real GATE_RATIO_MIN    = 3.0;
+
+  int ref_window_log;
+
+  // ===========================================================================
+  // Register helpers
+  // ===========================================================================
+  function int unsigned ref_ctrl_word(bit enable, int window, int lock_level, int loss_level);
+    return (32'(loss_level) << REF_LOSS_LEVEL_LSB) | (32'(lock_level) << REF_LOCK_LEVEL_LSB) |
+           (32'(window) << REF_WINDOW_LSB) | (enable ? REF_ENABLE : 32'h0);
+  endfunction
+
+  task ref_program(bit enable = 1'b1);
+    ref_window_log = plusarg_int("REF_WINDOW", REF_WINDOW);
+    write_reg(REG_REF_CTRL, ref_ctrl_word(enable, ref_window_log, plusarg_int("REF_LOCK_LEVEL", REF_LOCK_LEVEL),
+                                          plusarg_int("REF_LOSS_LEVEL", REF_LOSS_LEVEL)), 4'hF, 0);
+    if (ref_window_log < 4) ref_window_log = 4;
+  endtask
+
+  task ready_program(bit enable, int frames, int unsigned level, int limit);
+    write_reg(REG_READY_CTRL, (32'(frames) << READY_FRAMES_LSB) | (enable ? READY_ENABLE : 32'h0), 4'hF, 0);
+    write_reg(REG_READY_MSE, level, 4'hF, 0);
+    write_reg(REG_READY_LIMIT, limit, 4'hF, 0);
+  endtask
+
+  // clock cycles of one reference window and of one frame at the active mode
+  function longint window_clocks();
+    return longint'((1 << ref_window_log) / LANES) * env.sb.model.strobe_period();
+  endfunction
+
+  function longint frame_clocks();
+    return longint'(FRAME_CYCLES) * env.sb.model.strobe_period();
+  endfunction
+
+  static function int lock_field(int unsigned word);
+    return int'((word >> STATE_REF_LOCK_LSB) & 'hF);
+  endfunction
+
+  static function int loss_field(int unsigned word);
+    return int'((word >> STATUS_REF_LOSS_LSB) & 'hF);
+  endfunction
+
+  static function bit ready_bit(int unsigned word);
+    return word[STATE_READY_BIT];
+  endfunction
+
+  // ===========================================================================
+  // Lock observation through back-to-back STATE reads
+  // ===========================================================================
+  // Every read is compared with the model by the scoreboard, so the polls
+  // below also check REF_LOCK and READY cycle by cycle.
+  int unsigned state_word;
+  longint      lock_cycle [NUM_PAIRS];
+
+  task read_state();
+    read_reg(REG_STATE, state_word, 0);
+  endtask
+
+  // every pair of the mask reads locked within the limit; lock_cycle holds
+  // the first locked read of each pair
+  task wait_lock(string what, int mask, longint from, longint limit);
+    int seen;
+    foreach (lock_cycle[p]) lock_cycle[p] = -1;
+    seen = 0;
+    while ((seen & mask) != mask) begin
+      read_state();
+      for (int p = 0; p < NUM_PAIRS; p++)
+        if (lock_field(state_word) >> p & 1 && lock_cycle[p] < 0) begin
+          lock_cycle[p] = env.cycle;
+          seen |= 1 << p;
+        end
+      if (env.cycle - from > limit)
+        env.sb.fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h within %0d windows", mask,
+                    limit / window_clocks()), $sformatf("0x%01h", lock_field(state_word)));
+    end
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (mask >> p & 1)
+        $display("REF pair %0d locked %0d clock cycles (%0.1f windows) %s", p, lock_cycle[p] - from,
+                 real'(lock_cycle[p] - from) / real'(window_clocks()), what);
+  endtask
+
+  // every pair of the mask reads unlocked at least once within the limit
+  task wait_unlock(string what, int mask, longint limit, output longint seen_cycle);
+    longint start;
+    int     seen;
+    start = env.cycle;
+    seen  = 0;
+    while ((seen & mask) != mask) begin
+      read_state();
+      seen |= ~lock_field(state_word) & 'hF;
+      if (env.cycle - start > limit)
+        env.sb.fail(env.cycle, {"REF_LOCK cleared ", what}, $sformatf("0x%01h within %0d cycles", mask, limit),
+                    $sformatf("0x%01h still locked", lock_field(state_word) & mask));
+    end
+    seen_cycle = env.cycle;
+  endtask
+
+  // REF_LOCK reads exactly the expected pairs in every read for a while
+  task expect_lock(string what, int expected, longint cycles, int state = -1);
+    longint stop;
+    stop = env.cycle + cycles;
+    while (env.cycle < stop) begin
+      read_state();
+      if (lock_field(state_word) != expected)
+        env.sb.fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h", expected),
+                    $sformatf("0x%01h", lock_field(state_word)));
+      if (state >= 0 && int'(state_word & 7) != state)
+        env.sb.fail(env.cycle, {"STATE ", what}, $sformatf("%0d", state), $sformatf("%0d", state_word & 7));
+    end
+  endtask
+
+  task expect_loss(string what, int expected);
+    int unsigned data;
+    read_reg(REG_STATUS, data, 0);
+    if (loss_field(data) != expected)
+      env.sb.fail(env.cycle, {"STATUS.REF_LOSS ", what}, $sformatf("0x%01h", expected),
+                  $sformatf("0x%01h", loss_field(data)));
+  endtask
+
+  task expect_reg(string what, int unsigned addr, int unsigned expected);
+    int unsigned data;
+    read_reg(addr, data, 0);
+    if (data != expected)
+      env.sb.fail(env.cycle, what, $sformatf("0x%08h", expected), $sformatf("0x%08h", data));
+  endtask
+
+  task read_mse(output int unsigned mse [NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) read_reg(mon_mse_reg(p), mse[p], 0);
+    $display("MSE cycle %0d state %0d: %0d %0d %0d %0d", env.cycle, env.model_state, mse[0], mse[1],
+             mse[2], mse[3]);
+  endtask
+
+  // CPU and wall seconds of this process so far, from /proc (USER_HZ is 100)
+  function void process_seconds(output real cpu, output real wall);
+    int     fd;
+    int     code;
+    string  comm;
+    string  state;
+    longint field [22];
+    real    uptime;
+    cpu  = 0.0;
+    wall = 0.0;
+    fd   = $fopen("/proc/self/stat", "r");
+    if (fd == 0) return;
+    code = $fscanf(fd, "%d %s %s", field[0], comm, state);
+    for (int i = 3; i < 22; i++) code = $fscanf(fd, "%d", field[i]);
+    $fclose(fd);
+    fd = $fopen("/proc/uptime", "r");
+    if (fd == 0) return;
+    code = $fscanf(fd, "%f", uptime);
+    $fclose(fd);
+    cpu  = real'(field[13] + field[14]) / 100.0;
+    wall = uptime - real'(field[21]) / 100.0;
+  endfunction
+
+  task ref_finish();
+    real cpu;
+    real wall;
+    process_seconds(cpu, wall);
+    $display("FIGURE %s simulated %0d clock cycles (%0.1f us at 400 MHz) in %0.1f s wall, %0.1f s CPU",
+             test_name, env.cycle, real'(env.cycle) * 0.0025, wall, cpu);
+  endtask
+
+  // ===========================================================================
+  // Common flow: cold start with the reference on, up to the equalizer state
+  // ===========================================================================
+  task ref_to_equalizer();
+    wait_live();
+    program_training();
+    ref_program();
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+  endtask
+
+  task lock_after_entry(string what);
+    wait_lock(what, 'hF, env.cycle, REF_LOCK_WINDOWS * window_clocks());
+  endtask
+
+  // ===========================================================================
+  // Lock on a swapped and skewed link
+  // ===========================================================================
+  task test_ref_lock();
+    int     skew   [NUM_PAIRS];
+    int     source [NUM_PAIRS];
+    longint entry;
+    longint cleared;
+    skew   = '{7, 0, 13, 3};
+    source = '{2, 0, 3, 1};
+    set_channel_lanes(skew, source);
+    setup_channel(100.0);
+    ref_to_equalizer();
+    expect_lock("at the equalizer entry", 0, 2 * frame_clocks());
+
+    entry = env.state_entry[ST_EQUALIZER];
+    wait_lock("after the equalizer entry", 'hF, entry, REF_LOCK_WINDOWS * window_clocks());
+    $display("FIGURE ref_lock every pair locked %0.1f windows after the equalizer entry (bound %0d)",
+             real'(env.cycle - entry) / real'(window_clocks()), REF_LOCK_WINDOWS);
+    expect_lock("while the equalizer trains", 'hF, REF_HOLD_WINDOWS * window_clocks(), ST_EQUALIZER);
+    expect_loss("in the equalizer state", 0);
+
+    // the DFE-export state locks afresh
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    wait_unlock("at the DFE-export entry", 'hF, window_clocks(), cleared);
+    wait_lock("after the DFE-export entry", 'hF, env.state_entry[ST_DFE_EXPORT],
+              REF_LOCK_WINDOWS * window_clocks());
+    expect_lock("in the DFE-export state", 'hF, 4 * window_clocks(), ST_DFE_EXPORT);
+    expect_loss("in the DFE-export state", 0);
+  endtask
+
+  // ===========================================================================
+  // Loss and relock when the partner's sequence jumps
+  // ===========================================================================
+  task ref_jump_and_relock();
+    longint jump_cycle;
+    longint lost_cycle;
+    int unsigned data;
+    env.partner.prbs_jump += REF_JUMP_SYMBOLS;
+    jump_cycle = env.cycle;
+    $display("REF partner sequence jumps by %0d symbols at cycle %0d", REF_JUMP_SYMBOLS, jump_cycle);
+    wait_unlock("after the jump", 'hF, REF_LOSS_WINDOWS * window_clocks(), lost_cycle);
+    read_reg(REG_STATUS, data, 0);
+    $display("REF every pair lost its lock %0.1f windows after the jump, STATUS 0x%08h",
+             real'(lost_cycle - jump_cycle) / real'(window_clocks()), data);
+    if (loss_field(data) != 'hF)
+      env.sb.fail(env.cycle, "STATUS.REF_LOSS after the jump", "0xf", $sformatf("0x%01h", loss_field(data)));
+    wait_lock("after the loss", 'hF, lost_cycle, REF_RELOCK_WINDOWS * window_clocks());
+  endtask
+
+  task test_ref_jump();
+    setup_channel(50.0);
+    ref_to_equalizer();
+    lock_after_entry("after the equalizer entry");
+    expect_lock("before the jump", 'hF, 4 * window_clocks(), ST_EQUALIZER);
+    ref_jump_and_relock();
+
+    // REF_LOSS stays set until cleared, then reads zero
+    expect_lock("after the relock", 'hF, REF_HOLD_WINDOWS * window_clocks(), ST_EQUALIZER);
+    expect_loss("before the W1C", 'hF);
+    write_reg(REG_STATUS, 32'hF << STATUS_REF_LOSS_LSB, 4'h4, 0);
+    expect_loss("after the W1C", 0);
+    expect_lock("after the W1C", 'hF, 4 * window_clocks(), ST_EQUALIZER);
+  endtask
+
+  // ===========================================================================
+  // No lock on the other role's polynomial
+  // ===========================================================================
+  // The block is the master and expects PRBS_S, while the partner sends
+  // PRBS_M. The equalizer still trains on its decisions, so the MSE at the
+  // end shows that the decisions were right.
+  task test_ref_wrong_poly();
+    int unsigned mse [NUM_PAIRS];
+    env.prbs_shared = 1'b1;
+    setup_channel(30.0);
+    write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    wait_live();
+    program_training();
+    ref_program();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("DWELL_EQUALIZER", DWELL_EQUALIZER / 2), 4'hF, 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    while (env.model_state == ST_EQUALIZER) expect_lock("on the wrong polynomial", 0, frame_clocks());
+    read_mse(mse);
+    foreach (mse[p])
+      if (mse[p] > READY_MSE_RESET)
+        env.sb.fail(env.cycle, $sformatf("MSE%0d at the end of the equalizer state", p),
+                    $sformatf("<= %0d", READY_MSE_RESET), $sformatf("%0d", mse[p]));
+    expect_lock("in the DFE-export state", 0, EXPORT_CYCLES, ST_DFE_EXPORT);
+    expect_loss("on the wrong polynomial", 0);
+  endtask
+
+  // ===========================================================================
+  // Lock across a fast retrain
+  // ===========================================================================
+  task test_ref_retrain();
+    longint cleared;
+    longint boundary;
+    longint entry;
+    setup_channel(20.0);
+    ref_to_equalizer();
+    lock_after_entry("after the equalizer entry");
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    wait_unlock("at the DFE-export entry", 'hF, window_clocks(), cleared);
+    wait_lock("after the DFE-export entry", 'hF, env.state_entry[ST_DFE_EXPORT],
+              REF_LOCK_WINDOWS * window_clocks());
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    wait_unlock("at the data entry", 'hF, window_clocks(), cleared);
+    env.meter.clear();
+    run(SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+    expect_lock("in data mode", 0, 2 * window_clocks(), ST_DATA);
+    save_bank(MODE_10G);
+
+    // state 6: unlocked at its entry, locked again after the restore
+    command_retrain(MODE_10G, REF_RETRAIN_DWELL);
+    wait_state(ST_RETRAIN, 64);
+    entry = env.cycle;
+    read_state();
+    if (lock_field(state_word) != 0)
+      env.sb.fail(env.cycle, "REF_LOCK at the entry to state 6", "0x0",
+                  $sformatf("0x%01h", lock_field(state_word)));
+    wait_store_idle("restore");
+    boundary = env.sb.model.cycle - 1 + FRAME_CYCLES * REF_RETRAIN_DWELL;
+    env.partner_data_time = env.time_at_e0 + 2 * (boundary - SLICER_LAG) - FAR_PRE;
+    wait_lock("after the entry to state 6", 'hF, entry, REF_LOCK_WINDOWS * window_clocks());
+    $display("FIGURE ref_retrain every pair locked %0.1f windows after the entry to state 6",
+             real'(env.cycle - entry) / real'(window_clocks()));
+    while (env.enabled < boundary - 2 * FRAME_CYCLES)
+      expect_lock("in state 6", 'hF, frame_clocks(), ST_RETRAIN);
+    wait_state(ST_DATA, 4 * FRAME_CYCLES);
+    if (env.enabled != boundary + 1)
+      env.sb.fail(env.cycle, "dwell of state 6 ended at enabled cycle", $sformatf("%0d", boundary),
+                  $sformatf("%0d", env.enabled - 1));
+    wait_unlock("at the return to data", 'hF, window_clocks(), cleared);
+    env.meter.clear();
+    run(SAVE_DATA_CYCLES);
+    report_symbols(1'b1);
+    expect_loss("after the retrain", 0);
+  endtask
+
+  // ===========================================================================
+  // Soft reset in mid-lock, access in the first cycle after it
+  // ===========================================================================
+  task test_ref_soft_reset();
+    int unsigned kept_addr  [6];
+    int unsigned kept_value [6];
+    int unsigned data;
+    apd_apb_txn  first;
+    apd_apb_txn  release_txn;
+    kept_addr  = '{REG_REF_CTRL, REG_READY_CTRL, REG_READY_MSE, REG_READY_LIMIT, REG_GATE_CTRL, REG_GATE_MSE};
+    setup_channel(30.0);
+    wait_live();
+    program_training();
+    ref_program();
+    ready_program(1'b0, 48, 12345, 40000);
+    write_reg(REG_GATE_CTRL, 3, 4'hF, 0);
+    foreach (kept_addr[i]) read_reg(kept_addr[i], kept_value[i], 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    lock_after_entry("after the equalizer entry");
+
+    // a loss and a relock, so REF_LOSS is set when the reset comes
+    ref_jump_and_relock();
+    run(env.rng_test.range(0, 2 * int'(window_clocks())));
+    read_state();
+    if (lock_field(state_word) != 'hF)
+      env.sb.fail(env.cycle, "REF_LOCK before the soft reset", "0xf", $sformatf("0x%01h", lock_field(state_word)));
+    expect_loss("before the soft reset", 'hF);
+
+    write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
+    run(env.rng_test.range(0, 20));
+    read_state();
+    if (lock_field(state_word) != 0)
+      env.sb.fail(env.cycle, "REF_LOCK in the soft reset", "0x0", $sformatf("0x%01h", lock_field(state_word)));
+    expect_loss("in the soft reset", 0);
+
+    // release, with a STATE read queued right behind it
+    first       = new(1'b0, REG_STATE, 0, 4'h0, 3'b000, 0);
+    release_txn = new(1'b1, REG_CTRL, 0, 4'hF, 3'b000, 0);
+    env.apb.push(release_txn);
+    env.apb.push(first);
+    while (!first.done) tick();
+    if (first.access_cycle != release_txn.end_cycle + 2)
+      env.sb.fail(first.end_cycle, "setup phase of the first access after the soft reset",
+                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+    if (lock_field(first.rdata) != 0 || !(first.rdata & STATE_FLUSH))
+      env.sb.fail(first.end_cycle, "STATE in the first cycle after the soft reset", "FLUSH 1, REF_LOCK 0x0",
+                  $sformatf("0x%08h", first.rdata));
+    expect_loss("after the soft reset", 0);
+    foreach (kept_addr[i])
+      expect_reg($sformatf("0x%03h kept through the soft reset", kept_addr[i]), kept_addr[i], kept_value[i]);
+
+    // The retained dwell timers retrain the link. The lock comes from
+    // cleared counts, which the STATE reads compare with the model.
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    lock_after_entry("after the soft reset");
+    expect_lock("after the soft reset", 'hF, 4 * window_clocks(), ST_EQUALIZER);
+    expect_loss("after the relock", 0);
+  endtask
+
+  // ===========================================================================
+  // Clip burst in the equalizer state, then link-up
+  // ===========================================================================
+  task test_ref_clip();
+    int          pair;
+    int unsigned data;
+    setup_channel(30.0);
+    ref_to_equalizer();
+    lock_after_entry("after the equalizer entry");
+    expect_lock("before the burst", 'hF, 4 * window_clocks(), ST_EQUALIZER);
+
+    // a burst inside a window, then the lock holds through the clip window
+    pair = env.rng_test.range(0, NUM_PAIRS - 1);
+    run(env.rng_test.range(0, int'(window_clocks()) - 1));
+    $display("REF clip burst of %0d conversions on pair %0d at cycle %0d", REF_CLIP_CYCLES, pair, env.cycle);
+    env.afe.clip_burst(pair, REF_CLIP_CYCLES, env.rng_test.coin() ? 1 : -1);
+    expect_lock("through the clip burst", 'hF, REF_HOLD_WINDOWS * window_clocks(), ST_EQUALIZER);
+    read_reg(REG_STATUS, data, 0);
+    if (!data[pair]) env.sb.fail(env.cycle, $sformatf("STATUS.CLIP of pair %0d", pair), "1", "0");
+    if (loss_field(data) != 0)
+      env.sb.fail(env.cycle, "STATUS.REF_LOSS after the clip burst", "0x0", $sformatf("0x%01h", loss_field(data)));
+
+    // link-up: the reference idles in data mode and sets no loss bit
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(DATA_CYCLES);
+    report_symbols(1'b1);
+    expect_lock("in data mode", 0, 4 * window_clocks(), ST_DATA);
+    expect_loss("after the link-up", 0);
+  endtask
+
+  // ===========================================================================
+  // Readiness: late, never, and a late pair in DFE-export
+  // ===========================================================================
+  // STATE reads from the equalizer entry on; ready_cycle is the first read
+  // with READY set
+  longint ready_cycle;
+  longint ready_last_clear;
+
+  task poll_ready_until_state_change(int state, longint limit);
+    longint start;
+    start            = env.cycle;
+    ready_cycle      = -1;
+    ready_last_clear = -1;
+    while (env.model_state == state) begin
+      read_state();
+      if (int'(state_word & 7) != state) break;
+      if (ready_bit(state_word) && ready_cycle < 0) ready_cycle = env.cycle;
+      if (!ready_bit(state_word)) begin
+        ready_last_clear = env.cycle;
+        ready_cycle      = -1;
+      end
+      if (env.cycle - start > limit)
+        env.sb.fail(env.cycle, $sformatf("end of state %0d", state), $sformatf("within %0d cycles", limit),
+                    "still in it");
+    end
+  endtask
+
+  // The equalizer dwell ends before the MSE reaches READY_MSE, so the state
+  // must end at the first frame boundary after READY reads 1.
+  task test_ready_late();
+    longint dwell_end;
+    longint change;
+    setup_channel(100.0);
+    wait_live();
+    program_training();
+    ref_program();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("READY_DWELL", READY_DWELL), 4'hF, 0);
+    ready_program(1'b1, plusarg_int("READY_FRAMES", READY_FRAMES_TEST),
+                  plusarg_int("READY_LEVEL", READY_MSE_RESET / 4), 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    dwell_end = env.state_entry[ST_EQUALIZER] + plusarg_int("READY_DWELL", READY_DWELL) * frame_clocks();
+    poll_ready_until_state_change(ST_EQUALIZER, STATE_LIMIT);
+    change = env.state_entry[ST_DFE_EXPORT];
+    $display("FIGURE ready_late left the equalizer state %0d frames after the entry (dwell %0d), READY first read %0d cycles before the change",
+             (change - env.state_entry[ST_EQUALIZER]) / frame_clocks(), plusarg_int("READY_DWELL", READY_DWELL),
+             change - ready_cycle);
+    if (env.model_state != ST_DFE_EXPORT)
+      env.sb.fail(env.cycle, "state after the equalizer", "4", $sformatf("%0d", env.model_state));
+    if (ready_last_clear < dwell_end)
+      env.sb.fail(env.cycle, "READY at the end of the equalizer dwell", "0 (a late link)",
+                  $sformatf("1 from cycle %0d", ready_last_clear + 1));
+    if (ready_cycle < 0 || change - ready_cycle > frame_clocks() || change <= ready_cycle)
+      env.sb.fail(env.cycle, "state change after READY", "at the first frame boundary after it",
+                  $sformatf("READY first read at cycle %0d, change at cycle %0d", ready_cycle, change));
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(DATA_CYCLES);
+    report_symbols(1'b1);
+  endtask
+
+  // READY_MSE out of reach: READY_TIMEOUT at READY_LIMIT and no move, then
+  // a reachable level moves the sequencer after READY_CTRL.FRAMES frames.
+  task test_ready_never();
+    longint      limit_cycle;
+    longint      last_clear;
+    longint      first_set;
+    longint      written;
+    longint      change;
+    int unsigned data;
+    int          frames;
+    frames = plusarg_int("READY_FRAMES", READY_FRAMES_TEST);
+    setup_channel(30.0);
+    wait_live();
+    program_training();
+    ref_program();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, READY_DWELL, 4'hF, 0);
+    ready_program(1'b1, frames, 0, READY_LIMIT_FRAMES);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    limit_cycle = env.state_entry[ST_EQUALIZER] + READY_LIMIT_FRAMES * frame_clocks();
+
+    // STATUS across the boundary at READY_LIMIT
+    while (env.cycle < limit_cycle - 2 * frame_clocks()) begin
+      read_state();
+      if (int'(state_word & 7) != ST_EQUALIZER || ready_bit(state_word))
+        env.sb.fail(env.cycle, "STATE before READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
+    end
+    last_clear = -1;
+    first_set  = -1;
+    while (first_set < 0 && env.cycle < limit_cycle + 2 * frame_clocks()) begin
+      read_reg(REG_STATUS, data, 0);
+      if (data & STATUS_READY_TIMEOUT) first_set = env.cycle;
+      else last_clear = env.cycle;
+    end
+    $display("FIGURE ready_never READY_TIMEOUT set between cycles %0d and %0d, READY_LIMIT boundary at %0d",
+             last_clear, first_set, limit_cycle);
+    if (first_set < 0 || last_clear > limit_cycle + 2 || first_set < limit_cycle)
+      env.sb.fail(env.cycle, "STATUS.READY_TIMEOUT", $sformatf("set at the boundary of cycle %0d", limit_cycle),
+                  $sformatf("clear until %0d, set from %0d", last_clear, first_set));
+
+    // the sequencer stays in the equalizer state
+    while (env.cycle < limit_cycle + READY_HOLD_FRAMES * frame_clocks()) begin
+      read_state();
+      if (int'(state_word & 7) != ST_EQUALIZER || ready_bit(state_word))
+        env.sb.fail(env.cycle, "STATE after READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
+    end
+
+    // a reachable level: R counts from the first boundary after the write
+    write_reg(REG_READY_MSE, MSE_LEVEL_MASK, 4'hF, 0);
+    written = env.cycle;
+    poll_ready_until_state_change(ST_EQUALIZER, (frames + 4) * frame_clocks());
+    change = env.state_entry[ST_DFE_EXPORT];
+    $display("FIGURE ready_never left the equalizer state %0d cycles after the reachable level", change - written);
+    if (change - written <= frames * frame_clocks() || change - written > (frames + 1) * frame_clocks() + 1)
+      env.sb.fail(env.cycle, "state change after a reachable READY_MSE",
+                  $sformatf("%0d frames after the write", frames + 1), $sformatf("%0d cycles", change - written));
+    read_reg(REG_STATUS, data, 0);
+    if (!(data & STATUS_READY_TIMEOUT)) env.sb.fail(env.cycle, "STATUS.READY_TIMEOUT after the move", "1", "0");
+  endtask
+
+  // A pair above READY_MSE in DFE-export keeps READY clear, and the
+  // scheduled data transition is taken all the same.
+  task test_ready_export();
+    int unsigned mse [NUM_PAIRS];
+    int          late;
+    int unsigned second;
+    int unsigned level;
+    longint      start;
+    setup_channel(30.0);
+    wait_live();
+    program_training();
+    ref_program();
+    ready_program(1'b1, READY_FRAMES_TEST, READY_MSE_RESET, 0);
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+
+    // every pair ready while all are below the level
+    run((READY_FRAMES_TEST + 2) * frame_clocks());
+    poll_ready_span("with every pair below READY_MSE", 1'b1, 2 * frame_clocks());
+
+    // the worst pair late: the level between its MSE and the next
+    read_mse(mse);
+    late = 0;
+    foreach (mse[p]) if (mse[p] > mse[late]) late = p;
+    second = 0;
+    foreach (mse[p]) if (p != late && mse[p] > second) second = mse[p];
+    if (mse[late] < second + second / 4)
+      env.sb.fail(env.cycle, "MSE of the worst pair over the next", ">= 1.25",
+                  $sformatf("%0d over %0d", mse[late], second));
+    level = (mse[late] + second) / 2;
+    $display("READY pair %0d late, READY_MSE %0d", late, level);
+    write_reg(REG_READY_MSE, level, 4'hF, 0);
+    run(2 * frame_clocks());
+    poll_ready_span($sformatf("with pair %0d above READY_MSE", late), 1'b0,
+                    READY_EXPORT_FRAMES * frame_clocks());
+
+    // the schedule is taken while READY reads 0
+    export_dfe();
+    go_data();
+    read_state();
+    if (ready_bit(state_word)) env.sb.fail(env.cycle, "STATE.READY in data mode", "0", "1");
+    env.meter.clear();
+    run(DATA_CYCLES);
+    report_symbols(1'b0);
+  endtask
+
+  task poll_ready_span(string what, bit expected, longint cycles);
+    longint stop;
+    stop = env.cycle + cycles;
+    while (env.cycle < stop) begin
+      read_state();
+      if (ready_bit(state_word) != expected)
+        env.sb.fail(env.cycle, {"STATE.READY ", what}, $sformatf("%0d", expected),
+                    $sformatf("%0d", ready_bit(state_word)));
+    end
+  endtask
+
+  // ===========================================================================
+  // Canceller gate
+  // ===========================================================================
+  // echo taps of every pair through COEF_DATA, each read checked by the model
+  task read_echo_taps(output int taps [$]);
+    taps.delete();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      for (int t = 0; t < echo_taps; t++) begin
+        int value;
+        read_coef(CLASS_ECHO, p, 0, t, value, 0);
+        taps.push_back(value);
+      end
+  endtask
+
+  // summed tap movement per pair over a span
+  task echo_movement(string what, longint cycles, output longint moved [NUM_PAIRS]);
+    int before [$];
+    int after  [$];
+    read_echo_taps(before);
+    run(cycles);
+    read_echo_taps(after);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      moved[p] = 0;
+      for (int t = p * echo_taps; t < (p + 1) * echo_taps; t++)
+        moved[p] += (after[t] > before[t]) ? after[t] - before[t] : before[t] - after[t];
+    end
+    $display("GATE %s: echo movement %0d %0d %0d %0d", what, moved[0], moved[1], moved[2], moved[3]);
+  endtask
+
+  task test_gate_step();
+    longint gated    [NUM_PAIRS];
+    longint free_run [NUM_PAIRS];
+    longint regated  [NUM_PAIRS];
+    setup_channel(30.0);
+    wait_live();
+    program_training();
+    ref_program();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    write_reg(REG_GATE_CTRL, GATE_SHIFT_TEST, 4'hF, 0);
+    run(400 * frame_clocks());
+
+    // every MSE above a level of 0: every pair gated
+    write_reg(REG_GATE_MSE, 0, 4'hF, 0);
+    echo_movement("gated", GATE_SPAN_CYCLES, gated);
+
+    // every MSE below the largest level: full step
+    write_reg(REG_GATE_MSE, MSE_LEVEL_MASK, 4'hF, 0);
+    echo_movement("full step", GATE_SPAN_CYCLES, free_run);
+
+    // gated again
+    write_reg(REG_GATE_MSE, 0, 4'hF, 0);
+    echo_movement("gated again", GATE_SPAN_CYCLES, regated);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      real ratio;
+      ratio = real'(free_run[p]) / real'((gated[p] + regated[p]) / 2 + 1);
+      $display("FIGURE gate_step pair %0d: movement at the full step %0.1f times the gated one", p, ratio);
+      if (ratio < GATE_RATIO_MIN)
+        env.sb.fail(env.cycle, $sformatf("echo movement of pair %0d, full step over gated", p),
+                    $sformatf(">= %0.1f", GATE_RATIO_MIN), $sformatf("%0.2f", ratio));
+    end
+    if (env.model_state != ST_EQUALIZER)
+      env.sb.fail(env.cycle, "state at the end of the gate spans", "3", $sformatf("%0d", env.model_state));
+  endtask
+
+  // ===========================================================================
+  // Partner-start sweep: cold start to data with the reference and readiness
+  // ===========================================================================
+  task test_ref_start();
+    longint      entry;
+    longint      locked;
+    int unsigned data;
+    setup_channel(100.0);
+    if (plusarg_int("MASTER", 0) != 0) write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    $display("REF partner start %0d, %s", env.channel.prbs_start,
+             plusarg_int("MASTER", 0) != 0 ? "master" : "slave");
+    wait_live();
+    program_training();
+    ref_program();
+    ready_program(1'b1, plusarg_int("READY_FRAMES", 64), READY_MSE_RESET, 2 * DWELL_EQUALIZER);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    entry = env.cycle;
+    lock_after_entry("after the equalizer entry");
+    locked = env.cycle;
+    wait_state(ST_DFE_EXPORT, STATE_LIMIT);
+    $display("FIGURE ref_start %0d: locked after %0.1f windows, equalizer state of %0d frames",
+             env.channel.prbs_start, real'(locked - entry) / real'(window_clocks()),
+             (env.state_entry[ST_DFE_EXPORT] - entry) / frame_clocks());
+    run(EXPORT_CYCLES);
+    export_dfe();
+    go_data();
+    env.meter.clear();
+    run(plusarg_int("DATA_CYCLES", REF_SOAK_CYCLES));
+    report_symbols(1'b1);
+    read_reg(REG_STATUS, data, 0);
+    if (data & (STATUS_READY_TIMEOUT | (32'hF << STATUS_REF_LOSS_LSB)))
+      env.sb.fail(env.cycle, "STATUS after the soak", "READY_TIMEOUT and REF_LOSS clear", $sformatf("0x%08h", data));
+  endtask
+
+  task run_ref_test();
+    ref_window_log = REF_WINDOW;
+    case (test_name)
+      "ref_lock":       test_ref_lock();
+      "ref_jump":       test_ref_jump();
+      "ref_wrong_poly": test_ref_wrong_poly();
+      "ref_retrain":    test_ref_retrain();
+      "ref_soft_reset": test_ref_soft_reset();
+      "ref_clip":       test_ref_clip();
+      "ready_late":     test_ready_late();
+      "ready_never":    test_ready_never();
+      "ready_export":   test_ready_export();
+      "gate_step":      test_gate_step();
+      "ref_start":      test_ref_start();
+      default: ;
+    endcase
+    ref_finish();
+  endtask
