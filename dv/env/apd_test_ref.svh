@@ -634,15 +634,15 @@
 
   // summed tap movement per pair over a span
   task echo_movement(string what, longint cycles, output longint moved [NUM_PAIRS]);
-    int before [$];
-    int after  [$];
-    read_echo_taps(before);
+    int start_taps [$];
+    int end_taps   [$];
+    read_echo_taps(start_taps);
     run(cycles);
-    read_echo_taps(after);
+    read_echo_taps(end_taps);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       moved[p] = 0;
       for (int t = p * echo_taps; t < (p + 1) * echo_taps; t++)
-        moved[p] += (after[t] > before[t]) ? after[t] - before[t] : before[t] - after[t];
+        moved[p] += (end_taps[t] > start_taps[t]) ? end_taps[t] - start_taps[t] : start_taps[t] - end_taps[t];
     end
     $display("GATE %s: echo movement %0d %0d %0d %0d", what, moved[0], moved[1], moved[2], moved[3]);
   endtask
