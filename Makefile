@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units tb tb_full test_top targets widths formal synth gatesim pnr mutants clean coverage
+.PHONY: all lint elab test units tb tb_full test_top targets sweep widths formal synth gatesim pnr mutants clean coverage
 
 all: lint elab test
 
@@ -88,6 +88,10 @@ test_top: $(BUILD)/tb/Vtb
 
 targets: $(BUILD)/tb_full/Vtb
 	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets.txt $(BUILD)/tb_full $(TEST_JOBS)
+
+# partner starts, roles and lengths of the training reference (outside CI)
+sweep: $(BUILD)/tb/Vtb
+	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/sweep.txt $(BUILD)/tb $(TEST_JOBS)
 
 test: units test_top targets
 
