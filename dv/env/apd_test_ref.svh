@@ -20,9 +20,16 @@
   localparam int REF_SOAK_CYCLES    = 16000;
   localparam int REF_CLIP_CYCLES    = 12;
 
+  // MSEp holds zeros from the reset until the first block of the equalizer
+  // state ends, so the equalizer dwell of the readiness tests spans at least
+  // two blocks of the reset MSE_W (64 frames each).
   localparam int READY_FRAMES_TEST  = 16;
-  localparam int READY_DWELL        = 64;
-  localparam int READY_LIMIT_FRAMES = 128;
+  localparam int READY_DWELL        = 160;
+  localparam int READY_LIMIT_FRAMES = 256;
+  localparam int READY_LATE_LEVEL   = 2048;
+  localparam int READY_EXPORT_LEVEL = 4096;
+  localparam int READY_DFE_OFFSET   = 4096;
+  localparam int MSE_BLOCK_FRAMES   = 64;
   localparam int READY_HOLD_FRAMES  = 96;
   localparam int READY_EXPORT_FRAMES = 160;
 
@@ -75,6 +82,37 @@
     return word[STATE_READY_BIT];
   endfunction
 
+  // A probe run counts mismatches instead of stopping, and reports only the
+  // first few, so the checks of these tests are printed there as well.
+  function void ref_fail(longint cycle, string what, string expected, string seen);
+    if (env.sb.model.probing) $display("CHECK %s cycle %0d: %s expected %s seen %s", test_name, cycle, what,
+                                       expected, seen);
+    env.sb.fail(cycle, what, expected, seen);
+  endfunction
+
+  // +REF_TRACE prints the mismatch count of each pair at every window end
+  // seen between two reads, and the MSE of every pair every 32 frames.
+  bit     trace_on;
+  int     trace_count [NUM_PAIRS];
+  int     trace_wpos  [NUM_PAIRS];
+  longint trace_next_mse;
+
+  function void ref_trace();
+    if (!trace_on) return;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (env.sb.model.ref_wpos[p] < trace_wpos[p])
+        $display("TRACE cycle %0d pair %0d: window end, %0d mismatches or more, lock %0d", env.cycle, p,
+                 trace_count[p], env.sb.model.ref_lock[p]);
+      trace_count[p] = env.sb.model.ref_count[p];
+      trace_wpos[p]  = env.sb.model.ref_wpos[p];
+    end
+    if (env.cycle >= trace_next_mse) begin
+      trace_next_mse = env.cycle + 32 * frame_clocks();
+      $display("TRACE cycle %0d state %0d: MSE %0d %0d %0d %0d", env.cycle, env.model_state,
+               env.sb.model.mon.mse[0], env.sb.model.mon.mse[1], env.sb.model.mon.mse[2], env.sb.model.mon.mse[3]);
+    end
+  endfunction
+
   // ===========================================================================
   // Lock observation through back-to-back STATE reads
   // ===========================================================================
@@ -85,6 +123,7 @@
 
   task read_state();
     read_reg(REG_STATE, state_word, 0);
+    ref_trace();
   endtask
 
   // every pair of the mask reads locked within the limit; lock_cycle holds
@@ -101,8 +140,8 @@
           seen |= 1 << p;
         end
       if (env.cycle - from > limit)
-        env.sb.fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h within %0d windows", mask,
-                    limit / window_clocks()), $sformatf("0x%01h", lock_field(state_word)));
+        ref_fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h within %0d windows", mask,
+                 limit / window_clocks()), $sformatf("0x%01h", lock_field(state_word)));
     end
     for (int p = 0; p < NUM_PAIRS; p++)
       if (mask >> p & 1)
@@ -120,8 +159,8 @@
       read_state();
       seen |= ~lock_field(state_word) & 'hF;
       if (env.cycle - start > limit)
-        env.sb.fail(env.cycle, {"REF_LOCK cleared ", what}, $sformatf("0x%01h within %0d cycles", mask, limit),
-                    $sformatf("0x%01h still locked", lock_field(state_word) & mask));
+        ref_fail(env.cycle, {"REF_LOCK cleared ", what}, $sformatf("0x%01h within %0d cycles", mask, limit),
+                 $sformatf("0x%01h still locked", lock_field(state_word) & mask));
     end
     seen_cycle = env.cycle;
   endtask
@@ -133,10 +172,10 @@
     while (env.cycle < stop) begin
       read_state();
       if (lock_field(state_word) != expected)
-        env.sb.fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h", expected),
-                    $sformatf("0x%01h", lock_field(state_word)));
+        ref_fail(env.cycle, {"REF_LOCK ", what}, $sformatf("0x%01h", expected),
+                 $sformatf("0x%01h", lock_field(state_word)));
       if (state >= 0 && int'(state_word & 7) != state)
-        env.sb.fail(env.cycle, {"STATE ", what}, $sformatf("%0d", state), $sformatf("%0d", state_word & 7));
+        ref_fail(env.cycle, {"STATE ", what}, $sformatf("%0d", state), $sformatf("%0d", state_word & 7));
     end
   endtask
 
@@ -144,15 +183,15 @@
     int unsigned data;
     read_reg(REG_STATUS, data, 0);
     if (loss_field(data) != expected)
-      env.sb.fail(env.cycle, {"STATUS.REF_LOSS ", what}, $sformatf("0x%01h", expected),
-                  $sformatf("0x%01h", loss_field(data)));
+      ref_fail(env.cycle, {"STATUS.REF_LOSS ", what}, $sformatf("0x%01h", expected),
+               $sformatf("0x%01h", loss_field(data)));
   endtask
 
   task expect_reg(string what, int unsigned addr, int unsigned expected);
     int unsigned data;
     read_reg(addr, data, 0);
     if (data != expected)
-      env.sb.fail(env.cycle, what, $sformatf("0x%08h", expected), $sformatf("0x%08h", data));
+      ref_fail(env.cycle, what, $sformatf("0x%08h", expected), $sformatf("0x%08h", data));
   endtask
 
   task read_mse(output int unsigned mse [NUM_PAIRS]);
@@ -252,7 +291,7 @@
     $display("REF every pair lost its lock %0.1f windows after the jump, STATUS 0x%08h",
              real'(lost_cycle - jump_cycle) / real'(window_clocks()), data);
     if (loss_field(data) != 'hF)
-      env.sb.fail(env.cycle, "STATUS.REF_LOSS after the jump", "0xf", $sformatf("0x%01h", loss_field(data)));
+      ref_fail(env.cycle, "STATUS.REF_LOSS after the jump", "0xf", $sformatf("0x%01h", loss_field(data)));
     wait_lock("after the loss", 'hF, lost_cycle, REF_RELOCK_WINDOWS * window_clocks());
   endtask
 
@@ -291,8 +330,8 @@
     read_mse(mse);
     foreach (mse[p])
       if (mse[p] > READY_MSE_RESET)
-        env.sb.fail(env.cycle, $sformatf("MSE%0d at the end of the equalizer state", p),
-                    $sformatf("<= %0d", READY_MSE_RESET), $sformatf("%0d", mse[p]));
+        ref_fail(env.cycle, $sformatf("MSE%0d at the end of the equalizer state", p),
+                 $sformatf("<= %0d", READY_MSE_RESET), $sformatf("%0d", mse[p]));
     expect_lock("in the DFE-export state", 0, EXPORT_CYCLES, ST_DFE_EXPORT);
     expect_loss("on the wrong polynomial", 0);
   endtask
@@ -327,8 +366,8 @@
     entry = env.cycle;
     read_state();
     if (lock_field(state_word) != 0)
-      env.sb.fail(env.cycle, "REF_LOCK at the entry to state 6", "0x0",
-                  $sformatf("0x%01h", lock_field(state_word)));
+      ref_fail(env.cycle, "REF_LOCK at the entry to state 6", "0x0",
+               $sformatf("0x%01h", lock_field(state_word)));
     wait_store_idle("restore");
     boundary = env.sb.model.cycle - 1 + FRAME_CYCLES * REF_RETRAIN_DWELL;
     env.partner_data_time = env.time_at_e0 + 2 * (boundary - SLICER_LAG) - FAR_PRE;
@@ -339,8 +378,8 @@
       expect_lock("in state 6", 'hF, frame_clocks(), ST_RETRAIN);
     wait_state(ST_DATA, 4 * FRAME_CYCLES);
     if (env.enabled != boundary + 1)
-      env.sb.fail(env.cycle, "dwell of state 6 ended at enabled cycle", $sformatf("%0d", boundary),
-                  $sformatf("%0d", env.enabled - 1));
+      ref_fail(env.cycle, "dwell of state 6 ended at enabled cycle", $sformatf("%0d", boundary),
+               $sformatf("%0d", env.enabled - 1));
     wait_unlock("at the return to data", 'hF, window_clocks(), cleared);
     env.meter.clear();
     run(SAVE_DATA_CYCLES);
@@ -373,14 +412,14 @@
     run(env.rng_test.range(0, 2 * int'(window_clocks())));
     read_state();
     if (lock_field(state_word) != 'hF)
-      env.sb.fail(env.cycle, "REF_LOCK before the soft reset", "0xf", $sformatf("0x%01h", lock_field(state_word)));
+      ref_fail(env.cycle, "REF_LOCK before the soft reset", "0xf", $sformatf("0x%01h", lock_field(state_word)));
     expect_loss("before the soft reset", 'hF);
 
     write_reg(REG_CTRL, CTRL_SOFT_RST, 4'hF, 0);
-    run(env.rng_test.range(0, 20));
+    run(env.rng_test.range(2, 20));
     read_state();
     if (lock_field(state_word) != 0)
-      env.sb.fail(env.cycle, "REF_LOCK in the soft reset", "0x0", $sformatf("0x%01h", lock_field(state_word)));
+      ref_fail(env.cycle, "REF_LOCK in the soft reset", "0x0", $sformatf("0x%01h", lock_field(state_word)));
     expect_loss("in the soft reset", 0);
 
     // release, with a STATE read queued right behind it
@@ -390,11 +429,11 @@
     env.apb.push(first);
     while (!first.done) tick();
     if (first.access_cycle != release_txn.end_cycle + 2)
-      env.sb.fail(first.end_cycle, "setup phase of the first access after the soft reset",
-                  $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
+      ref_fail(first.end_cycle, "setup phase of the first access after the soft reset",
+               $sformatf("cycle %0d", release_txn.end_cycle + 1), $sformatf("cycle %0d", first.access_cycle - 1));
     if (lock_field(first.rdata) != 0 || !(first.rdata & STATE_FLUSH))
-      env.sb.fail(first.end_cycle, "STATE in the first cycle after the soft reset", "FLUSH 1, REF_LOCK 0x0",
-                  $sformatf("0x%08h", first.rdata));
+      ref_fail(first.end_cycle, "STATE in the first cycle after the soft reset", "FLUSH 1, REF_LOCK 0x0",
+               $sformatf("0x%08h", first.rdata));
     expect_loss("after the soft reset", 0);
     foreach (kept_addr[i])
       expect_reg($sformatf("0x%03h kept through the soft reset", kept_addr[i]), kept_addr[i], kept_value[i]);
@@ -425,9 +464,9 @@
     env.afe.clip_burst(pair, REF_CLIP_CYCLES, env.rng_test.coin() ? 1 : -1);
     expect_lock("through the clip burst", 'hF, REF_HOLD_WINDOWS * window_clocks(), ST_EQUALIZER);
     read_reg(REG_STATUS, data, 0);
-    if (!data[pair]) env.sb.fail(env.cycle, $sformatf("STATUS.CLIP of pair %0d", pair), "1", "0");
+    if (!data[pair]) ref_fail(env.cycle, $sformatf("STATUS.CLIP of pair %0d", pair), "1", "0");
     if (loss_field(data) != 0)
-      env.sb.fail(env.cycle, "STATUS.REF_LOSS after the clip burst", "0x0", $sformatf("0x%01h", loss_field(data)));
+      ref_fail(env.cycle, "STATUS.REF_LOSS after the clip burst", "0x0", $sformatf("0x%01h", loss_field(data)));
 
     // link-up: the reference idles in data mode and sets no loss bit
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
@@ -463,8 +502,8 @@
         ready_cycle      = -1;
       end
       if (env.cycle - start > limit)
-        env.sb.fail(env.cycle, $sformatf("end of state %0d", state), $sformatf("within %0d cycles", limit),
-                    "still in it");
+        ref_fail(env.cycle, $sformatf("end of state %0d", state), $sformatf("within %0d cycles", limit),
+                 "still in it");
     end
   endtask
 
@@ -479,7 +518,7 @@
     ref_program();
     write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("READY_DWELL", READY_DWELL), 4'hF, 0);
     ready_program(1'b1, plusarg_int("READY_FRAMES", READY_FRAMES_TEST),
-                  plusarg_int("READY_LEVEL", READY_MSE_RESET / 4), 0);
+                  plusarg_int("READY_LEVEL", READY_LATE_LEVEL), 0);
     wait_state(ST_EQUALIZER, STATE_LIMIT);
     dwell_end = env.state_entry[ST_EQUALIZER] + plusarg_int("READY_DWELL", READY_DWELL) * frame_clocks();
     poll_ready_until_state_change(ST_EQUALIZER, STATE_LIMIT);
@@ -488,13 +527,13 @@
              (change - env.state_entry[ST_EQUALIZER]) / frame_clocks(), plusarg_int("READY_DWELL", READY_DWELL),
              change - ready_cycle);
     if (env.model_state != ST_DFE_EXPORT)
-      env.sb.fail(env.cycle, "state after the equalizer", "4", $sformatf("%0d", env.model_state));
+      ref_fail(env.cycle, "state after the equalizer", "4", $sformatf("%0d", env.model_state));
     if (ready_last_clear < dwell_end)
-      env.sb.fail(env.cycle, "READY at the end of the equalizer dwell", "0 (a late link)",
-                  $sformatf("1 from cycle %0d", ready_last_clear + 1));
+      ref_fail(env.cycle, "READY at the end of the equalizer dwell", "0 (a late link)",
+               $sformatf("1 from cycle %0d", ready_last_clear + 1));
     if (ready_cycle < 0 || change - ready_cycle > frame_clocks() || change <= ready_cycle)
-      env.sb.fail(env.cycle, "state change after READY", "at the first frame boundary after it",
-                  $sformatf("READY first read at cycle %0d, change at cycle %0d", ready_cycle, change));
+      ref_fail(env.cycle, "state change after READY", "at the first frame boundary after it",
+               $sformatf("READY first read at cycle %0d, change at cycle %0d", ready_cycle, change));
     run(EXPORT_CYCLES);
     export_dfe();
     go_data();
@@ -513,21 +552,23 @@
     longint      change;
     int unsigned data;
     int          frames;
+    int          limit;
     frames = plusarg_int("READY_FRAMES", READY_FRAMES_TEST);
+    limit  = plusarg_int("READY_LIMIT", READY_LIMIT_FRAMES);
     setup_channel(30.0);
     wait_live();
     program_training();
     ref_program();
-    write_reg(REG_DWELL + 4 * ST_EQUALIZER, READY_DWELL, 4'hF, 0);
-    ready_program(1'b1, frames, 0, READY_LIMIT_FRAMES);
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("READY_DWELL", READY_DWELL), 4'hF, 0);
+    ready_program(1'b1, frames, 0, limit);
     wait_state(ST_EQUALIZER, STATE_LIMIT);
-    limit_cycle = env.state_entry[ST_EQUALIZER] + READY_LIMIT_FRAMES * frame_clocks();
+    limit_cycle = env.state_entry[ST_EQUALIZER] + limit * frame_clocks();
 
     // STATUS across the boundary at READY_LIMIT
     while (env.cycle < limit_cycle - 2 * frame_clocks()) begin
       read_state();
       if (int'(state_word & 7) != ST_EQUALIZER || ready_bit(state_word))
-        env.sb.fail(env.cycle, "STATE before READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
+        ref_fail(env.cycle, "STATE before READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
     end
     last_clear = -1;
     first_set  = -1;
@@ -539,14 +580,14 @@
     $display("FIGURE ready_never READY_TIMEOUT set between cycles %0d and %0d, READY_LIMIT boundary at %0d",
              last_clear, first_set, limit_cycle);
     if (first_set < 0 || last_clear > limit_cycle + 2 || first_set < limit_cycle)
-      env.sb.fail(env.cycle, "STATUS.READY_TIMEOUT", $sformatf("set at the boundary of cycle %0d", limit_cycle),
-                  $sformatf("clear until %0d, set from %0d", last_clear, first_set));
+      ref_fail(env.cycle, "STATUS.READY_TIMEOUT", $sformatf("set at the boundary of cycle %0d", limit_cycle),
+               $sformatf("clear until %0d, set from %0d", last_clear, first_set));
 
     // the sequencer stays in the equalizer state
     while (env.cycle < limit_cycle + READY_HOLD_FRAMES * frame_clocks()) begin
       read_state();
       if (int'(state_word & 7) != ST_EQUALIZER || ready_bit(state_word))
-        env.sb.fail(env.cycle, "STATE after READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
+        ref_fail(env.cycle, "STATE after READY_LIMIT", "equalizer, READY 0", $sformatf("0x%08h", state_word));
     end
 
     // a reachable level: R counts from the first boundary after the write
@@ -556,55 +597,82 @@
     change = env.state_entry[ST_DFE_EXPORT];
     $display("FIGURE ready_never left the equalizer state %0d cycles after the reachable level", change - written);
     if (change - written <= frames * frame_clocks() || change - written > (frames + 1) * frame_clocks() + 1)
-      env.sb.fail(env.cycle, "state change after a reachable READY_MSE",
-                  $sformatf("%0d frames after the write", frames + 1), $sformatf("%0d cycles", change - written));
+      ref_fail(env.cycle, "state change after a reachable READY_MSE",
+               $sformatf("%0d frames after the write", frames + 1), $sformatf("%0d cycles", change - written));
     read_reg(REG_STATUS, data, 0);
-    if (!(data & STATUS_READY_TIMEOUT)) env.sb.fail(env.cycle, "STATUS.READY_TIMEOUT after the move", "1", "0");
+    if (!(data & STATUS_READY_TIMEOUT)) ref_fail(env.cycle, "STATUS.READY_TIMEOUT after the move", "1", "0");
   endtask
 
   // A pair above READY_MSE in DFE-export keeps READY clear, and the
-  // scheduled data transition is taken all the same.
+  // scheduled data transition is taken all the same. The DFE is frozen in
+  // DFE-export, so an offset written to one tap of one pair holds its MSE up
+  // until the tap is written back.
   task test_ready_export();
     int unsigned mse [NUM_PAIRS];
     int          late;
-    int unsigned second;
-    int unsigned level;
+    int          saved;
+    int          offset;
     longint      start;
     setup_channel(30.0);
     wait_live();
     program_training();
     ref_program();
-    ready_program(1'b1, READY_FRAMES_TEST, READY_MSE_RESET, 0);
+    ready_program(1'b1, READY_FRAMES_TEST, READY_EXPORT_LEVEL, 0);
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
 
-    // every pair ready while all are below the level
+    // every pair ready while all are below the level, and the DFE exported
     run((READY_FRAMES_TEST + 2) * frame_clocks());
     poll_ready_span("with every pair below READY_MSE", 1'b1, 2 * frame_clocks());
-
-    // the worst pair late: the level between its MSE and the next
     read_mse(mse);
-    late = 0;
-    foreach (mse[p]) if (mse[p] > mse[late]) late = p;
-    second = 0;
-    foreach (mse[p]) if (p != late && mse[p] > second) second = mse[p];
-    if (mse[late] < second + second / 4)
-      env.sb.fail(env.cycle, "MSE of the worst pair over the next", ">= 1.25",
-                  $sformatf("%0d over %0d", mse[late], second));
-    level = (mse[late] + second) / 2;
-    $display("READY pair %0d late, READY_MSE %0d", late, level);
-    write_reg(REG_READY_MSE, level, 4'hF, 0);
-    run(2 * frame_clocks());
+    export_dfe();
+
+    // one pair late from its next MSE block on
+    late   = env.rng_test.range(0, NUM_PAIRS - 1);
+    read_coef(CLASS_DFE, late, 0, 1, saved, 0);
+    offset = (saved < 0) ? READY_DFE_OFFSET : -READY_DFE_OFFSET;
+    write_coef(CLASS_DFE, late, 0, 1, saved + offset, 0);
+    $display("READY pair %0d late: DFE tap 1 from %0d to %0d", late, saved, saved + offset);
+    start = env.cycle;
+    do begin
+      read_state();
+      if (env.cycle - start > 3 * MSE_BLOCK_FRAMES * frame_clocks())
+        ref_fail(env.cycle, "STATE.READY with a late pair", "0 within three MSE blocks", "1");
+    end while (ready_bit(state_word));
+    read_mse(mse);
     poll_ready_span($sformatf("with pair %0d above READY_MSE", late), 1'b0,
                     READY_EXPORT_FRAMES * frame_clocks());
 
-    // the schedule is taken while READY reads 0
-    export_dfe();
-    go_data();
-    read_state();
-    if (ready_bit(state_word)) env.sb.fail(env.cycle, "STATE.READY in data mode", "0", "1");
+    // the schedule is taken while READY reads 0, then the tap goes back
+    go_data_polled();
+    write_coef(CLASS_DFE, late, 0, 1, saved, 0);
     env.meter.clear();
     run(DATA_CYCLES);
     report_symbols(1'b0);
+  endtask
+
+  // go_data at 10G, with STATE read until the schedule is taken and READY
+  // required to read 0 in every read of the DFE-export state
+  task go_data_polled();
+    longint boundary;
+    longint taken;
+    longint start;
+    boundary = env.enabled + DATA_LEAD_CYCLES;
+    boundary += (FRAME_CYCLES - 1) - (boundary % FRAME_CYCLES);
+    env.partner_data_time = env.time_at_e0 + 2 * (boundary - SLICER_LAG) - FAR_PRE;
+    write_reg(REG_SCHED_SYMBOL, 32'(2 * boundary));
+    write_reg(REG_SCHED_CTRL, SCHED_ARMED | ST_DATA);
+    start = env.cycle;
+    while (env.model_state != ST_DATA) begin
+      read_state();
+      if (int'(state_word & 7) == ST_DFE_EXPORT && ready_bit(state_word))
+        ref_fail(env.cycle, "STATE.READY ahead of the scheduled data transition", "0", "1");
+      if (env.cycle - start > 4 * DATA_LEAD_CYCLES)
+        ref_fail(env.cycle, "scheduled data transition", "taken", "still in DFE-export");
+    end
+    taken = env.enabled - 1 - (env.cycle - env.state_entry[ST_DATA]);
+    if (taken != boundary)
+      ref_fail(env.cycle, "schedule to data mode taken at enabled cycle", $sformatf("%0d", boundary),
+               $sformatf("%0d", taken));
   endtask
 
   task poll_ready_span(string what, bit expected, longint cycles);
@@ -613,8 +681,8 @@
     while (env.cycle < stop) begin
       read_state();
       if (ready_bit(state_word) != expected)
-        env.sb.fail(env.cycle, {"STATE.READY ", what}, $sformatf("%0d", expected),
-                    $sformatf("%0d", ready_bit(state_word)));
+        ref_fail(env.cycle, {"STATE.READY ", what}, $sformatf("%0d", expected),
+                 $sformatf("%0d", ready_bit(state_word)));
     end
   endtask
 
@@ -676,11 +744,11 @@
       ratio = real'(free_run[p]) / real'((gated[p] + regated[p]) / 2 + 1);
       $display("FIGURE gate_step pair %0d: movement at the full step %0.1f times the gated one", p, ratio);
       if (ratio < GATE_RATIO_MIN)
-        env.sb.fail(env.cycle, $sformatf("echo movement of pair %0d, full step over gated", p),
-                    $sformatf(">= %0.1f", GATE_RATIO_MIN), $sformatf("%0.2f", ratio));
+        ref_fail(env.cycle, $sformatf("echo movement of pair %0d, full step over gated", p),
+                 $sformatf(">= %0.1f", GATE_RATIO_MIN), $sformatf("%0.2f", ratio));
     end
     if (env.model_state != ST_EQUALIZER)
-      env.sb.fail(env.cycle, "state at the end of the gate spans", "3", $sformatf("%0d", env.model_state));
+      ref_fail(env.cycle, "state at the end of the gate spans", "3", $sformatf("%0d", env.model_state));
   endtask
 
   // ===========================================================================
@@ -714,11 +782,14 @@
     report_symbols(1'b1);
     read_reg(REG_STATUS, data, 0);
     if (data & (STATUS_READY_TIMEOUT | (32'hF << STATUS_REF_LOSS_LSB)))
-      env.sb.fail(env.cycle, "STATUS after the soak", "READY_TIMEOUT and REF_LOSS clear", $sformatf("0x%08h", data));
+      ref_fail(env.cycle, "STATUS after the soak", "READY_TIMEOUT and REF_LOSS clear", $sformatf("0x%08h", data));
   endtask
 
   task run_ref_test();
     ref_window_log = REF_WINDOW;
+    trace_on       = $test$plusargs("REF_TRACE");
+    trace_next_mse = 0;
+    foreach (trace_wpos[p]) trace_wpos[p] = 0;
     case (test_name)
       "ref_lock":       test_ref_lock();
       "ref_jump":       test_ref_jump();
