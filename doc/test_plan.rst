@@ -629,6 +629,53 @@ window_lag_top           50 m, a reflection 33 dB below the reference with its p
                          alternating sign; at the end of crosstalk training every tap within
                          200 LSB of the channel and each engine within 10 dB of the reflection,
                          then data mode with zero symbol errors
+ref_lock                 100 m with skews of 7, 0, 13 and 3 symbols and the partner lanes
+                         swapped (2, 0, 3, 1), REF_CTRL.ENABLE at the reset window and levels:
+                         REF_LOCK 0 in the first two frames of the equalizer state, every pair
+                         locked within 24 windows of the entry and held for 16 windows, no
+                         REF_LOSS, the lock cleared at the DFE-export entry and taken again
+ref_jump                 50 m, lock in the equalizer state, then the partner's sequence index
+                         jumps by 5,000 symbols: every pair unlocked within 4 windows with its
+                         REF_LOSS bit set, locked again within 4 windows of the loss, REF_LOSS
+                         held until its W1C
+ref_wrong_poly           30 m, the block the master (PRBS_S expected) and the partner on PRBS_M:
+                         REF_LOCK 0 in every read of the equalizer and DFE-export states and no
+                         REF_LOSS, while every MSEp ends the equalizer state at or below 16,384
+ref_retrain              20 m at 10G with the reference on: lock in the equalizer state, cleared
+                         and taken again in DFE-export, cleared in data mode, a save of bank 0,
+                         state 6 by CMD with a dwell of 128 frames, REF_LOCK 0 at its entry and
+                         every pair locked within 24 windows and held to the end of the dwell,
+                         cleared again in data mode, zero symbol errors before and after
+ref_soft_reset           30 m, lock, a partner jump so REF_LOSS is set, relock, then CTRL.SOFT_RST:
+                         REF_LOCK and REF_LOSS read 0 in the reset, a STATE read in the first
+                         cycle after the release shows FLUSH and no lock, the six reference,
+                         readiness and gate registers keep their written values, and the link
+                         locks again from cleared counts after the retraining
+ref_clip                 30 m, lock, a rail burst of 12 conversions on one pair inside a window:
+                         every pair stays locked for 16 windows, STATUS.CLIP of the pair set and
+                         no REF_LOSS, then data mode with zero symbol errors, REF_LOCK 0 and no
+                         REF_LOSS after the link-up
+ready_late               100 m, READY_CTRL.ENABLE with FRAMES 16, an equalizer dwell of 160 frames
+                         and a READY_MSE level reached only after the dwell: READY reads 0 at
+                         the end of the dwell and the state ends at the first frame boundary
+                         after READY first reads 1, then data mode with zero symbol errors
+ready_never              30 m, READY_MSE 0 with an equalizer dwell of 160 frames and READY_LIMIT
+                         256: READY_TIMEOUT set at the boundary of the limit, the sequencer in the
+                         equalizer state with READY 0 for 96 frames more, then READY_MSE at its
+                         largest value moves it FRAMES + 1 boundaries after the write
+ready_export             30 m, READY_MSE 4,096: READY set in DFE-export, then an offset of 4,096
+                         on DFE tap 1 of one pair (the DFE is frozen there) clears it within three
+                         MSE blocks, READY reads 0 for 160 frames and in every read until the
+                         scheduled data transition, which is taken at its boundary
+gate_step                30 m, GATE_CTRL.SHIFT 4 in the equalizer state, echo taps of every pair
+                         read through COEF_DATA over three spans of 4,000 cycles with GATE_MSE at
+                         0 (every pair gated), at its largest value and at 0 again: the
+                         movement at the full step at least 3 times the gated one on every pair
+ref_start_*              cold start with REF_CTRL.ENABLE and READY_CTRL.ENABLE (READY_LIMIT of
+                         5,000 frames) at a fixed partner start (+PRBS_START), as slave and as
+                         master (+MASTER=1), lock within 24 windows, data mode with zero symbol
+                         errors in 16,000 cycles, and no READY_TIMEOUT or REF_LOSS; two rows
+                         at 100 m here and the sweep of dv/tb/sweep.txt outside CI
 =======================  ========================================================================
 
 Every walk dwell of the timing tests is given in frames per sixteenth of a
@@ -1220,7 +1267,9 @@ Running
 =======
 
 Each line of tests.txt and targets.txt holds a run name followed by its
-plusargs. The plusargs that shape a run are listed below.
+plusargs. ``make sweep`` runs dv/tb/sweep.txt on the reduced build outside CI:
+ref_start at eight partner starts spread over the PRBS period, as slave and
+as master, at 100, 30 and 5 m (48 runs of about 40 s each). The plusargs that shape a run are listed below.
 
 ==================  =================================================================
 Plusarg             Meaning
@@ -1274,6 +1323,16 @@ Plusarg             Meaning
 +DESKEW_MAX         largest DESKEW field that the random test writes (31)
 +PRBS_START         partner's sequence index ahead of the local one, symbols (drawn)
 +PRBS_SHARED        1 puts both ends on PRBS_M, which shows the hazard of one polynomial (0)
++MASTER             1 makes the block the master in t5_far_in_span and ref_start (0)
++REF_WINDOW         REF_CTRL.WINDOW of the reference tests (8)
++REF_LOCK_LEVEL     REF_CTRL.LOCK_LEVEL of the reference tests (8)
++REF_LOSS_LEVEL     REF_CTRL.LOSS_LEVEL of the reference tests (64)
++REF_TRACE          the reference tests print the mismatches of every window and the MSE
+                    of every pair every 32 frames
++READY_DWELL        equalizer dwell of ready_late and ready_never, frames (160)
++READY_FRAMES       READY_CTRL.FRAMES of the readiness tests (16, ref_start 64)
++READY_LEVEL        READY_MSE of ready_late (2,048)
++READY_LIMIT        READY_LIMIT of ready_never, frames (256)
 +LEAK               LEAK field of every step register the test writes (0)
 +PROBE_EXACT_*      quantizer substitution of the fixed-point model, Section 6.2
 +PROBE_BASELINE     model-only run of Section 6.2 without a substitution
