@@ -674,7 +674,7 @@
       if (env.cycle - start > 4 * DATA_LEAD_CYCLES)
         ref_fail(env.cycle, "scheduled data transition", "taken", "still in DFE-export");
     end
-    taken = env.enabled - 1 - (env.cycle - env.state_entry[ST_DATA]);
+    taken = env.enabled - (env.cycle - env.state_entry[ST_DATA]);
     if (taken != boundary)
       ref_fail(env.cycle, "schedule to data mode taken at enabled cycle", $sformatf("%0d", boundary),
                $sformatf("%0d", taken));
