@@ -659,8 +659,9 @@ ready_late               100 m, READY_CTRL.ENABLE with FRAMES 16, an equalizer d
                          and a READY_MSE level reached only after the dwell: READY reads 0 at
                          the end of the dwell and the state ends at the first frame boundary
                          after READY first reads 1, then data mode with zero symbol errors
-ready_never              30 m, READY_MSE 0 with an equalizer dwell of 160 frames and READY_LIMIT
-                         256: READY_TIMEOUT set at the boundary of the limit, the sequencer in the
+ready_never              30 m, READY_MSE 0 with an equalizer dwell of 160 frames, READY_LIMIT
+                         256 and FRAMES 80, longer than the first MSE block of the state:
+                         READY_TIMEOUT set at the boundary of the limit, the sequencer in the
                          equalizer state with READY 0 for 96 frames more, then READY_MSE at its
                          largest value moves it FRAMES + 1 boundaries after the write
 ready_export             30 m, READY_MSE 4,096: READY set in DFE-export, then an offset of 4,096
@@ -1269,7 +1270,7 @@ Running
 Each line of tests.txt and targets.txt holds a run name followed by its
 plusargs. ``make sweep`` runs dv/tb/sweep.txt on the reduced build outside CI:
 ref_start at eight partner starts spread over the PRBS period, as slave and
-as master, at 100, 30 and 5 m (48 runs of about 40 s each). The plusargs that shape a run are listed below.
+as master, at 100, 30 and 5 m (48 runs of about 40 s of CPU time each). The plusargs that shape a run are listed below.
 
 ==================  =================================================================
 Plusarg             Meaning
