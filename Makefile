@@ -26,7 +26,7 @@ RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test units units_full tb tb_full test_top test_long targets targets_long widths formal synth gatesim pnr mutants clean coverage
+.PHONY: all lint elab test units units_full tb tb_full test_top test_long targets targets_long sweep widths formal synth gatesim pnr mutants clean coverage
 
 all: lint elab test
 
@@ -110,6 +110,10 @@ targets: $(BUILD)/tb_full/Vtb
 
 targets_long: $(BUILD)/tb_full/Vtb
 	scripts/run_tests.sh $(BUILD)/tb_full/Vtb dv/tb/targets_long.txt $(BUILD)/tb_full $(TEST_JOBS)
+
+# partner starts, roles and lengths of the training reference (outside CI)
+sweep: $(BUILD)/tb/Vtb
+	scripts/run_tests.sh $(BUILD)/tb/Vtb dv/tb/sweep.txt $(BUILD)/tb $(TEST_JOBS)
 
 test: units test_top targets
 
