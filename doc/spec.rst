@@ -1323,7 +1323,12 @@ in cycle c, with the deskew values that cycle c + 1 will hold. The entry of
 age A in cycle c + 1 is then the entry of age A - 2 in cycle c, and only the
 entries of ages 0 and 1, which enter the line in cycle c + 1, are taken
 directly in the product cycle. Each window entry is recoded once into four
-radix-4 Booth digits for both lanes, and the 64 partial products of a lane
+radix-4 Booth digits for both lanes. A row takes g, 2g or the complement of
+either through a one-hot select, so a negative digit costs no XOR per row
+bit, and the 1 that completes a negative row depends on the window entry
+alone: lane 0 multiplies entries 1 to 16 and lane 1 entries 0 to 15, so the
+ones of the registered entries 2 to 15 are counted once per digit place and
+the count enters the sums of both lanes. The 64 rows of a lane and its ones
 are summed in one carry-save tree with a single carry-propagate adder. The
 sum is exact, so F is the value defined above.
 

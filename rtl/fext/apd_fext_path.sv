@@ -75,14 +75,19 @@ module apd_fext_path
     return digit;
   endfunction
 
-  // digit times g, minus neg, in offset binary (value + 2^(ROW_W-1))
+  // digit times g, minus neg, in offset binary (value + 2^(ROW_W-1)). The
+  // row picks one of g, 2g and their complements with a one-hot select, so
+  // the complement costs no XOR per row bit: the inverted multiples are
+  // shared by the 8 rows of a coefficient.
   function automatic row_t booth_row(input coef_t coef, input booth_t digit);
-    row_t pick;
+    row_t one;
+    row_t two;
     row_t flipped;
-    if (digit.one) pick = {coef[FEXT_COEF_W-1], coef};
-    else if (digit.two) pick = {coef, 1'b0};
-    else pick = '0;
-    flipped = pick ^ {ROW_W{digit.neg}};
+    one = {coef[FEXT_COEF_W-1], coef};
+    two = {coef, 1'b0};
+    flipped = (one & {ROW_W{digit.one & !digit.neg}}) | (two & {ROW_W{digit.two & !digit.neg}}) |
+        (~one & {ROW_W{digit.one & digit.neg}}) | (~two & {ROW_W{digit.two & digit.neg}}) |
+        {ROW_W{!digit.one && !digit.two && digit.neg}};
     return {~flipped[ROW_W-1], flipped[ROW_W-2:0]};
   endfunction
 
@@ -196,7 +201,12 @@ module apd_fext_path
   // ===========================================================================
   // Every window entry is recoded once for both lanes. The rows of all 16
   // products of a lane go into one sum, so a single carry-save tree and one
-  // carry-propagate adder are left per lane.
+  // carry-propagate adder are left per lane. The negation bits of a digit
+  // place depend on the window entry alone, and entries 1 to 15 serve both
+  // lanes, so the bits of the registered entries 2 to 15 are counted once
+  // and the count enters both sums. The newest entries and the two end
+  // entries add their bits on their own, which keeps the count off the path
+  // from i_age.
   booth_t [WINDOW-1:0][DIGITS-1:0] digit;
 
   always_comb begin
@@ -211,14 +221,34 @@ module apd_fext_path
   path_t [LANES-1:0] path_sum;
   path_t [LANES-1:0] path_sum_r;
 
-  // tap k of lane l multiplies age 1 - l + k + m
+  localparam int SHARED_FIRST = 2;
+  localparam int SHARED_LAST = WINDOW - 2;
+  localparam int COUNT_W = $clog2(SHARED_LAST - SHARED_FIRST + 2);
+
+  logic [DIGITS-1:0][COUNT_W-1:0] neg_count;
+
+  always_comb begin
+    for (int place = 0; place < DIGITS; place++) begin
+      neg_count[place] = '0;
+      for (int index = SHARED_FIRST; index <= SHARED_LAST; index++) begin
+        neg_count[place] += COUNT_W'(digit[index][place].neg);
+      end
+    end
+  end
+
+  // tap k of lane l multiplies age 1 - l + k + m, which is window entry
+  // 1 - l + k, so lane 0 takes entries 1 to 16 and lane 1 entries 0 to 15
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       path_sum[lane] = ROW_BIAS;
+      for (int place = 0; place < DIGITS; place++) begin
+        path_sum[lane] += path_t'(neg_count[place]) << (2 * place);
+        path_sum[lane] += path_t'(digit[1][place].neg) << (2 * place);
+        path_sum[lane] += path_t'(digit[lane == 0 ? WINDOW - 1 : 0][place].neg) << (2 * place);
+      end
       for (int tap = 0; tap < FEXT_TAPS; tap++) begin
         for (int place = 0; place < DIGITS; place++) begin
           path_sum[lane] += path_t'(booth_row(coef[tap], digit[1-lane+tap][place])) << (2 * place);
-          path_sum[lane] += path_t'(digit[1-lane+tap][place].neg) << (2 * place);
         end
       end
     end
