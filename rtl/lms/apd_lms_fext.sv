@@ -114,8 +114,9 @@ module apd_lms_fext
         apd_lms_lane #(
             .COEF_W(FEXT_COEF_STORED_W),
             .NEGATE(1'b0),
-            .FORCE (1'b1),
-            .REGR  (LMS_REGR_ANY)
+            .FORCE     (1'b1),
+            .FORCE_ZERO(1'b1),
+            .REGR      (LMS_REGR_ANY)
         ) u_lane (
             .i_clk       (i_clk),
             .i_rst_n     (i_rst_n),

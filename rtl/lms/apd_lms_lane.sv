@@ -6,6 +6,8 @@ module apd_lms_lane #(
     parameter int                 COEF_W = 20,
     parameter bit                 NEGATE = 1'b0,
     parameter bit                 FORCE  = 1'b0,
+    // the forced value is always zero, so i_force_coef is not read
+    parameter bit                 FORCE_ZERO = 1'b0,
     parameter apd_pkg::lms_regr_e REGR   = apd_pkg::LMS_REGR_ODD
 ) (
     input  logic                                       i_clk,
@@ -62,18 +64,22 @@ module apd_lms_lane #(
   // discards the update. o_coef then holds the forced value, so an access read
   // of such a lane takes the stored value in cycle E.
   if (FORCE) begin : g_force
-    localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
-    logic [HIGH_W-1:0] force_high;
-    logic              force_fits;
+    if (FORCE_ZERO) begin : g_zero
+      assign coef_nxt = i_force ? '0 : i_rd_coef[COEF_W-1:0];
+    end else begin : g_value
+      localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
+      logic [HIGH_W-1:0] force_high;
+      logic              force_fits;
 
-    assign force_high = i_force_coef[LMS_COEF_W-1:COEF_W-1];
-    assign force_fits = force_high == '0 || force_high == '1;
+      assign force_high = i_force_coef[LMS_COEF_W-1:COEF_W-1];
+      assign force_fits = force_high == '0 || force_high == '1;
 
-    always_comb begin
-      if (!i_force) coef_nxt = i_rd_coef[COEF_W-1:0];
-      else if (force_fits) coef_nxt = i_force_coef[COEF_W-1:0];
-      else if (i_force_coef[LMS_COEF_W-1]) coef_nxt = COEF_MIN;
-      else coef_nxt = COEF_MAX;
+      always_comb begin
+        if (!i_force) coef_nxt = i_rd_coef[COEF_W-1:0];
+        else if (force_fits) coef_nxt = i_force_coef[COEF_W-1:0];
+        else if (i_force_coef[LMS_COEF_W-1]) coef_nxt = COEF_MIN;
+        else coef_nxt = COEF_MAX;
+      end
     end
 
     always_ff @(posedge i_clk) begin
@@ -283,4 +289,8 @@ module apd_lms_lane #(
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_en);
+
+  a_force_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) FORCE_ZERO && i_force |->
+      i_force_coef == '0);
 endmodule
