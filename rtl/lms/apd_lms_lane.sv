@@ -66,6 +66,9 @@ module apd_lms_lane #(
   if (FORCE) begin : g_force
     if (FORCE_ZERO) begin : g_zero
       assign coef_nxt = i_force ? '0 : i_rd_coef[COEF_W-1:0];
+
+      a_force_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force |-> i_force_coef == '0);
     end else begin : g_value
       localparam int HIGH_W = LMS_COEF_W - COEF_W + 1;
       logic [HIGH_W-1:0] force_high;
@@ -289,8 +292,4 @@ module apd_lms_lane #(
 
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_en);
-
-  a_force_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) FORCE_ZERO && i_force |->
-      i_force_coef == '0);
 endmodule
