@@ -20,9 +20,9 @@
   localparam int REF_SOAK_CYCLES    = 16000;
   localparam int REF_CLIP_CYCLES    = 12;
 
-  // MSEp holds zeros from the reset until the first block of the equalizer
-  // state ends, so the equalizer dwell of the readiness tests spans at least
-  // two blocks of the reset MSE_W (64 frames each).
+  // Readiness counts only on MSEp blocks that end in the current state, so
+  // the equalizer dwell of the readiness tests spans at least two blocks of
+  // the reset MSE_W (64 frames each).
   localparam int READY_FRAMES_TEST  = 16;
   localparam int READY_DWELL        = 160;
   localparam int READY_LIMIT_FRAMES = 256;
@@ -625,8 +625,10 @@
     ready_program(1'b1, READY_FRAMES_TEST, READY_EXPORT_LEVEL, 0);
     wait_state(ST_DFE_EXPORT, STATE_LIMIT);
 
-    // every pair ready while all are below the level, and the DFE exported
-    run((READY_FRAMES_TEST + 2) * frame_clocks());
+    // every pair ready while all are below the level, and the DFE exported.
+    // The entry clears the loaded MSEp flags, so readiness counts only from
+    // the first block that ends in the DFE-export state.
+    run((MSE_BLOCK_FRAMES + READY_FRAMES_TEST + 2) * frame_clocks());
     poll_ready_span("with every pair below READY_MSE", 1'b1, 2 * frame_clocks());
     read_mse(mse);
     export_dfe();
