@@ -305,9 +305,10 @@ Tests
 The tests run at the reduced size (ECHO_TAPS 32, NEXT_TAPS 16) from one
 build, with assertions on and the random initial state of
 ``+verilator+rand+reset+2``. CI runs the list dv/tb/tests.txt (``make
-test_top``). The list dv/tb/tests_long.txt (``make test_long``) holds the
-known failures, which do not gate CI, and the directed tests whose length
-the CI time on two cores cannot take, and runs outside CI. The bit-exact
+test_top``), in which the known failures of dv/tb/known_failures.txt are
+reported without failing the run. The list dv/tb/tests_long.txt (``make
+test_long``) holds the directed tests whose length the CI time on two cores
+cannot take, and runs outside CI. The bit-exact
 comparison of Section 3.1 runs in every cycle of every test. Every failed
 check ends the run. A data interval that must carry zero symbol errors ends
 it at its first error, so the error counts that a diagnosis needs are taken
