@@ -43,7 +43,10 @@ export ADDITIONAL_LEFS    = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(
 export ADDITIONAL_LIBS    = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO   = 2 2
+# The halo is the platform's own (10 um). At 2 um the macro placer put the
+# top edge of a save store macro's PDN blockage on a followpin rail, which the
+# PDN could not connect (PDN-0179, unable to repair all channels).
+export MACRO_PLACE_HALO   = 10 10
 export GDS_ALLOW_EMPTY    = fake.*
 
 # ------------------------------------------------------------------------------
