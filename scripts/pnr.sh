@@ -4,7 +4,9 @@
 # =============================================================================
 # Usage: pnr.sh OUTDIR [UNIT...]
 # Without units every row of syn/pnr/units.txt is run. PNR_JOBS units run at
-# a time (default 2) with PNR_CORES threads each (default 2).
+# a time (default 2) with PNR_CORES threads each (default 2). PNR_RESUME=1
+# continues each unit from the last stage its earlier run finished, for a
+# run stopped by the machine's memory, and adds the earlier run time.
 set -uo pipefail
 out=$(realpath -m "${1:-build/pnr}")
 shift || true
@@ -21,7 +23,12 @@ cores=${PNR_CORES:-2}
 # ------------------------------------------------------------------------------
 run_unit() {
   local unit=$1 top=$2 util=$3 macros=$4 files=$5 params=$6 dir=$out/$1
-  rm -rf "$dir"
+  local before=0
+  if [[ ${PNR_RESUME:-0} == 1 && -f $dir/time.txt ]]; then
+    before=$(cat "$dir/time.txt")
+  else
+    rm -rf "$dir"
+  fi
   mkdir -p "$dir"
   [[ $macros == - ]] && macros=""
   [[ $files == - ]] && files=""
@@ -33,9 +40,9 @@ run_unit() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     WORK_HOME="$dir" PNR_ROOT="$root" PNR_UNIT="$unit" PNR_TOP="$top" \
     PNR_UTIL="$util" PNR_MACROS="${macros//,/ }" PNR_FILES="${files//,/ }" \
-    PNR_PARAMS="$params" NUM_CORES="$cores" finish > "$dir/flow.log" 2>&1
+    PNR_PARAMS="$params" NUM_CORES="$cores" finish >> "$dir/flow.log" 2>&1
   status=$?
-  echo "$(( $(date +%s) - start ))" > "$dir/time.txt"
+  echo "$(( $(date +%s) - start + before ))" > "$dir/time.txt"
   echo "$status" > "$dir/status.txt"
   echo "pnr: $unit exit $status after $(cat "$dir/time.txt") s"
   return $status
