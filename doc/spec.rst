@@ -109,6 +109,8 @@ Slicer pair    apd_slicer_pair                  12,752   global route  129.3    
                                                                                          hold: i_y to the DFE input register (WC)
 History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
                                                                                          hold: i_x to the SRAM macro (WC)
+Save store     apd_save_store, 32 and 16 taps,  15,084   global route  604.7    7.2      setup: i_phi to o_save_start (WC),
+               three fakeram7_256x256                                                    hold: i_save_word into a bank macro (BC)
 Dense echo     apd_ffir, KIND 0, 32 taps        50,557   global route  768.1    43.3     setup: input multiple register to a partial
                                                                                          sum register (WC), hold: i_x to the input
                                                                                          multiple register (BC)
@@ -122,9 +124,12 @@ FEXT path was stopped by the memory limit of the machine, and that of the
 dense echo filter was stopped at half of its first pass, at 10.9 GB, to
 leave memory for other builds. Slack at
 the clock tree and global route stages is the worst over both corners. The
-four-pair slicer (apd_slicer, 51,000 cells after synthesis), the save store,
-the timing unit with the replica and the NEXT and window filters have no
-layout figures yet. No unit shows a negative slack at the stage it reached,
+four-pair slicer (apd_slicer, 51,000 cells after synthesis), the timing
+unit and the NEXT and window filters have no layout figures yet. The save
+store's die is set by its three macros, and its detailed route needs about
+11 GB, which the machine's memory did not leave beside other builds. The
+timing unit is laid out alone, because one pair's interpolator of the
+replica already maps to about 35,000 cells. No unit shows a negative slack at the stage it reached,
 and only the LMS lane has been routed, with no DRC violation and every net
 routed.
 
