@@ -442,3 +442,76 @@ rule they need is in the plan but not yet in the functional specification.
      - built: 71 entries from the formula in the package, and an engine
        assertion on every window lane's chain output; window_lag_top passes
        on the slave with the origin at 0
+
+Fourth Review
+-------------
+
+After the second redesign round the plan gained reference-directed training,
+a readiness rule, a canceller gate, a choice of master acquisition, a usable
+leak range, a measured area budget, a partner-start sweep and a two-core CI.
+A further reading found five cases, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - F1
+     - high
+     - A master acquiring half a UI in the equalizer state starts near 0 dB
+       of slicer SNR, so a gate that stops the cancellers above an MSE level
+       freezes them while the code moves, readiness times out and a restart
+       repeats it
+     - the gate lowers the canceller step by a programmed shift and never
+       stops it (specification, Canceller Gate); the master's acquisition
+       choice must show it does not wait on gated cancellers
+     - gate_step; tim_phase_sweep at 100 m with the partner half a UI away
+     - gate built and gate_step passes (taps move 8.1 to 12.1 times more at
+       the full step); the acquisition choice and tim_phase_sweep are not
+       built
+   * - F2
+     - high
+     - A fixed cable length gives one partner phase and the window tests run
+       at origin zero, so removing the back-filters and the shadow copies on
+       those tests alone can break a longer cable or a drifted master
+     - the removal decision includes a master at 100 m with the partner at
+       0, 1/4, 1/2 and 3/4 UI and a window move with a moved origin
+     - tim_phase_sweep rows; window_move_origin
+     - not built; the back-filters and shadow copies stay in
+   * - F3
+     - medium
+     - One slow pair holds the block in DFE-export after the partner has
+       switched to PAM16, so the lock drops and the FFE trains on wrong
+       decisions
+     - readiness holds only the equalizer state; in DFE-export and retrain it
+       sets STATE.READY, which firmware waits for before it schedules data
+       (specification, Readiness)
+     - ready_export, ready_late, ready_never
+     - built; the three tests pass
+   * - F4
+     - medium
+     - Thirty-odd Verilator builds, the suite, the mutants, formal and the
+       full-size cold starts do not fit 200 core-minutes, so a two-core
+       machine runs past the CI limit
+     - CI in timed steps with the full-size work limited to the target runs,
+       unit and mutant builds sharing flags and a compiler cache, and long
+       runs in make targets outside CI
+     - .ci/run pinned to two CPUs on a clean clone
+     - partly built; the two-CPU run measured 282, 954, 338 and 424 s for its
+       first four steps, and the LMS unit build and its mutants keep it above
+       100 minutes
+   * - F5
+     - low
+     - A clip burst longer than the loss threshold drops a good lock, and a
+       count that runs in data mode sets every loss bit at every link-up
+     - the lock and its count clear at the entry to each training state,
+       hold during the clip window and are idle in data mode (specification,
+       Training Reference)
+     - ref_clip
+     - built; ref_clip passes, with the lock kept through the burst and no
+       loss bit after the link-up
