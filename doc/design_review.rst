@@ -502,9 +502,9 @@ A further reading found five cases, listed below.
        unit and mutant builds sharing flags and a compiler cache, and long
        runs in make targets outside CI
      - .ci/run pinned to two CPUs on a clean clone
-     - partly built; the two-CPU run measured 282, 954, 338 and 424 s for its
-       first four steps, and the LMS unit build and its mutants keep it above
-       100 minutes
+     - partly built; the pinned run measured 2,837 s for the six steps
+       before the mutants, and the LMS rows of the mutant step, at about 3.2
+       minutes each, bring it to about 120 minutes (estimate)
    * - F5
      - low
      - A clip burst longer than the loss threshold drops a good lock, and a

@@ -88,10 +88,10 @@ and the target runs go beside the others.
 | units | `make units` | 954 s |
 | tb | reduced-size top-level build | 338 s |
 | test_top | `make test_top` | 424 s (without the 28 known failures and the 12 new reference tests, about 280 s more) |
-| tb_full | full-size top-level build | CI2_TBFULL |
-| targets | `make targets` | CI2_TARGETS |
-| mutants | `scripts/run_mutants.py` | CI2_MUTANTS |
-| total | | CI2_TOTAL |
+| tb_full | full-size top-level build | 735 s |
+| targets | `make targets` | 104 s with convergence_100m stopped early, a rule that was then dropped; 216 s on six CPUs with its whole interval |
+| mutants | `scripts/run_mutants.py` | not finished; each LMS row took about 3.2 minutes and each other row 5 to 15 s, about 70 minutes for the table at that rate |
+| total | | 2,837 s for the first six steps, about 120 minutes with the mutants (estimate) |
 
 The two-CPU times were taken with `.ci/run` pinned to CPUs 0 and 1 by
 taskset on a clean clone with an empty HOME, while other builds ran on the
@@ -104,9 +104,9 @@ Each figure names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G | at most 20 cycles | 12 cycles at deskew 0, 20 at the maximum deskew of 16 symbols | `make targets` (latency) |
-| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | LAT_CONV | `make targets` (convergence_100m) |
+| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | 234,886 symbols, every pair within 1 dB of its steady state over the run's whole data interval | `make targets` (convergence_100m) |
 | Convergence at 1, 30 and 60 m, full size | under 400,000 symbols per pair | 304,518, 226,694 and 218,502 symbols (tree before the training reference, which is off at reset; not rerun) | `make targets_long` |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | LAT_ACC | `make targets` (accuracy) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss 0.39 dB over the four pairs (seed 1) | `make targets` (accuracy) |
 | Cold start with placer windows, 100 m, full size | none | 252,166 symbols, 0 errors in 63,527 per pair (earlier tree, not rerun) | `make targets_long` |
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on the tree before this one (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
@@ -115,7 +115,7 @@ Each figure names the make target that measured it.
 | Training reference lock | none | every pair locks 2 windows after the entry at 20 to 30 m and 9 to 16 at 100 m; after a sequence jump the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_lock, ref_jump) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | LAT_TOP | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 62 pass and the 28 known failures fail as listed, none unexpected | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 71 of 72 killed and M52 waived on the tree before this one; CI runs every row on this tree | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 12 of 12 pass on this tree, 2 to 59 s each | `make formal` |
@@ -124,7 +124,7 @@ Each figure names the make target that measured it.
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the save store (15,084 cells, 604.7 and 7.2 ps), FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack; missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
 | CI time, 8 CPUs | about 30 minutes | LAT_CI8 | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | LAT_CI2 | `.ci/run` pinned with taskset |
+| CI time, 2 CPUs | under 100 minutes | over: 2,837 s for the steps before the mutants, and about 120 minutes in all by the mutant rate measured (known issue) | `.ci/run` pinned with taskset |
 
 ## Known Issues
 
@@ -135,7 +135,7 @@ and run in `make test_long`, outside CI.
 |---|---|
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
-| CI takes over 100 minutes on two CPUs | the units step alone takes 954 s, most of it the LMS unit test, whose build is about 650 s on two CPUs, and each LMS mutant rebuilds most of it; the mutant step was not measured on two CPUs |
+| CI takes over 100 minutes on two CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes (estimate from a pinned run whose mutant step did not finish) |
 | Known failing tests | 28 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | The training reference can lock on a wrong decision | the lock loads the 15 newest decisions, one of which can be wrong at the error rate of a window just under LOCK_LEVEL (ref_lock) |
 | The known failing training tests do not use the reference or readiness yet | REF_CTRL and READY_CTRL reset to off, and only the new tests and the sweep enable them; the sweep passes at 30 and 5 m on the rows run and fails at 100 m on seed 130 with and without the reference |
