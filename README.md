@@ -71,7 +71,7 @@ and, outside CI, the OpenROAD flow with ASAP7 and Icarus Verilog.
 | `make targets` | target measurements of `dv/tb/targets.txt` at full size |
 | `make test` | `units`, `test_top` and `targets` |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` against its tests |
-| `make test_long`, `make targets_long`, `make sweep` | runs outside CI: known failures and long tests, the other target runs, the partner-start sweep |
+| `make test_long`, `make targets_long`, `make sweep` | runs outside CI: the long directed tests, the other target runs, the partner-start sweep |
 | `make synth` | ASAP7 synthesis, area per canceller tap and slack per module |
 | `make pnr` | OpenROAD layout unit by unit at reduced size |
 | `make gatesim` | gate-level runs in Icarus from unknown flop values |
@@ -87,7 +87,7 @@ and the target runs go beside the others.
 | checks | `make lint elab formal` | 282 s |
 | units | `make units` | 954 s |
 | tb | reduced-size top-level build | 338 s |
-| test_top | `make test_top` | 424 s (without the 28 known failures and the 12 new reference tests, about 280 s more) |
+| test_top | `make test_top` | 424 s, measured before the 28 known failures and 12 new tests joined the list, which add about 280 s |
 | tb_full | full-size top-level build | 735 s |
 | targets | `make targets` | 104 s with convergence_100m stopped early, a rule that was then dropped; 216 s on six CPUs with its whole interval |
 | mutants | `scripts/run_mutants.py` | not finished; each LMS row took about 3.2 minutes and each other row 5 to 15 s, about 70 minutes for the table at that rate |
@@ -112,7 +112,7 @@ Each figure names the make target that measured it.
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
 | Setup slack of every module, before placement | no negative slack | met on the tree before this one; this tree's changed units meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, sequencer 827.3 ps, register file 576.3 ps | `make synth` |
-| Training reference lock | none | every pair locks 2 windows after the entry at 20 to 30 m and 9 to 16 at 100 m; after a sequence jump the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_lock, ref_jump) |
+| Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
 | Top-level tests, reduced size | every test passes or is a listed known failure | 62 pass and the 28 known failures fail as listed, none unexpected | `make test_top` |
