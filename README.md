@@ -123,7 +123,7 @@ Each figure names the make target that measured it.
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the save store (15,084 cells, 604.7 and 7.2 ps), FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack; missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
-| CI time, 8 CPUs | about 30 minutes | LAT_CI8 | `.ci/run` |
+| CI time, 8 CPUs | about 30 minutes | not measured on 8 CPUs; a rehearsal on six CPUs of a clean clone took 234 s (checks), 574 s (units), 171 s (tb) and 245 s (test_top), with tb_full (481 s) and targets (216 s) beside them, and its mutant step had run 30 of 72 rows after 16 minutes when this was written, so the whole run comes to about 45 to 50 minutes (estimate) | `.ci/run` |
 | CI time, 2 CPUs | under 100 minutes | over: 2,837 s for the steps before the mutants, and about 120 minutes in all by the mutant rate measured (known issue) | `.ci/run` pinned with taskset |
 
 ## Known Issues
@@ -135,7 +135,7 @@ and run in `make test_long`, outside CI.
 |---|---|
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
-| CI takes over 100 minutes on two CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes (estimate from a pinned run whose mutant step did not finish) |
+| CI takes over its times on two and eight CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes (estimate from a pinned run whose mutant step did not finish) |
 | Known failing tests | 28 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | The training reference can lock on a wrong decision | the lock loads the 15 newest decisions, one of which can be wrong at the error rate of a window just under LOCK_LEVEL (ref_lock) |
 | The known failing training tests do not use the reference or readiness yet | REF_CTRL and READY_CTRL reset to off, and only the new tests and the sweep enable them; the sweep passes at 30 and 5 m on the rows run and fails at 100 m on seed 130 with and without the reference |
