@@ -135,7 +135,7 @@ and run in `make test_long`, outside CI.
 |---|---|
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
-| CI takes over its times on two and eight CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes (estimate from a pinned run whose mutant step did not finish) |
+| CI takes over its times on two and eight CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes and a six-CPU run to about 45 to 50 (estimates from runs whose mutant steps did not finish) |
 | Known failing tests | 28 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | The training reference can lock on a wrong decision | the lock loads the 15 newest decisions, one of which can be wrong at the error rate of a window just under LOCK_LEVEL (ref_lock) |
 | The known failing training tests do not use the reference or readiness yet | REF_CTRL and READY_CTRL reset to off, and only the new tests and the sweep enable them; the sweep passes at 30 and 5 m on the rows run and fails at 100 m on seed 130 with and without the reference |
