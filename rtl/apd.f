@@ -16,6 +16,8 @@ rtl/fext/apd_fext_path.sv
 rtl/fext/apd_fext_bank.sv
 rtl/win/apd_shadow_err.sv
 rtl/win/apd_window_pair.sv
+rtl/win/apd_placer_energy.sv
+rtl/win/apd_placer_mag.sv
 rtl/win/apd_placer.sv
 rtl/rx/apd_rx_front.sv
 rtl/rx/apd_ffe.sv
@@ -31,6 +33,9 @@ rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
 rtl/lms/apd_back_filter.sv
+rtl/lms/apd_lms_sched.sv
+rtl/lms/apd_lms_restore.sv
+rtl/lms/apd_lms_lanes.sv
 rtl/lms/apd_lms_engine.sv
 rtl/regs/apd_cadence.sv
 rtl/regs/apd_sequencer.sv
@@ -39,6 +44,8 @@ rtl/regs/apd_regs_mon.sv
 rtl/regs/apd_regs_timing.sv
 rtl/regs/apd_regs_save.sv
 rtl/regs/apd_regs_train.sv
+rtl/regs/apd_regs_ref.sv
+rtl/regs/apd_regs_core.sv
 rtl/regs/apd_regfile.sv
 rtl/mon/apd_mon_log2.sv
 rtl/mon/apd_mon_mse.sv

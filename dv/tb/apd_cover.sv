@@ -101,7 +101,7 @@ module apd_cover
   assign clip_event       = tb.dut.clip_event;
   assign clip_active      = tb.dut.clip_active;
   assign sat_event        = tb.dut.sat_event;
-  assign clip_count       = tb.dut.u_regfile.clip_count_r;
+  assign clip_count       = tb.dut.u_regfile.u_regs_core.clip_count_r;
   assign mode_req         = tb.dut.mode_req;
   assign mode_active      = tb.dut.mode_active;
   assign deskew           = tb.dut.deskew;

@@ -60,64 +60,28 @@ module apd_placer
   // ===========================================================================
   localparam int BIN_PAIRS   = PLACER_BINS / 2;
   localparam int PAIR_W      = $clog2(BIN_PAIRS);
-  localparam int LAG_PAIRS   = FRAME_CYCLES;
-  localparam int DWELL_W     = 8;
-  localparam int COUNT_W     = DWELL_W + 1;
   localparam int HOLD_W      = 4;
-  localparam int CFG_SHIFT_W = 4;
   localparam int RANK_W      = $clog2(WIN_ENGINES + 1);
-
-  // |e_q x_q| <= 896, so 255 frames stay below 2^18
-  localparam int PROD_W      = ERRQ_W + REGQ_W;
-  localparam int ACC_W       = 19;
-  localparam int LEVEL_W     = 8;
-  localparam int SQUARE_W    = 2 * LEVEL_W - 1;
   localparam int ENERGY_W    = 19;
-
-  // magnitudes: window filter values, up to 32 reads per frame
-  localparam int COEF_W      = WIN_COEF_W;
-  localparam int ABS_W       = COEF_W;
-  localparam int HALF_W      = ABS_W + 1;
-  localparam int MSUM_W      = ABS_W + 5;
 
   localparam int WIN_SPAN    = WIN_TAPS - 1;
   localparam int BIN_SPAN    = BLOCK_TAPS - 1;
   localparam int POS_W       = WIN_LAG_W + 2;
   localparam int POS_BACK    = 4;
 
-  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(FRAME_CYCLES - 1);
   localparam logic [PAIR_W-1:0]  LAST_PAIR  = PAIR_W'(BIN_PAIRS - 1);
-
-  localparam logic signed [LEVEL_W-1:0] LEVEL_MAX = {1'b0, {(LEVEL_W - 1) {1'b1}}};
-  localparam logic signed [LEVEL_W-1:0] LEVEL_MIN = {1'b1, {(LEVEL_W - 1) {1'b0}}};
   // verilog_format: on
 
   // ===========================================================================
   // Types and helpers
   // ===========================================================================
-  typedef logic signed [ACC_W-1:0] acc_t;
-  typedef acc_t [LANES-1:0] acc_pair_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [LEVEL_W-1:0] level_t;
-  typedef logic signed [COEF_W-1:0] coef_t;
-
   typedef struct packed {
     logic [PLACER_BIN_W-1:0] bin;
     logic [ENERGY_W-1:0]     energy;
   } kept_t;
 
-  function automatic logic placer_state(input train_state_e state);
-    return state inside {ST_ECHO, ST_XTALK, ST_EQUALIZER, ST_DFE_EXPORT, ST_DATA};
-  endfunction
-
   function automatic logic direct_state(input train_state_e state);
     return state inside {ST_ECHO, ST_XTALK};
-  endfunction
-
-  function automatic logic signed [LEVEL_W-1:0] sat_level(input acc_t value);
-    if (value > ACC_W'(LEVEL_MAX)) return LEVEL_MAX;
-    if (value < ACC_W'(LEVEL_MIN)) return LEVEL_MIN;
-    return value[LEVEL_W-1:0];
   endfunction
 
   // window position of a bin: 16b - 4, clamped to the window range
@@ -130,214 +94,34 @@ module apd_placer
   endfunction
 
   // ===========================================================================
-  // Pass control, read cycle E
+  // Pass control and bin energies, cycles E to E+4
   // ===========================================================================
-  train_state_e                   state_r;
   logic                           restart;
-  logic                           boundary;
-  logic         [    DWELL_W-1:0] dwell_len;
-  logic                           running_r;
-  logic         [     PAIR_W-1:0] pair_r;
-  logic         [    DWELL_W-1:0] frames_r;
-  logic                           first_r;
-  logic                           last_r;
-  logic         [CFG_SHIFT_W-1:0] dwell_shift_r;
-  logic         [    COUNT_W-1:0] next_number;
+  logic                           fin_valid;
+  logic                           fin_end;
+  logic [PAIR_W-1:0]              fin_pair;
+  logic [       1:0][ENERGY_W-1:0] fin_energy;
 
-  assign restart = i_en && (!i_run || !i_enable || !placer_state(i_state) || i_state != state_r);
-  assign boundary = i_en && i_lms_rd_phase == LAST_PHASE && !restart;
-  assign dwell_len = direct_state(i_state) ? i_sweep_dwell : i_dwell;
-  assign next_number = (!running_r || last_r) ? COUNT_W'(1) : COUNT_W'(frames_r) + COUNT_W'(2);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= ST_SILENT;
-    end else if (i_en) begin
-      state_r <= i_state;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      running_r     <= 1'b0;
-      pair_r        <= '0;
-      frames_r      <= '0;
-      first_r       <= 1'b0;
-      last_r        <= 1'b0;
-      dwell_shift_r <= '0;
-    end else if (restart) begin
-      running_r <= 1'b0;
-    end else if (boundary) begin
-      running_r <= 1'b1;
-      if (!running_r || last_r) begin
-        pair_r   <= running_r ? pair_r + 1'b1 : '0;
-        frames_r <= '0;
-        first_r  <= 1'b1;
-      end else begin
-        frames_r <= frames_r + 1'b1;
-        first_r  <= 1'b0;
-      end
-      last_r <= next_number >= COUNT_W'(dwell_len);
-      if (next_number >= COUNT_W'(dwell_len)) begin
-        dwell_shift_r <= i_shift;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Input register, end of cycle E
-  // ===========================================================================
-  logic                    in_valid_r;
-  logic                    in_first_r;
-  logic                    in_last_r;
-  logic  [    PHASE_W-1:0] in_phase_r;
-  logic  [     PAIR_W-1:0] in_pair_r;
-  logic  [CFG_SHIFT_W-1:0] in_shift_r;
-  errq_t [      LANES-1:0] err_r;
-  logic  [      LANES-1:0] err_ok_r;
-  regq_t [            1:0] regr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else if (i_en) begin
-      in_valid_r <= running_r && !restart;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      in_first_r <= first_r;
-      in_last_r  <= last_r;
-      in_phase_r <= i_lms_rd_phase;
-      in_pair_r  <= pair_r;
-      in_shift_r <= dwell_shift_r;
-      err_r      <= i_err;
-      err_ok_r   <= i_err_ok;
-      regr_r[0]  <= i_regr[{pair_r, 1'b0}];
-      regr_r[1]  <= i_regr[{pair_r, 1'b1}];
-    end
-  end
-
-  // ===========================================================================
-  // Accumulators, cycle E+1
-  // ===========================================================================
-  // Lag pair p of both bins sits at the head in the cycle of phase p, and the
-  // updated pair moves to the tail, so no lag pair needs a read multiplexer.
-  acc_pair_t [            1:0][LAG_PAIRS-1:0] acc_r;
-  acc_pair_t [            1:0]                acc_head;
-  logic                                       fin_a_r;
-  logic                                       fin_a_first_r;
-  logic                                       fin_a_end_r;
-  logic      [     PAIR_W-1:0]                fin_a_pair_r;
-  logic      [CFG_SHIFT_W-1:0]                fin_a_shift_r;
-
-  always_comb begin
-    prod_t product;
-    acc_t  base;
-    acc_t  addend;
-    for (int b = 0; b < 2; b++) begin
-      for (int par = 0; par < LANES; par++) begin
-        product = err_r[par] * regr_r[b];
-        if (!err_ok_r[par]) addend = '0;
-        else addend = ACC_W'(product);
-        if (in_first_r) base = '0;
-        else base = acc_r[b][0][par];
-        acc_head[b][par] = base + addend;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en && in_valid_r) begin
-      for (int b = 0; b < 2; b++) begin
-        acc_r[b] <= {acc_head[b], acc_r[b][LAG_PAIRS-1:1]};
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fin_a_r <= 1'b0;
-    end else if (i_en) begin
-      fin_a_r <= in_valid_r && in_last_r && !restart;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      fin_a_first_r <= in_phase_r == '0;
-      fin_a_end_r   <= in_phase_r == LAST_PHASE;
-      fin_a_pair_r  <= in_pair_r;
-      fin_a_shift_r <= in_shift_r;
-    end
-  end
-
-  // ===========================================================================
-  // Energy, cycles E+2 to E+4
-  // ===========================================================================
-  level_t [       1:0][   LANES-1:0]               level_r;
-  logic   [       1:0][   LANES-1:0][SQUARE_W-1:0] square_r;
-  logic   [       1:0][ENERGY_W-1:0]               energy_r;
-  logic                                            fin_b_r;
-  logic                                            fin_c_r;
-  logic                                            fin_b_first_r;
-  logic                                            fin_c_first_r;
-  logic                                            fin_b_end_r;
-  logic                                            fin_c_end_r;
-  logic   [PAIR_W-1:0]                             fin_b_pair_r;
-  logic   [PAIR_W-1:0]                             fin_c_pair_r;
-
-  // the lag pair updated last cycle sits at the tail
-  always_ff @(posedge i_clk) begin
-    if (i_en && fin_a_r) begin
-      for (int b = 0; b < 2; b++) begin
-        for (int par = 0; par < LANES; par++) begin
-          level_r[b][par] <= sat_level(acc_r[b][LAG_PAIRS-1][par] >>> fin_a_shift_r);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en && fin_b_r) begin
-      for (int b = 0; b < 2; b++) begin
-        for (int par = 0; par < LANES; par++) begin
-          square_r[b][par] <= level_r[b][par] * level_r[b][par];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en && fin_c_r) begin
-      for (int b = 0; b < 2; b++) begin
-        energy_r[b] <= (fin_c_first_r ? '0 : energy_r[b]) + ENERGY_W'(square_r[b][0]) +
-            ENERGY_W'(square_r[b][1]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fin_b_r <= 1'b0;
-      fin_c_r <= 1'b0;
-    end else if (i_en) begin
-      fin_b_r <= fin_a_r && !restart;
-      fin_c_r <= fin_b_r && !restart;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      fin_b_first_r <= fin_a_first_r;
-      fin_c_first_r <= fin_b_first_r;
-      fin_b_end_r   <= fin_a_end_r;
-      fin_c_end_r   <= fin_b_end_r;
-      fin_b_pair_r  <= fin_a_pair_r;
-      fin_c_pair_r  <= fin_b_pair_r;
-    end
-  end
+  apd_placer_energy u_energy (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (i_en),
+      .i_run         (i_run),
+      .i_state       (i_state),
+      .i_lms_rd_phase(i_lms_rd_phase),
+      .i_enable      (i_enable),
+      .i_dwell       (i_dwell),
+      .i_sweep_dwell (i_sweep_dwell),
+      .i_shift       (i_shift),
+      .i_err         (i_err),
+      .i_err_ok      (i_err_ok),
+      .i_regr        (i_regr),
+      .o_restart     (restart),
+      .o_fin         (fin_valid),
+      .o_fin_end     (fin_end),
+      .o_fin_pair    (fin_pair),
+      .o_energy      (fin_energy)
+  );
 
   // ===========================================================================
   // Coverage
@@ -377,7 +161,7 @@ module apd_placer
 
   assign enter_valid  = enter_a_r || enter_b_r;
   assign enter_bin    = {enter_pair_r, enter_b_r};
-  assign enter_energy = enter_b_r ? odd_energy_r : energy_r[0];
+  assign enter_energy = enter_b_r ? odd_energy_r : fin_energy[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,7 +170,7 @@ module apd_placer
       sample_r  <= 1'b0;
       decide_r  <= 1'b0;
     end else if (i_en) begin
-      enter_a_r <= fin_c_r && fin_c_end_r && !restart;
+      enter_a_r <= fin_valid && fin_end && !restart;
       enter_b_r <= enter_a_r && !restart;
       sample_r  <= enter_b_r && enter_pair_r == LAST_PAIR && !restart;
       decide_r  <= sample_r && !restart;
@@ -395,11 +179,11 @@ module apd_placer
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      if (fin_c_r && fin_c_end_r) begin
-        enter_pair_r <= fin_c_pair_r;
+      if (fin_valid && fin_end) begin
+        enter_pair_r <= fin_pair;
       end
       if (enter_a_r) begin
-        odd_energy_r <= energy_r[1];
+        odd_energy_r <= fin_energy[1];
       end
     end
   end
@@ -431,65 +215,17 @@ module apd_placer
   // ===========================================================================
   // Magnitudes, cycles E+1 to E+4
   // ===========================================================================
-  coef_t [WIN_ENGINES-1:0][  WIN_BLOCKS-1:0][ LANES-1:0] mag_coef_r;
-  logic  [WIN_ENGINES-1:0][  WIN_BLOCKS-1:0][HALF_W-1:0] mag_half_r;
-  logic  [WIN_ENGINES-1:0][      MSUM_W-1:0]             mag_sum_r;
-  logic  [WIN_ENGINES-1:0][PLACER_MAG_W-1:0]             mag_r;
-  logic  [            1:0]                               mag_first_r;
-  logic  [            2:0]                               mag_end_r;
+  logic [WIN_ENGINES-1:0][PLACER_MAG_W-1:0] mag;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      for (int w = 0; w < WIN_ENGINES; w++) begin
-        for (int b = 0; b < WIN_BLOCKS; b++) begin
-          for (int t = 0; t < LANES; t++) begin
-            mag_coef_r[w][b][t] <= i_lane_slot[w][b][t] ?
-                i_lane_coef[w][b][t][COEF_XFRAC+:COEF_W] : '0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      for (int w = 0; w < WIN_ENGINES; w++) begin
-        for (int b = 0; b < WIN_BLOCKS; b++) begin
-          logic [ABS_W-1:0] mag_even;
-          logic [ABS_W-1:0] mag_odd;
-          mag_even = mag_coef_r[w][b][0] < 0 ? -mag_coef_r[w][b][0] : mag_coef_r[w][b][0];
-          mag_odd  = mag_coef_r[w][b][1] < 0 ? -mag_coef_r[w][b][1] : mag_coef_r[w][b][1];
-          mag_half_r[w][b] <= HALF_W'(mag_even) + HALF_W'(mag_odd);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      for (int w = 0; w < WIN_ENGINES; w++) begin
-        mag_sum_r[w] <= (mag_first_r[1] ? '0 : mag_sum_r[w]) + MSUM_W'(mag_half_r[w][0]) +
-            MSUM_W'(mag_half_r[w][1]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mag_first_r <= '0;
-      mag_end_r   <= '0;
-      mag_r       <= '0;
-    end else if (i_en) begin
-      mag_first_r <= {mag_first_r[0], i_lms_rd_phase == '0};
-      mag_end_r   <= {mag_end_r[1:0], i_lms_rd_phase == LAST_PHASE};
-      if (mag_end_r[2]) begin
-        for (int w = 0; w < WIN_ENGINES; w++) begin
-          mag_r[w] <= (mag_sum_r[w] > MSUM_W'({PLACER_MAG_W{1'b1}})) ?
-              {PLACER_MAG_W{1'b1}} : mag_sum_r[w][PLACER_MAG_W-1:0];
-        end
-      end
-    end
-  end
+  apd_placer_mag u_mag (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (i_en),
+      .i_lms_rd_phase(i_lms_rd_phase),
+      .i_lane_coef   (i_lane_coef),
+      .i_lane_slot   (i_lane_slot),
+      .o_mag         (mag)
+  );
 
   // ===========================================================================
   // End of pass: inputs in phase 6
@@ -506,10 +242,10 @@ module apd_placer
   always_ff @(posedge i_clk) begin
     if (i_en && sample_r) begin
       for (int w = 0; w < WIN_ENGINES; w++) begin
-        cand_s[w] <= i_shadow != WIN_IDX_W'(w) && !i_lock[w] && mag_r[w] < i_keep &&
+        cand_s[w] <= i_shadow != WIN_IDX_W'(w) && !i_lock[w] && mag[w] < i_keep &&
             hold_r[w] == '0;
         for (int v = 0; v < WIN_ENGINES; v++) begin
-          before_s[v][w] <= (mag_r[v] < mag_r[w]) || (mag_r[v] == mag_r[w] && v < w);
+          before_s[v][w] <= (mag[v] < mag[w]) || (mag[v] == mag[w] && v < w);
         end
       end
       for (int k = 0; k < PLACER_KEPT; k++) begin
@@ -643,8 +379,6 @@ module apd_placer
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  localparam int ACC_BOUND = 255 * 896;
-
   if (ECHO_TAPS % BLOCK_TAPS != 0 || ECHO_TAPS < BLOCK_TAPS || ECHO_TAPS > WIN_LAG_MAX) begin : g_bad_taps
     $error("apd_placer: ECHO_TAPS out of range");
   end
@@ -712,33 +446,6 @@ module apd_placer
   a_enter_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enter_a_r && enter_b_r));
 
-  // accumulators stay inside the bound of the longest dwell
-  for (genvar b = 0; b < 2; b++) begin : g_acc_bound
-    for (genvar par = 0; par < LANES; par++) begin : g_par
-      a_acc_bound :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        fin_a_r |-> acc_r[b][LAG_PAIRS-1][par] <= ACC_W'(ACC_BOUND) &&
-            acc_r[b][LAG_PAIRS-1][par] >= -ACC_W'(ACC_BOUND));
-    end
-  end
-
-  // the dwell count never passes the longest dwell
-  a_frames_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frames_r < DWELL_W'(255));
-
-  // window lane reads stay inside the window coefficient range
-  for (genvar w = 0; w < WIN_ENGINES; w++) begin : g_coef_range
-    for (genvar b = 0; b < WIN_BLOCKS; b++) begin : g_block
-      for (genvar t = 0; t < LANES; t++) begin : g_lane
-        a_coef_range :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_en && i_lane_slot[w][b][t] |->
-              i_lane_coef[w][b][t] == LMS_COEF_W'($signed(
-            i_lane_coef[w][b][t][COEF_XFRAC+COEF_W-1:0]
-        )));
-      end
-    end
-  end
 
   // the cancel is a single pulse
   a_cancel_pulse :

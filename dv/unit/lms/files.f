@@ -6,6 +6,9 @@ rtl/lms/apd_lms_win.sv
 rtl/lms/apd_lms_fext.sv
 rtl/lms/apd_lms_access.sv
 rtl/lms/apd_back_filter.sv
+rtl/lms/apd_lms_sched.sv
+rtl/lms/apd_lms_restore.sv
+rtl/lms/apd_lms_lanes.sv
 rtl/lms/apd_lms_engine.sv
 dv/unit/lms/lms_model_pkg.sv
 dv/unit/lms/lms_env.sv
