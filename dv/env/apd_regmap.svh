@@ -85,6 +85,8 @@ localparam int unsigned READY_ENABLE      = 32'h0000_0001;
 localparam int          READY_FRAMES_LSB  = 16;
 localparam int unsigned READY_MSE_RESET   = 32'd16384;
 localparam int unsigned MSE_LEVEL_MASK    = 32'h000F_FFFF;
+localparam int unsigned READY_LIMIT_RESET = 32'h0000_0000;
+localparam int unsigned GATE_CTRL_RESET   = 32'h0000_0000;
 localparam int unsigned GATE_MSE_RESET    = 32'h000F_FFFF;
 
 localparam int          STATE_READY_BIT   = 12;
@@ -173,8 +175,8 @@ class apd_regmap;
     add(REG_REF_CTRL,     ACC_RW,   REF_CTRL_MASK, REF_CTRL_RESET, 1);
     add(REG_READY_CTRL,   ACC_RW,   READY_CTRL_MASK, READY_CTRL_RESET, 1);
     add(REG_READY_MSE,    ACC_RW,   MSE_LEVEL_MASK, READY_MSE_RESET, 1);
-    add(REG_READY_LIMIT,  ACC_RW,   32'h0000_FFFF, 32'h0,        1);
-    add(REG_GATE_CTRL,    ACC_RW,   32'h0000_000F, 32'h0,        1);
+    add(REG_READY_LIMIT,  ACC_RW,   32'h0000_FFFF, READY_LIMIT_RESET, 1);
+    add(REG_GATE_CTRL,    ACC_RW,   32'h0000_000F, GATE_CTRL_RESET, 1);
     add(REG_GATE_MSE,     ACC_RW,   MSE_LEVEL_MASK, GATE_MSE_RESET, 1);
     for (int i = 0; i < NUM_PAIRS * DFE_TAPS; i++)
       add(REG_DFE_TAP + 4 * i, ACC_RO, 32'h0,     32'h0,        1);

@@ -19,6 +19,8 @@
   localparam int REF_RETRAIN_DWELL  = 128;
   localparam int REF_SOAK_CYCLES    = 16000;
   localparam int REF_CLIP_CYCLES    = 12;
+  localparam int REF_SOFT_LOSS      = 96;
+  localparam int REF_SOFT_GATE_MSE  = 24576;
 
   // Readiness counts only on MSEp blocks that end in the current state, so
   // the equalizer dwell of the readiness tests spans at least two blocks of
@@ -90,7 +92,7 @@
     env.sb.fail(cycle, what, expected, seen);
   endfunction
 
-  // +REF_TRACE prints the mismatch count of each pair at every window end
+  // +REF_TRACE prints the mismatch count and run of each pair at every window end
   // seen between two reads, and the MSE of every pair every 32 frames.
   bit     trace_on;
   int     trace_count [NUM_PAIRS];
@@ -101,8 +103,8 @@
     if (!trace_on) return;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (env.sb.model.ref_wpos[p] < trace_wpos[p])
-        $display("TRACE cycle %0d pair %0d: window end, %0d mismatches or more, lock %0d", env.cycle, p,
-                 trace_count[p], env.sb.model.ref_lock[p]);
+        $display("TRACE cycle %0d pair %0d: window end, %0d mismatches or more, run %0d, lock %0d", env.cycle,
+                 p, trace_count[p], env.sb.model.ref_run[p], env.sb.model.ref_lock[p]);
       trace_count[p] = env.sb.model.ref_count[p];
       trace_wpos[p]  = env.sb.model.ref_wpos[p];
     end
@@ -400,9 +402,15 @@
     setup_channel(30.0);
     wait_live();
     program_training();
+
+    // Every value differs from its reset value, so that a reset of these
+    // registers by the soft reset would show. The test levels equal the reset
+    // ones, so the loss level is raised here.
     ref_program();
+    write_reg(REG_REF_CTRL, ref_ctrl_word(1'b1, ref_window_log, REF_LOCK_LEVEL, REF_SOFT_LOSS), 4'hF, 0);
     ready_program(1'b0, 48, 12345, 40000);
     write_reg(REG_GATE_CTRL, 3, 4'hF, 0);
+    write_reg(REG_GATE_MSE, REF_SOFT_GATE_MSE, 4'hF, 0);
     foreach (kept_addr[i]) read_reg(kept_addr[i], kept_value[i], 0);
     wait_state(ST_EQUALIZER, STATE_LIMIT);
     lock_after_entry("after the equalizer entry");

@@ -78,6 +78,8 @@ class apd_model_ctrl;
   bit              ref_lock      [NUM_PAIRS];
   int              ref_count     [NUM_PAIRS];
   int              ref_wpos      [NUM_PAIRS];
+  // run of consecutive matched symbols, saturating at REF_RUN_MAX
+  int              ref_run       [NUM_PAIRS];
 
   function new();
     reset_registers();
@@ -116,8 +118,8 @@ class apd_model_ctrl;
     ref_word      = REF_CTRL_RESET;
     ready_word    = READY_CTRL_RESET;
     ready_mse     = READY_MSE_RESET;
-    ready_limit   = 0;
-    gate_word     = 0;
+    ready_limit   = READY_LIMIT_RESET;
+    gate_word     = GATE_CTRL_RESET;
     gate_mse      = GATE_MSE_RESET;
     mode_active   = 0;
     clear_control();
@@ -145,6 +147,7 @@ class apd_model_ctrl;
       ref_lock[p]      = 0;
       ref_count[p]     = 0;
       ref_wpos[p]      = 0;
+      ref_run[p]       = 0;
       mse_loaded[p]    = 0;
       deskew_active[p] = deskew_of(p);
       foreach (deskew_seen[p][c]) deskew_seen[p][c] = deskew_active[p];
@@ -564,24 +567,33 @@ class apd_model_ctrl;
     return value;
   endfunction
 
-  // end of the enabled cycle whose tentative register holds the two symbols
+  // end of the enabled cycle whose tentative register holds the two symbols,
+  // with the mismatch of symbol n (lane 0) and of symbol n + 1 (lane 1)
   function void ref_update(input int pair, input bit train, input bit state_changed,
-                           input bit clip, input int mismatches);
+                           input bit clip, input bit miss0, input bit miss1);
+    // outside training or at a state change
     if (!train || state_changed) begin
       ref_lock[pair]  = 0;
       ref_count[pair] = 0;
       ref_wpos[pair]  = 0;
+      ref_run[pair]   = 0;
       return;
     end
+    // clip window
     if (clip) return;
 
-    ref_count[pair] += mismatches;
+    // run in symbol order, lane 0 then lane 1
+    if (miss1)      ref_run[pair] = 0;
+    else if (miss0) ref_run[pair] = 1;
+    else            ref_run[pair] = (ref_run[pair] + LANES > REF_RUN_MAX) ? REF_RUN_MAX
+                                                                          : ref_run[pair] + LANES;
+    ref_count[pair] += int'(miss0) + int'(miss1);
     if (ref_count[pair] > REF_COUNT_MAX) ref_count[pair] = REF_COUNT_MAX;
     ref_wpos[pair] += LANES;
     if (ref_wpos[pair] < (1 << ref_window())) return;
 
-    // window end
-    if (!ref_lock[pair] && ref_count[pair] < int'(ref_word[23:16])) begin
+    // A lock also needs a full run, which the window end leaves standing.
+    if (!ref_lock[pair] && ref_count[pair] < int'(ref_word[23:16]) && ref_run[pair] == REF_RUN_MAX) begin
       ref_lock[pair] = 1;
     end else if (ref_lock[pair] && ref_count[pair] > int'(ref_word[31:24])) begin
       ref_lock[pair]         = 0;

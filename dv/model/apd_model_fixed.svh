@@ -585,7 +585,7 @@ class apd_model extends apd_model_ctrl;
     int n;
     n = (2 * (cycle - 8)) & SYM_MASK;
     ref_update(p, tent_train[p][n], tent_state[p][n] != tent_state[p][(n - 1) & SYM_MASK],
-               tent_clip[p][n], int'(tent_miss[p][n]) + int'(tent_miss[p][(n + 1) & SYM_MASK]));
+               tent_clip[p][n], tent_miss[p][n], tent_miss[p][(n + 1) & SYM_MASK]);
   endfunction
 
   // partner's bit for symbol n from the training decisions before it

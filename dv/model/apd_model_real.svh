@@ -416,7 +416,7 @@ class apd_real_model extends apd_model_ctrl;
     int n;
     n = (2 * (cycle - 8)) & SYM_MASK;
     ref_update(p, tent_train[p][n], tent_state[p][n] != tent_state[p][(n - 1) & SYM_MASK],
-               tent_clip[p][n], int'(tent_miss[p][n]) + int'(tent_miss[p][(n + 1) & SYM_MASK]));
+               tent_clip[p][n], tent_miss[p][n], tent_miss[p][(n + 1) & SYM_MASK]);
   endfunction
 
   function bit reference_bit(input int p, input int n);

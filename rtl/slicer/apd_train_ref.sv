@@ -35,12 +35,18 @@ module apd_train_ref (
   localparam int COUNT_W = 8;
   localparam int WINDOW_MIN = 4;
 
+  // run of matched symbols, saturating at the generator length: a lock needs
+  // every decision that it loads into the generator to have matched
+  localparam int RUN_W = 4;
+  localparam int RUN_FULL = GEN_W;
+
   // window position in enabled cycles, two symbols each
   localparam int WPOS_W = 14;
 
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WPOS_W-1:0] wpos_t;
+  typedef logic [RUN_W-1:0] run_t;
 
   // Recurrence of the partner's sequence for the symbol that follows the
   // history h, where h[k] is the symbol k + 1 places before it. Only the four
@@ -122,6 +128,10 @@ module apd_train_ref (
   count_t count_r;
   count_t count_nxt;
   count_t count_sum;
+  run_t run_r;
+  run_t run_nxt;
+  run_t run_step;
+  logic lock_ok;
   wpos_t wpos_r;
   wpos_t wpos_nxt;
   wpos_t wpos_last;
@@ -146,18 +156,34 @@ module apd_train_ref (
     count_sum = total[COUNT_W] ? '1 : total[COUNT_W-1:0];
   end
 
+  // Matched symbols in a row up to lane 1 of this cycle, in symbol order: a
+  // lane 1 mismatch ends the run, a lane 0 mismatch leaves lane 1 alone in it.
+  always_comb begin
+    if (mismatch[1]) run_step = '0;
+    else if (mismatch[0]) run_step = run_t'(1);
+    else if (run_r >= run_t'(RUN_FULL - 2)) run_step = run_t'(RUN_FULL);
+    else run_step = run_r + run_t'(2);
+  end
+
+  // the 15 decisions that the lock loads into G all matched their predictions
+  assign lock_ok = count_sum < i_lock_level && run_step == run_t'(RUN_FULL);
+
   always_comb begin
     lock_nxt  = lock_r;
     count_nxt = count_r;
     wpos_nxt  = wpos_r;
+    run_nxt   = run_r;
     loss_nxt  = 1'b0;
     if (clear) begin
       lock_nxt  = 1'b0;
       count_nxt = '0;
       wpos_nxt  = '0;
+      run_nxt   = '0;
     end else if (!i_clip) begin
+      // the run goes on across a window end
+      run_nxt = run_step;
       if (window_end) begin
-        if (!lock_r && count_sum < i_lock_level) lock_nxt = 1'b1;
+        if (!lock_r && lock_ok) lock_nxt = 1'b1;
         if (lock_r && count_sum > i_loss_level) begin
           lock_nxt = 1'b0;
           loss_nxt = 1'b1;
@@ -176,10 +202,12 @@ module apd_train_ref (
       lock_r  <= 1'b0;
       count_r <= '0;
       wpos_r  <= '0;
+      run_r   <= '0;
     end else if (i_en) begin
       lock_r  <= lock_nxt;
       count_r <= count_nxt;
       wpos_r  <= wpos_nxt;
+      run_r   <= run_nxt;
     end
   end
 
@@ -198,9 +226,6 @@ module apd_train_ref (
   a_lock_in_training :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && lock_nxt |-> sym_train_r);
 
-  a_decision_when_unlocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !force_ref |-> o_train_dec == i_dec);
-
   a_loss_from_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss |-> lock_r && !lock_nxt);
 
@@ -213,6 +238,31 @@ module apd_train_ref (
       wpos_r
   ) && $stable(
       gen_r
+  ) && $stable(
+      run_r
   ));
+
+  // The reference feeds the DFE only while locked: outside a locked training
+  // cycle the training decisions of the tentative register are the decisions,
+  // and the lane 1 speculation takes lane 0's decision unless the symbol will
+  // meet a locked training cycle.
+  a_feedback_is_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(lock_r && sym_train_r) |-> o_train_dec == i_dec);
+
+  a_next_is_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(lock_nxt && next_train) |-> !o_next_force);
+
+  // a lock is set only at a window end of a counting cycle, with COUNT below
+  // LOCK_LEVEL and a full run of matched symbols
+  a_lock_set_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && !lock_r && lock_nxt |-> !clear && !i_clip && window_end &&
+          count_sum < i_lock_level && run_step == run_t'(RUN_FULL));
+
+  a_run_after_lock_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && !lock_r && lock_nxt |=> run_r == run_t'(RUN_FULL));
 
 endmodule

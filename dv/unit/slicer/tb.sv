@@ -266,6 +266,7 @@ module tb;
   bit ref_lock_now        [         NP];
   int ref_count           [         NP];
   int ref_wpos            [         NP];
+  int ref_run             [         NP];
   bit got_loss            [         NP];
   bit [1:0] got_train_dec [         NP];
 
@@ -303,6 +304,7 @@ module tb;
   int cov_fext_nonzero;
   int cov_fext_err_checks;
   int cov_ref_lock;
+  int cov_ref_run_held;
   int cov_ref_loss;
   int cov_ref_forced;
   int cov_ref_hold;
@@ -409,6 +411,7 @@ module tb;
         ref_lock_now[p] = 1'b0;
         ref_count[p]    = 0;
         ref_wpos[p]     = 0;
+        ref_run[p]      = 0;
       end
       q           = 0;
       exp_valid   = 1'b0;
@@ -568,13 +571,18 @@ module tb;
         ref_lock_now[p] = 1'b0;
         ref_count[p]    = 0;
         ref_wpos[p]     = 0;
+        ref_run[p]      = 0;
       end else if (clip[p]) begin
         cov_ref_hold++;
       end else begin
         ref_count[p] = (ref_count[p] + mismatches > 255) ? 255 : ref_count[p] + mismatches;
         ref_wpos[p] += LANES;
+        // matched symbols in a row, in symbol order, across window ends
+        for (int lane = 0; lane < LANES; lane++)
+          ref_run[p] = (dec_bit[lane] != predicted[lane]) ? 0 : (ref_run[p] == 15 ? 15 : ref_run[p] + 1);
         if (ref_wpos[p] >= window_symbols) begin
-          if (!ref_lock_now[p] && ref_count[p] < lock_level) begin
+          if (!ref_lock_now[p] && ref_count[p] < lock_level && ref_run[p] != 15) cov_ref_run_held++;
+          if (!ref_lock_now[p] && ref_count[p] < lock_level && ref_run[p] == 15) begin
             ref_lock_now[p] = 1'b1;
             cov_ref_lock++;
           end else if (ref_lock_now[p] && ref_count[p] > loss_level) begin
@@ -1000,7 +1008,7 @@ module tb;
         cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0 ||
         cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0 ||
         cov_ref_lock == 0 || cov_ref_loss == 0 || cov_ref_forced == 0 || cov_ref_hold == 0 ||
-        cov_ref_state_clear == 0) begin
+        cov_ref_state_clear == 0 || cov_ref_run_held == 0) begin
       errors++;
       $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
                cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
@@ -1010,8 +1018,9 @@ module tb;
                cov_regr[1][0], cov_regr[1][1]);
       $display("FAIL coverage: FEXT nonzero %0d saturated %0d error checks %0d", cov_fext_nonzero,
                cov_fext_sat, cov_fext_err_checks);
-      $display("FAIL coverage: reference locks %0d losses %0d forced %0d holds %0d clears %0d",
-               cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold, cov_ref_state_clear);
+      $display("FAIL coverage: reference locks %0d losses %0d forced %0d holds %0d clears %0d runs short %0d",
+               cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold, cov_ref_state_clear,
+               cov_ref_run_held);
     end
 
     $display("coverage: soft sat +%0d -%0d, ties %0d, u saturated %0d, fold in/out %0d/%0d",
@@ -1026,6 +1035,7 @@ module tb;
              cov_fext_sat);
     $display("coverage: reference locks %0d, losses %0d, forced decisions %0d, clip holds %0d",
              cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold);
+    $display("coverage: window ends below LOCK_LEVEL without a full run %0d", cov_ref_run_held);
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches in %0d checks", errors, checks);
     $display("PASS slicer: %0d checks, seed %0d", checks, seed);
