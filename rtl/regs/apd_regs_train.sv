@@ -198,6 +198,16 @@ module apd_regs_train
 
   a_timeout_soft_rst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rst |=> !o_timeout_status);
+
+  // the bit is sticky: it stays set until a W1C clear or the soft reset, and
+  // only the timeout event sets it
+  a_timeout_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_timeout_status && !i_timeout_clear && !i_soft_rst |=> o_timeout_status);
+
+  a_timeout_set_by_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_timeout_status && !i_timeout_event |=> !o_timeout_status);
 `endif
 
 endmodule

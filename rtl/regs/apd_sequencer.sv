@@ -261,6 +261,81 @@ module apd_sequencer
 
   a_empty_goes_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);
+
+  // Readiness rule against a reference count kept apart from the design's
+  // (Section 10.1), the same properties as dv/formal/sequencer/ready_timeout.sby.
+  // The record clears in the clock after a change of the state code, a legal
+  // command or schedule (which enters its state again) or a clock without run.
+  logic [FRAMES_W-1:0]  chk_count_r;
+  logic [NUM_PAIRS-1:0] chk_loaded_r;
+  logic                 chk_all_low;
+  logic                 chk_ready;
+  logic                 chk_entry;
+  logic                 chk_clean_r;
+  logic                 chk_limit_passed_r;
+  logic [FRAMES_W-1:0]  chk_limit_r;
+  logic                 chk_timeout_seen_r;
+
+  always_comb begin
+    chk_all_low = 1'b1;
+    for (int p = 0; p < NUM_PAIRS; p++) if (i_mse[p] > i_ready_mse) chk_all_low = 1'b0;
+  end
+
+  assign chk_ready = chk_count_r >= i_ready_frames;
+  assign chk_entry = !i_run || (jump && jump_legal) || (state_nxt != state_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || (state_nxt != state_r)) begin
+      chk_count_r  <= '0;
+      chk_loaded_r <= '0;
+    end else begin
+      chk_loaded_r <= chk_loaded_r | i_mse_load;
+      if (i_frame_end) begin
+        if (!(&chk_loaded_r) || !chk_all_low) chk_count_r <= '0;
+        else if (chk_count_r != FRAMES_MAX) chk_count_r <= chk_count_r + FRAMES_W'(1);
+      end
+    end
+  end
+
+  // since the entry of the state: no boundary at which the link was ready,
+  // READY_LIMIT unchanged, the limit boundary passed, a timeout raised
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || chk_entry) begin
+      chk_clean_r        <= 1'b1;
+      chk_limit_passed_r <= 1'b0;
+      chk_limit_r        <= i_ready_limit;
+      chk_timeout_seen_r <= 1'b0;
+    end else begin
+      chk_clean_r        <= chk_clean_r && !(boundary && chk_ready) && (i_ready_limit == chk_limit_r);
+      chk_limit_passed_r <= chk_limit_passed_r ||
+                            (boundary && 32'(frames_r) + 32'd1 == 32'(i_ready_limit));
+      chk_timeout_seen_r <= chk_timeout_seen_r || o_ready_timeout;
+    end
+  end
+
+  a_ready_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_ready == (chk_ready && in_training));
+
+  a_timeout_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_ready_timeout == (boundary && state_r == ST_EQUALIZER && i_ready_limit != '0 &&
+                        32'(frames_r) + 32'd1 == 32'(i_ready_limit) && !chk_ready));
+
+  // a not-ready equalizer state with the rule enabled is left only by a
+  // command or a schedule, never on its dwell
+  a_not_ready_no_dwell_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_run && state_r == ST_EQUALIZER && i_ready_enable && !chk_ready && !o_cmd_taken &&
+    !o_sched_taken |=> state_r == ST_EQUALIZER);
+
+  // the timeout is raised by the boundary at which the dwell count reaches
+  // READY_LIMIT, so within the limit, while the link was never ready at a
+  // boundary of the state and READY_LIMIT held since its entry
+  a_timeout_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    state_r == ST_EQUALIZER && chk_clean_r && chk_limit_passed_r && i_ready_limit != '0 &&
+    i_ready_limit == chk_limit_r |-> chk_timeout_seen_r);
 `endif
 
 endmodule
