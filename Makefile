@@ -13,14 +13,20 @@ export TERM   ?= xterm
 
 # Mutant builds differ from the baseline in one module, so a compiler cache
 # shared by every copy of the tree serves most of their objects.
+# The copies compile in other folders with the same relative command lines,
+# so the cache key must not hold the folder.
 export OBJCACHE   ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 VERILATOR    ?= verilator
 VFLAGS       = --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
                 -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
                 --output-split 20000 -O1 -CFLAGS "$(COPT)"
-RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# PLUSARGS adds run-time options, for example +stop_first in the mutant runs
+PLUSARGS     ?=
+RUNFLAGS     := +verilator+rand+reset+2 +verilator+seed+$(SEED) $(PLUSARGS)
 
 # reduced size for the shared top-level build, full size for the targets
 SMALL_TAPS   := -GECHO_TAPS=32 -GNEXT_TAPS=16
@@ -68,7 +74,19 @@ unit_%:
 # test runs over four times as long at -O0, so it builds at -O1.
 unit_lms: COPT := -O1
 
-units: $(addprefix unit_,$(UNITS))
+# The LMS test, the longest, comes first, so that make -j runs the others
+# beside it.
+units: $(addprefix unit_,$(filter lms,$(UNITS)) $(filter-out lms,$(UNITS)))
+
+# Mutant runs first build the reduced environment of dv/unit/<unit>/mutant_flags
+# (scripts/run_mutants.py, which runs its baseline before the rows). Its files
+# are not grouped and the DFG pass, whose temporaries are numbered across the
+# model, is off, so a mutant copy recompiles only the files that hold the
+# changed module and the compiler cache serves the others.
+MUTANT_VFLAGS := --output-groups 0 -fno-dfg
+
+unit_%_mutant:
+	$(MAKE) unit_$* BUILD=$(BUILD)/mutant UNIT_FLAGS="$(MUTANT_VFLAGS) $$(cat dv/unit/$*/mutant_flags)"
 
 # The LMS and fast-FIR tests at full size, outside CI
 UNIT_FLAGS   ?=

@@ -9,7 +9,11 @@ logic and half from datapath logic, and each line's fault is the first
 operator of the fixed list below that applies to it. Rows already in the
 table are kept, so a later draw only adds rows. With --per-file, every file
 of the folders that has no row yet gets --count rows of its own, drawn from
-its lines alone in the same way.
+its lines alone in the same way. With --files, only the named files are
+drawn from, each given --count rows of its own in the same way; a file may
+name line ranges (path:FIRST-LAST,...), and --since COMMIT keeps only the
+lines that git blame dates after that commit, such as the commit of the last
+draw, so a later draw can take the lines added since.
 """
 import argparse
 import pathlib
@@ -63,10 +67,12 @@ CONTROL_WORDS = re.compile(
 SKIP = re.compile(r"^\s*(//|for\s*\(|assert|a_\w+\s*:|`|\$|import|module|endmodule|parameter|localparam|input|output)")
 
 
-def candidates(folders):
+def candidates(folders, paths=None):
     rows = []
     for folder in sorted(folders):
         for path in sorted(pathlib.Path("rtl", folder).glob("*.sv")):
+            if paths is not None and str(path) not in paths:
+                continue
             in_assert = False
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 stripped = text.strip()
@@ -86,6 +92,33 @@ def candidates(folders):
     return rows
 
 
+def parse_files(specs):
+    """path or path:FIRST-LAST,... to a map of path to its line set (None: all)"""
+    files = {}
+    for spec in specs:
+        path, _, ranges = spec.partition(":")
+        if not ranges:
+            files[path] = None
+            continue
+        lines = set()
+        for part in ranges.split(","):
+            first, _, last = part.partition("-")
+            lines.update(range(int(first), int(last or first) + 1))
+        files[path] = (files.get(path) or set()) | lines
+    return files
+
+
+def lines_since(path, commit):
+    """numbers of the lines of path that git blame dates after commit"""
+    result = subprocess.run(["git", "blame", "-s", f"{commit}..HEAD", "--", path],
+                            capture_output=True, text=True, check=True)
+    lines = set()
+    for number, text in enumerate(result.stdout.splitlines(), 1):
+        if not text.startswith("^"):
+            lines.add(number)
+    return lines
+
+
 def shuf(lines, count, seed_file):
     result = subprocess.run(
         ["shuf", "-n", str(count), f"--random-source={seed_file}"],
@@ -94,6 +127,8 @@ def shuf(lines, count, seed_file):
 
 
 def draw(keys, pool, args):
+    if not keys:
+        return []
     control = [key for key in keys if pool[int(key)][5] == "control"]
     data = [key for key in keys if pool[int(key)][5] == "data"]
     half = args.count // 2
@@ -113,6 +148,11 @@ def main():
                         help="draw --count rows for every file that has none yet")
     parser.add_argument("--exclude", nargs="*", default=[],
                         help="files left out of the draw")
+    parser.add_argument("--files", nargs="*", default=None,
+                        help="draw --count rows from each of these files only, "
+                             "path or path:FIRST-LAST,... for line ranges")
+    parser.add_argument("--since", default=None,
+                        help="with --files, only lines that git blame dates after this commit")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -120,10 +160,24 @@ def main():
     rows = [line for line in existing if not line.startswith("#")]
     taken = {tuple(line.split("\t")[1:3]) for line in rows[1:]}
 
-    pool = [row for row in candidates(args.folders) if (row[1], str(row[2])) not in taken]
+    files = parse_files(args.files) if args.files is not None else None
+    folders = args.folders
+    if files is not None:
+        folders = sorted({pathlib.Path(path).parent.name for path in files})
+        if args.since:
+            for path in files:
+                new = lines_since(path, args.since)
+                files[path] = new if files[path] is None else files[path] & new
+    pool = [row for row in candidates(folders, files) if (row[1], str(row[2])) not in taken]
     pool = [row for row in pool if row[1] not in args.exclude]
+    if files is not None:
+        pool = [row for row in pool if files[row[1]] is None or row[2] in files[row[1]]]
     keys = [f"{index}" for index in range(len(pool))]
-    if args.per_file:
+    if files is not None:
+        chosen = []
+        for path in sorted(files):
+            chosen += draw([key for key in keys if pool[int(key)][1] == path], pool, args)
+    elif args.per_file:
         drawn = {line.split("\t")[1] for line in rows[1:]}
         files = sorted({row[1] for row in pool} - drawn)
         chosen = []

@@ -11,7 +11,8 @@ Each mutant is applied to a copy of the tree under build/mutants/<id>/ and
 its test is run there. A mutant is killed only when its test builds and then
 fails. A build error, a missing line or a wall-clock time-out is reported as
 such and never counts as a kill. Survivors fail the run unless listed in
-dv/mutants/waivers.txt with a reason.
+dv/mutants/waivers.txt with a reason, and more than two waived survivors
+(those not proved equivalent with eqy) fail it too.
 
 A test named top_<name> runs the top-level test <name> of the test lists on
 the reduced build, which takes longer to build than a unit. Row ids given on
@@ -21,6 +22,13 @@ rows run at once.
 Every copy builds with the flags of the baseline build of its test, which
 the Makefile sets per test, so the compiler cache shared through CCACHE_DIR
 serves every object that the mutated module leaves unchanged.
+
+Each test runs with +stop_first, which the unit tests that honour it read as
+"stop at the first failing check". A unit with dv/unit/<unit>/mutant_flags
+first runs its reduced environment (make unit_<unit>_mutant), whose baseline
+this script builds and runs on the unmutated tree before the rows, and runs
+the whole unit test only on a mutant that the reduced environment leaves
+alive.
 """
 import concurrent.futures
 import os
@@ -32,8 +40,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 WORK = ROOT / "build" / "mutants"
-TIMEOUT = 1800
+TIMEOUT = 3600
 TOP_TIMEOUT = 2400
+MAX_WAIVED = 2
+PROVED = "equivalent, proved with eqy"
 BUILD_JOBS = 2
 
 def load_rows():
@@ -69,17 +79,53 @@ def apply(row, target):
     return True
 
 
-def run_test(directory, test):
-    top = test.startswith("top_")
+PLUSARGS = "PLUSARGS=+stop_first"
+
+
+def reduced(test):
+    """The reduced-environment target of a unit test, or None."""
+    if not test.startswith("unit_"):
+        return None
+    if not (ROOT / "dv/unit" / test[len("unit_"):] / "mutant_flags").exists():
+        return None
+    return test + "_mutant"
+
+
+def binary_of(directory, target):
+    if target.startswith("top_"):
+        return directory / "build" / "tb" / "Vtb"
+    if target.endswith("_mutant"):
+        return directory / "build" / "mutant" / target[: -len("_mutant")] / "Vtb"
+    return directory / "build" / target / "Vtb"
+
+
+def make(directory, target, extra=()):
+    top = target.startswith("top_")
     try:
-        result = subprocess.run(["make", "-s", test, "JOBS=" + str(BUILD_JOBS)], cwd=directory,
-                                capture_output=True, text=True, timeout=TOP_TIMEOUT if top else TIMEOUT)
+        result = subprocess.run(["make", "-s", target, "JOBS=" + str(BUILD_JOBS), *extra],
+                                cwd=directory, capture_output=True, text=True,
+                                timeout=TOP_TIMEOUT if top else TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
-    binary = directory / "build" / ("tb" if top else test) / "Vtb"
-    if not binary.exists():
+    if not binary_of(directory, target).exists():
         return "build-error"
     return "pass" if result.returncode == 0 else "fail"
+
+
+def stages(tests):
+    """The row's tests, each in its reduced environment where it has one, then
+    the whole tests that have one."""
+    return [reduced(test) or test for test in tests] + [test for test in tests if reduced(test)]
+
+
+def cost(row):
+    """Rows that take longest start first, so that none is left alone at the end."""
+    tests = row["test"].split()
+    if any(test.startswith("top_") for test in tests):
+        return 0
+    if any(reduced(test) for test in tests):
+        return 1
+    return 2
 
 
 def run_row(row):
@@ -94,8 +140,8 @@ def judge_row(row):
     if not apply(row, target):
         return row["id"], "line-gone"
     verdicts = []
-    for test in row["test"].split():
-        verdicts.append(run_test(target, test))
+    for name in stages(row["test"].split()):
+        verdicts.append(make(target, name, [PLUSARGS]))
         if verdicts[-1] == "fail":
             break
     if "build-error" in verdicts:
@@ -120,23 +166,43 @@ def main():
                 key, _, reason = line.partition(" ")
                 waivers[key] = reason
     jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    # the passing baseline of every reduced environment the rows use
+    for small in sorted({reduced(test) for row in rows for test in row["test"].split()} - {None}):
+        start = time.monotonic()
+        verdict = make(ROOT, small)
+        print(f"baseline {small}: {verdict} ({round(time.monotonic() - start)} s)", flush=True)
+        if verdict != "pass":
+            print(f"the baseline {small} does not pass, so no row can be judged")
+            sys.exit(1)
     results = {}
     seconds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for identifier, verdict, elapsed in pool.map(run_row, rows):
+        futures = [pool.submit(run_row, row) for row in sorted(rows, key=cost)]
+        for future in concurrent.futures.as_completed(futures):
+            identifier, verdict, elapsed = future.result()
             results[identifier] = verdict
             seconds[identifier] = elapsed
+            print(f"done {identifier} {verdict} {elapsed} s", flush=True)
+    # a survivor proved equivalent is not a waiver; at most two others are
     bad = 0
+    waived = 0
     for row in rows:
         verdict = results[row["id"]]
         note = ""
-        if verdict in ("survived", "timeout") and row["id"] in waivers:
-            note = " (waived: " + waivers[row["id"]] + ")"
+        reason = waivers.get(row["id"])
+        if verdict == "survived" and reason and reason.startswith(PROVED):
+            note = " (" + reason + ")"
+        elif verdict in ("survived", "timeout") and reason:
+            note = " (waived: " + reason + ")"
+            waived += 1
         elif verdict != "killed":
             bad += 1
         print(f"{row['id']}  {verdict:12s} {seconds[row['id']]:5d} s  {row['file']}:{row['line']}  "
               f"{row['test']}{note}")
     killed = sum(1 for verdict in results.values() if verdict == "killed")
+    if waived > MAX_WAIVED:
+        print(f"{waived} rows waived, more than {MAX_WAIVED}")
+        bad += 1
     print(f"{killed} passed, {bad} failed")
     sys.exit(1 if bad else 0)
 

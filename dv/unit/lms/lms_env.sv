@@ -536,10 +536,12 @@ module lms_env #(
   int                         bf_valid_seen;
   int                         bf_unsat_seen;
 
+  // +stop_first (mutant runs) stops at the first mismatch instead of the 20th
   function automatic void fail(string msg);
     errors++;
     if (errors <= 20) $display("ERROR env%0d cycle %0d: %s", ENV_ID, cycle, msg);
-    if (errors == 20) $fatal(1, "FAIL env%0d: stopped at 20 mismatches", ENV_ID);
+    if (errors == 20 || $test$plusargs("stop_first"))
+      $fatal(1, "FAIL env%0d: stopped at %0d mismatches", ENV_ID, errors);
   endfunction
 
   function automatic void build_lanes();
