@@ -969,9 +969,11 @@ partner's polynomial, chosen by CTRL.MASTER:
    f(x) = x[n-5] XOR x[n-10] XOR x[n-14] XOR x[n-15]         (MASTER = 1, PRBS_S)
 
 Each pair holds a lock flag LOCK, a mismatch count COUNT (8 bits,
-saturating at 255), a window count WPOS and a generator G of 15 bits. G
-holds the training decisions t of the 15 symbols before symbol n. The
-prediction and the training decision of the two symbols are
+saturating at 255), a run count RUN (4 bits, saturating at 15) of the
+symbols in a row whose prediction matched, a window count WPOS and a
+generator G of 15 bits. G holds the training decisions t of the 15 symbols
+before symbol n. The prediction and the training decision of the two
+symbols are
 
    p[n]     = f(G)
    t[n]     = (LOCK and train) ? p[n] : a[n]
@@ -997,19 +999,34 @@ state code, so a command to the state already held restarts its dwell but
 does not clear the lock. At the end of cycle c:
 
 1. If c is not a training cycle, or the state of its symbols differs from
-   that of the symbols of the previous enabled cycle, LOCK, COUNT and WPOS
-   clear.
+   that of the symbols of the previous enabled cycle, LOCK, COUNT, RUN and
+   WPOS clear.
 2. Otherwise, if the pair's clip window (Section 8.2) was open when the
-   two symbols were decided, LOCK, COUNT and WPOS hold.
-3. Otherwise COUNT adds m[n] + m[n + 1] and WPOS adds 2. When WPOS reaches
-   2^W symbols, W = max(REF_CTRL.WINDOW, 4), the window ends in this cycle,
-   and the counts of both of its symbols are included. At a window end an
-   unlocked pair with COUNT below REF_CTRL.LOCK_LEVEL sets LOCK, and a
-   locked pair with COUNT above REF_CTRL.LOSS_LEVEL clears LOCK and sets its
-   STATUS.REF_LOSS bit. COUNT and WPOS then clear.
+   two symbols were decided, LOCK, COUNT, RUN and WPOS hold.
+3. Otherwise COUNT adds m[n] + m[n + 1] and WPOS adds 2, and RUN counts the
+   two symbols in symbol order: RUN becomes 0 if m[n + 1] = 1, else 1 if
+   m[n] = 1, else min(RUN + 2, 15). When WPOS reaches 2^W symbols,
+   W = max(REF_CTRL.WINDOW, 4), the window ends in this cycle, and the
+   counts of both of its symbols are included. At a window end an unlocked
+   pair sets LOCK when COUNT is below REF_CTRL.LOCK_LEVEL and RUN, with
+   this cycle's update, equals 15, and otherwise stays unlocked until a
+   later window end. A locked pair with COUNT above REF_CTRL.LOSS_LEVEL
+   clears LOCK and sets its STATUS.REF_LOSS bit. COUNT and WPOS then clear,
+   and RUN runs on across the window end.
 
-Both resets clear LOCK, COUNT, WPOS and G, and the flush then shifts its
-decisions into G. A state change clears the lock, so the equalizer,
+A RUN of 15 at the lock means that every one of the 15 decisions that the
+lock leaves in G matched its prediction from the decisions before it. A
+wrong decision among them mismatches its own prediction, so the run
+excludes a single wrong decision, which a COUNT below LOCK_LEVEL alone does
+not. Two errors can still pass, such as two placed 14 or 15 symbols apart
+on PRBS_M with the first just before the run, where the second matches the
+prediction that the first one flipped, but only at the square of the error
+rate. Note that G keeps shifting in a clip window while RUN holds, so a
+window end in the first counting cycles after a clip window can lock on
+decisions of the clip window that RUN did not check.
+
+Both resets clear LOCK, COUNT, RUN, WPOS and G, and the flush then shifts
+its decisions into G. A state change clears the lock, so the equalizer,
 DFE-export and retrain states each lock afresh, which takes at least one
 window after their entry. A fast retrain enters the retrain state from data
 mode and locks there in the same way. In data mode the reference is idle

@@ -642,7 +642,11 @@ ref_lock                 100 m with skews of 7, 0, 13 and 3 symbols and the part
                          swapped (2, 0, 3, 1), REF_CTRL.ENABLE at the reset window and levels:
                          REF_LOCK 0 in the first two frames of the equalizer state, every pair
                          locked within 24 windows of the entry and held for 16 windows, no
-                         REF_LOSS, the lock cleared at the DFE-export entry and taken again
+                         REF_LOSS, the lock cleared at the DFE-export entry and taken again. A
+                         pair locks only at a window end with fewer than LOCK_LEVEL mismatches
+                         and a run of 15 matched symbols, and the STATE reads of every poll are
+                         compared with the model, so a lock taken on the count alone fails the
+                         run at its window end
 ref_jump                 50 m, lock in the equalizer state, then the partner's sequence index
                          jumps by 5,000 symbols: every pair unlocked within 4 windows with its
                          REF_LOSS bit set, locked again within 4 windows of the loss, REF_LOSS
@@ -658,8 +662,10 @@ ref_retrain              20 m at 10G with the reference on: lock in the equalize
 ref_soft_reset           30 m, lock, a partner jump so REF_LOSS is set, relock, then CTRL.SOFT_RST:
                          REF_LOCK and REF_LOSS read 0 in the reset, a STATE read in the first
                          cycle after the release shows FLUSH and no lock, the six reference,
-                         readiness and gate registers keep their written values, and the link
-                         locks again from cleared counts after the retraining
+                         readiness and gate registers keep their written values, each written
+                         away from its reset value (LOSS_LEVEL 96, FRAMES 48, GATE_CTRL 3,
+                         GATE_MSE 24,576), and the link locks again from cleared counts and a
+                         cleared run after the retraining
 ref_clip                 30 m, lock, a rail burst of 12 conversions on one pair inside a window:
                          every pair stays locked for 16 windows, STATUS.CLIP of the pair set and
                          no REF_LOSS, then data mode with zero symbol errors, REF_LOCK 0 and no
@@ -1097,7 +1103,7 @@ Formal Proofs
 
 The formal proofs run SymbiYosys on the coefficient access channel, the save
 store, the register file, the final slicer's fold, the sequencer's state-6
-entry, the window pair and the timing unit at reduced sizes. Each proof has a harness in
+entry and readiness rule, the window pair and the timing unit at reduced sizes. Each proof has a harness in
 dv/formal that instantiates the modules, constrains their inputs to what the
 rest of the block can present, and states the properties as immediate
 assertions. The formal flow takes no concurrent assertion, so the modules are
@@ -1120,12 +1126,21 @@ The fold harness holds the slicer pair in data mode with no deskew, no FEXT
 term and SOFT_SCALE at 64, because a free scale factor kept the solvers from
 finishing, so the slicer input y reaches the fold as u'. The retrain harness
 connects the sequencer to the store registers and leaves the bus, the dwell
-and schedule settings and the store events free. The window pair and the
+and schedule settings and the store events free. The readiness harness
+connects the sequencer to the readiness registers (apd_regs_train) and
+leaves the bus, the W1C clear, the soft reset, the four MSEp values and
+their loads, the dwell, command and schedule settings and the store events
+free. It keeps its own readiness count R, load flags and dwell count of the
+state from the specification, clearing them in the clock after the state
+code changes or the block stops, so it never uses the sequencer's next
+state. The sequencer has no size parameter, so its counts keep their 16
+bits. The window pair and the
 timing unit are read with their datapath children as black boxes (the fast
 FIR filters, the shadow error, the detector and the interpolator table),
 whose outputs become free inputs.
 
-Every proof is unbounded (PDR of ABC), so no depth applies. The lane
+Every proof is unbounded, by PDR of ABC or, for walk_step, by k-induction
+whose depth 3 is the length of the induction, so no proof is bounded. The lane
 saturation proof does not compare the written value with the exact update,
 on which PDR did not finish in 15 minutes and a bounded check of 5 steps ran
 past 600 s, but bounds the step, which a wrap at the stored width would
@@ -1163,15 +1178,15 @@ save_store         apd_save_store,         A save captures its words in group an
                                            running or starting. During a reset or the flush
                                            nothing is captured or restored.
 regfile_response   apd_regfile,            Every access except COEF_DATA completes without     prove  the bound for window taps, and the   9
-                   apd_lms_access,         a wait state. A COEF_DATA access completes at the          read data of the registers
-                   ECHO_TAPS 32,           latest after the twelfth enabled cycle counted
-                   NEXT_TAPS 16            from its first access clock. PSLVERR is set
-                                           exactly for an unmapped or misaligned address, a
+                   apd_regs_core,          a wait state. A COEF_DATA access completes at the          read data of the registers
+                   apd_lms_access,         latest after the twelfth enabled cycle counted
+                   ECHO_TAPS 32,           from its first access clock. PSLVERR is set
+                   NEXT_TAPS 16            exactly for an unmapped or misaligned address, a
                                            write to a read-only register and the COEF_DATA
                                            cases of the interface datasheet.
 regfile_no_effect  apd_regfile,            A write that ends with PSLVERR changes no           prove  status bits set by hardware, and     13
-                   apd_lms_access          configuration register and raises no request               PI_CODE, DESKEW and LANE_MAP in a
-                                           (CMD.GO, SCHED_CTRL.ARMED, SAVE_GO, TIM_STEP,              clock in which the monitor or a
+                   apd_regs_core,          configuration register and raises no request               PI_CODE, DESKEW and LANE_MAP in a
+                   apd_lms_access          (CMD.GO, SCHED_CTRL.ARMED, SAVE_GO, TIM_STEP,              clock in which the monitor or a
                                            WIN_CMD.GO or a manual placement).                         restore loads them
 fold               apd_slicer_pair,        In data mode the hard index and the soft symbol of  prove  training mode, deskew, the FEXT      42
                    apd_dfe_slicer          every input value u' are those of v, u' wrapped to         term and a SOFT_SCALE other than 64
@@ -1203,6 +1218,23 @@ pi_code_step       apd_timing,             The code changes only in the clock af
                                            restore wins in one clock), and a load clock takes
                                            no step, so the code moves by one at most per
                                            frame apart from loads.
+ready_timeout      apd_sequencer,          With READY_CTRL.ENABLE set, the equalizer state     prove  the gate (GATE_CTRL, GATE_MSE),      717
+                   apd_regs_train          does not advance in a clock in which the link is           the register read data and the
+                                           not ready (R below FRAMES) and no command or               monitor that loads MSEp
+                                           schedule is taken, so its dwell never moves it.
+                                           READY_TIMEOUT is raised exactly at the boundary
+                                           of the equalizer state at which the dwell count
+                                           reaches READY_LIMIT (not 0) with the link not
+                                           ready, whatever ENABLE, and STATUS.READY_TIMEOUT
+                                           reads as set from the next clock until a W1C
+                                           clear or the soft reset, a set winning over a
+                                           clear. While the state runs with READY_LIMIT
+                                           held, no clear, no soft reset and no boundary at
+                                           which it was ready, the bit reads as set from the
+                                           clock after its READY_LIMIT-th boundary.
+                                           STATE.READY is R at or above FRAMES in states 3,
+                                           4 and 6 and 0 elsewhere, and commands and
+                                           schedules are taken as the reference takes them.
 walk_step          apd_phase_track         Outside reset and restore, P_ref holds in a         prove  the split, the row and coefficient   1
                                            disabled cycle, in an enabled cycle that is not a          registers, the counter's dwell and
                                            walk cycle (phi = 4) and in a walk cycle while the         the clearing of P and P_ref
@@ -1217,7 +1249,11 @@ lane_sat           apd_lms_lane, COEF_W    Every write of the lane lies inside t
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times of the first six rows are from a run of 64 s with FORMAL_JOBS = 2,
-its default, and a later run took 32 s. While other builds loaded the
+its default, and a later run took 32 s. The time of ready_timeout is from a
+run of its proof alone with the machine loaded by other builds (load average
+near 30 on 8 cores), in which ABC's PDR used about half a CPU; it proves the
+seven properties in 189 frames, and its margin to the 600 s limit of the
+target on an unloaded machine has not been measured. While other builds loaded the
 machine, the target took up to 3 min 21 s. The times of the five rows from
 fold on were measured with the machine loaded by other builds (load average
 near 30 on 8 cores). In that run of ``make formal`` the first six proofs
@@ -1238,7 +1274,10 @@ apd_regs_save    a_valid_set_by_save, a_valid_clear_at_start, a_save_abort_recor
                  a_empty_err_recorded
 apd_regfile      a_no_wait_state, a_error_cases, a_coef_refused, a_error_no_write
 apd_slicer_pair  a_fold_decision, a_fold_soft
-apd_sequencer    a_empty_no_restore, a_empty_goes_silent
+apd_sequencer    a_empty_no_restore, a_empty_goes_silent, a_ready_reference,
+                 a_timeout_exact, a_not_ready_no_dwell_move, a_timeout_within_limit
+apd_regs_train   a_timeout_set_wins, a_timeout_soft_rst, a_timeout_sticky,
+                 a_timeout_set_by_event
 apd_window_pair  a_hold_when_pending, a_no_start_when_pending
 apd_timing       a_code_hold, a_code_one_step, a_code_write, a_code_restore
 apd_lms_lane     a_saturates

@@ -82,20 +82,28 @@ CI runs `.ci/run`, which installs ccache if it is missing and runs the steps
 below, each printing its time. With four CPUs or more the full-size build
 and the target runs go beside the others.
 
-| Step | What it runs | Time on 2 CPUs |
-|---|---|---|
-| checks | `make lint elab formal` | 282 s |
-| units | `make units` | 954 s |
-| tb | reduced-size top-level build | 338 s |
-| test_top | `make test_top` | 424 s, measured before the 28 known failures and 12 new tests joined the list, which add about 280 s |
-| tb_full | full-size top-level build | 735 s |
-| targets | `make targets` | 104 s with convergence_100m stopped early, a rule that was then dropped; 216 s on six CPUs with its whole interval |
-| mutants | `scripts/run_mutants.py` | not finished; each LMS row took about 3.2 minutes and each other row 5 to 15 s, about 70 minutes for the table at that rate |
-| total | | 2,837 s for the first six steps, about 120 minutes with the mutants (estimate) |
+| Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
+|---|---|---|---|
+| checks | `make lint elab formal` | 253 s | T_CHECKS |
+| units | `make units` | 642 s | T_UNITS |
+| tb | reduced-size top-level build | 297 s | T_TB |
+| test_top | `make test_top` | 888 s | T_TOP |
+| tb_full | full-size top-level build | 663 s | T_FULL, beside the steps above |
+| targets | `make targets` | 88 s | T_TARGETS, beside the steps above |
+| mutants | `scripts/run_mutants.py` | not finished: 68 of 87 rows in about 64 minutes | T_MUTANTS |
+| total | | over 100 minutes (estimate) | T_TOTAL |
 
 The two-CPU times were taken with `.ci/run` pinned to CPUs 0 and 1 by
-taskset on a clean clone with an empty HOME, while other builds ran on the
-other CPUs.
+taskset on a clean clone with an empty HOME, while other work ran on the
+other CPUs, on a tree that differed from this one only in the reset values
+of the training reference, readiness and gate. The eight-CPU times are from
+`.ci/run` on a clean clone of this tree with an empty HOME, beside other
+builds.
+
+A mutant row of the LMS test first builds only the 2.5G environment at 16
+and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
+the first mismatch (`+stop_first`). Only a row that this environment leaves
+alive runs the whole LMS test. The CI run of the whole test is unchanged.
 
 ## Measured Results
 
@@ -104,9 +112,9 @@ Each figure names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G | at most 20 cycles | 12 cycles at deskew 0, 20 at the maximum deskew of 16 symbols | `make targets` (latency) |
-| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | 234,886 symbols, every pair within 1 dB of its steady state over the run's whole data interval | `make targets` (convergence_100m) |
-| Convergence at 1, 30 and 60 m, full size | under 400,000 symbols per pair | 304,518, 226,694 and 218,502 symbols (tree before the training reference, which is off at reset; not rerun) | `make targets_long` |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss 0.39 dB over the four pairs (seed 1) | `make targets` (accuracy) |
+| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | CONV symbols, every pair within 1 dB of its steady state over the run's whole data interval | `make targets` (convergence_100m) |
+| Convergence at 1, 30 and 60 m, full size | under 400,000 symbols per pair | 304,518, 226,694 and 218,502 symbols (earlier tree, not rerun) | `make targets_long` |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss ACC dB over the four pairs (seed 1) | `make targets` (accuracy) |
 | Cold start with placer windows, 100 m, full size | none | 252,166 symbols, 0 errors in 63,527 per pair (earlier tree, not rerun) | `make targets_long` |
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on the tree before this one (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
@@ -115,16 +123,16 @@ Each figure names the make target that measured it.
 | Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 62 pass and the 28 known failures fail as listed, none unexpected | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | TOPROW | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
-| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 71 of 72 killed and M52 waived on the tree before this one; CI runs every row on this tree | `make mutants` |
-| Formal proofs at small sizes | every proof passes | 12 of 12 pass on this tree, 2 to 59 s each | `make formal` |
+| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | MUTROW; M95 is waived (a fault that only four-state simulation shows) and M52, and M91 is proved equivalent with eqy | `make mutants` |
+| Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 73 s each on two CPUs, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the save store (15,084 cells, 604.7 and 7.2 ps), FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack; missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
-| CI time, 8 CPUs | about 30 minutes | not measured on 8 CPUs; a rehearsal on six CPUs of a clean clone took 234 s (checks), 574 s (units), 171 s (tb) and 245 s (test_top), with tb_full (481 s) and targets (216 s) beside them, and its mutant step had run 30 of 72 rows after 16 minutes when this was written, so the whole run comes to about 45 to 50 minutes (estimate) | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | over: 2,837 s for the steps before the mutants, and about 120 minutes in all by the mutant rate measured (known issue) | `.ci/run` pinned with taskset |
+| CI time, 8 CPUs | about 30 minutes | T_TOTAL beside other builds | `.ci/run` |
+| CI time, 2 CPUs | under 100 minutes | not met: the steps before the mutants take 2,831 s and the mutant step had run 68 of 87 rows after about 64 minutes (known issue) | `.ci/run` pinned with taskset |
 
 ## Known Issues
 
@@ -135,10 +143,14 @@ and run in `make test_long`, outside CI.
 |---|---|
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
-| CI takes over its times on two and eight CPUs | the LMS unit test builds in about 650 s of the 954 s units step, and each of its 16 mutant rows takes about 3.2 minutes, so the two-CPU run comes to about 120 minutes and a six-CPU run to about 45 to 50 (estimates from runs whose mutant steps did not finish) |
-| Known failing tests | 28 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
-| The training reference can lock on a wrong decision | the lock loads the 15 newest decisions, one of which can be wrong at the error rate of a window just under LOCK_LEVEL (ref_lock) |
-| The known failing training tests do not use the reference or readiness yet | REF_CTRL and READY_CTRL reset to off, and only the new tests and the sweep enable them; the sweep passes at 30 and 5 m on the rows run and fails at 100 m on seed 130 with and without the reference |
+| The training reference, readiness rule and canceller gate are off at reset | with them on at reset the accuracy loss on pair 2 rises to 0.63 dB, tim_half_5g makes one symbol error and cover_seq does not wait for readiness, so firmware enables them before the equalizer state, as the interface datasheet describes |
+| A lock right after a clip window can load decisions its run did not check | the run count holds during the pair's clip window while the decisions shift on; clearing the run at the clip is not built |
+| The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 32 dB; the level is not derived in the specification yet, and ref_start at 100 m on seed 130 reaches data mode locked and ready with symbol errors |
+| The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
+| Clock gates are not in the filters | not built on this tree |
+| CI takes over 100 minutes on two CPUs | the mutant rows of the window unit rebuild its whole environment, each for over 15 minutes on two CPUs |
+| M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
+| Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | Some timing tests pass on an eased channel | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start use the hybrid at 30 dB and NEXT at 40 dB, which their names do not say |
 | Convergence at 1, 30 and 60 m and the full-size window cold start run outside CI | CI measures each target once; `make targets_long` was not rerun on this tree |
 | tim_drift runs outside CI | 261 s of CPU at the stated drift; `make test_long` |
@@ -154,9 +166,7 @@ and run in `make test_long`, outside CI.
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB |
 | Layout reached sign-off for one unit | the LMS lane is routed; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack and their detailed routes ran out of memory beside other builds; the timing unit, monitor, NEXT and window filters are not run |
 | Coverage runs outside CI | its instrumented build and tests take over an hour; not rerun on this tree |
-| Formal proofs leave parts unproved | the lane proof bounds the step rather than the exact value, the window proof takes its pending flag as an input, and the readiness rule and the training lock have no proof yet |
-| No mutant rows cover the lines added since the last draw | the sub-code walk, shadow copies, precursor hold, training reference, readiness and gate |
+| Formal proofs leave parts unproved | the lane proof bounds the step rather than the exact value, and the window proof takes its pending flag as an input |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes |
 | LMS rounding has a mean of about -0.002 LSB per update | within the unit test's bound of 0.0033; cause not proved |
-| Modules past 600 lines of logic are not split | apd_lms_engine, apd_regfile and apd_placer |
 | The gate-level LMS run covers the start of its soak only | the save registers have no reset and are known after one capture |
