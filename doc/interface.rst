@@ -252,12 +252,12 @@ and a write that strobes neither byte 0 nor byte 1 has no effect. A lag above
 REF_CTRL enables the training reference of Section 9.6 of the functional
 specification. The window is 2^WINDOW symbols, and WINDOW values below 4
 act as 4. A pair locks at the end of a window with fewer than LOCK_LEVEL
-mismatches when its last 15 symbols all matched their predictions, and
-loses the lock at the end of a window with more than LOSS_LEVEL, which sets
-its STATUS.REF_LOSS bit. STATE.REF_LOCK shows the
-lock of each pair. READY_CTRL, READY_MSE and READY_LIMIT set the readiness
-rule of Section 10.1, and GATE_CTRL and GATE_MSE the canceller gate of
-Section 10.2. STATE.READY reads the readiness in the equalizer, DFE-export
+mismatches when its last 15 symbols all matched their predictions and none
+of them was decided in the pair's clip window. It loses the lock at the end
+of a window with more than LOSS_LEVEL, which sets its STATUS.REF_LOSS bit.
+STATE.REF_LOCK shows the lock of each pair. READY_CTRL, READY_MSE and
+READY_LIMIT set the readiness rule of Section 10.1, and GATE_CTRL and
+GATE_MSE the canceller gate of Section 10.2. STATE.READY reads the readiness in the equalizer, DFE-export
 and retrain states and 0 elsewhere. STATUS.READY_TIMEOUT is set when the
 equalizer state is not ready READY_LIMIT frames after its entry, and the
 sequencer stays in the state. These registers are kept by the soft reset,

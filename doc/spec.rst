@@ -1002,7 +1002,7 @@ does not clear the lock. At the end of cycle c:
    that of the symbols of the previous enabled cycle, LOCK, COUNT, RUN and
    WPOS clear.
 2. Otherwise, if the pair's clip window (Section 8.2) was open when the
-   two symbols were decided, LOCK, COUNT, RUN and WPOS hold.
+   two symbols were decided, RUN clears and LOCK, COUNT and WPOS hold.
 3. Otherwise COUNT adds m[n] + m[n + 1] and WPOS adds 2, and RUN counts the
    two symbols in symbol order: RUN becomes 0 if m[n + 1] = 1, else 1 if
    m[n] = 1, else min(RUN + 2, 15). When WPOS reaches 2^W symbols,
@@ -1021,9 +1021,9 @@ excludes a single wrong decision, which a COUNT below LOCK_LEVEL alone does
 not. Two errors can still pass, such as two placed 14 or 15 symbols apart
 on PRBS_M with the first just before the run, where the second matches the
 prediction that the first one flipped, but only at the square of the error
-rate. Note that G keeps shifting in a clip window while RUN holds, so a
-window end in the first counting cycles after a clip window can lock on
-decisions of the clip window that RUN did not check.
+rate. Because RUN clears in a clip window, whose decisions G shifts in
+unchecked, an unlocked pair locks no earlier than the window end at which
+15 symbols decided after the clip window have matched.
 
 Both resets clear LOCK, COUNT, RUN, WPOS and G, and the flush then shifts
 its decisions into G. A state change clears the lock, so the equalizer,

@@ -579,8 +579,11 @@ class apd_model_ctrl;
       ref_run[pair]   = 0;
       return;
     end
-    // clip window
-    if (clip) return;
+    // clip window: the run restarts after it
+    if (clip) begin
+      ref_run[pair] = 0;
+      return;
+    end
 
     // run in symbol order, lane 0 then lane 1
     if (miss1)      ref_run[pair] = 0;

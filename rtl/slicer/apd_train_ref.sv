@@ -36,7 +36,8 @@ module apd_train_ref (
   localparam int WINDOW_MIN = 4;
 
   // run of matched symbols, saturating at the generator length: a lock needs
-  // every decision that it loads into the generator to have matched
+  // every decision that it loads into the generator to have matched, so the
+  // run clears in a clip window, whose decisions shift in unchecked
   localparam int RUN_W = 4;
   localparam int RUN_FULL = GEN_W;
 
@@ -179,7 +180,9 @@ module apd_train_ref (
       count_nxt = '0;
       wpos_nxt  = '0;
       run_nxt   = '0;
-    end else if (!i_clip) begin
+    end else if (i_clip) begin
+      run_nxt = '0;
+    end else begin
       // the run goes on across a window end
       run_nxt = run_step;
       if (window_end) begin
@@ -264,5 +267,10 @@ module apd_train_ref (
   a_run_after_lock_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_en && !lock_r && lock_nxt |=> run_r == run_t'(RUN_FULL));
+
+  // a lock after a clip window needs 15 matched symbols decided after it
+  a_run_clear_in_clip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_clip |=> run_r == '0);
 
 endmodule

@@ -154,8 +154,11 @@ module apd_formal_lock
         count_r <= '0;
         run_r   <= '0;
         wpos_r  <= '0;
-      end else if (!i_clip) begin
-        // rule 3; rule 2 holds everything in the clip window
+      end else if (i_clip) begin
+        // rule 2: the clip window clears RUN and holds the rest
+        run_r <= '0;
+      end else begin
+        // rule 3
         run_r <= run_step;
         if (window_end) begin
           count_r <= '0;
@@ -166,6 +169,16 @@ module apd_formal_lock
         end
       end
     end
+  end
+
+  // Symbols of G that were decided in a counting cycle and matched their
+  // predictions, kept apart from RUN. A clip window or a clearing cycle
+  // shifts its decisions in unchecked.
+  logic [GEN_W-1:0] checked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checked_r <= '0;
+    else if (i_en) checked_r <= {checked_r[GEN_W-3:0], counting && !mism[0], counting && !mism[1]};
   end
 
   // the lock may rise only where the rule allows it: a window end of a
@@ -209,6 +222,8 @@ module apd_formal_lock
     if (started_r && i_rst_n && lock_prev_r == 1'b0 && lock) begin
       assert (set_allowed_r);
       assert (run_r == 4'(RUN_FULL));
+      // every decision that the lock loads into G was checked
+      assert (checked_r == '1);
     end
   end
 

@@ -1,7 +1,7 @@
 # =============================================================================
 # lock.sby : the training reference feeds the DFE only while locked, and a
 #            lock is set only at a window end with COUNT below LOCK_LEVEL and
-#            RUN = 15 (unbounded)
+#            RUN = 15, on 15 decisions checked outside a clip window (unbounded)
 # =============================================================================
 
 [options]

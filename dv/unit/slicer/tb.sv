@@ -267,6 +267,8 @@ module tb;
   int ref_count           [         NP];
   int ref_wpos            [         NP];
   int ref_run             [         NP];
+  // run as it would stand if a clip window held it instead of clearing it
+  int ref_run_across_clip [         NP];
   bit got_loss            [         NP];
   bit [1:0] got_train_dec [         NP];
 
@@ -305,6 +307,7 @@ module tb;
   int cov_fext_err_checks;
   int cov_ref_lock;
   int cov_ref_run_held;
+  int cov_ref_clip_refused;
   int cov_ref_loss;
   int cov_ref_forced;
   int cov_ref_hold;
@@ -412,6 +415,7 @@ module tb;
         ref_count[p]    = 0;
         ref_wpos[p]     = 0;
         ref_run[p]      = 0;
+        ref_run_across_clip[p] = 0;
       end
       q           = 0;
       exp_valid   = 1'b0;
@@ -572,16 +576,27 @@ module tb;
         ref_count[p]    = 0;
         ref_wpos[p]     = 0;
         ref_run[p]      = 0;
+        ref_run_across_clip[p] = 0;
       end else if (clip[p]) begin
+        // the decisions of a clip window shift into G unchecked
+        ref_run[p] = 0;
         cov_ref_hold++;
       end else begin
         ref_count[p] = (ref_count[p] + mismatches > 255) ? 255 : ref_count[p] + mismatches;
         ref_wpos[p] += LANES;
         // matched symbols in a row, in symbol order, across window ends
-        for (int lane = 0; lane < LANES; lane++)
+        for (int lane = 0; lane < LANES; lane++) begin
           ref_run[p] = (dec_bit[lane] != predicted[lane]) ? 0 : (ref_run[p] == 15 ? 15 : ref_run[p] + 1);
+          ref_run_across_clip[p] = (dec_bit[lane] != predicted[lane]) ? 0 :
+              (ref_run_across_clip[p] == 15 ? 15 : ref_run_across_clip[p] + 1);
+        end
         if (ref_wpos[p] >= window_symbols) begin
           if (!ref_lock_now[p] && ref_count[p] < lock_level && ref_run[p] != 15) cov_ref_run_held++;
+          // a lock refused only because a clip window cut the run
+          if (!ref_lock_now[p] && ref_count[p] < lock_level && ref_run[p] != 15 &&
+              ref_run_across_clip[p] == 15) begin
+            cov_ref_clip_refused++;
+          end
           if (!ref_lock_now[p] && ref_count[p] < lock_level && ref_run[p] == 15) begin
             ref_lock_now[p] = 1'b1;
             cov_ref_lock++;
@@ -1008,7 +1023,7 @@ module tb;
         cov_regr[1][1] == 0 || cov_regr[0][0] == 0 || cov_regr[0][1] == 0 ||
         cov_fext_sat == 0 || cov_fext_nonzero == 0 || cov_fext_err_checks == 0 ||
         cov_ref_lock == 0 || cov_ref_loss == 0 || cov_ref_forced == 0 || cov_ref_hold == 0 ||
-        cov_ref_state_clear == 0 || cov_ref_run_held == 0) begin
+        cov_ref_state_clear == 0 || cov_ref_run_held == 0 || cov_ref_clip_refused == 0) begin
       errors++;
       $display("FAIL coverage: sat %0d/%0d tie %0d u_sat %0d fold %0d/%0d over %0d", cov_sat_hi,
                cov_sat_lo, cov_round_tie, cov_u_sat, cov_fold_lossless, cov_fold_wrapped,
@@ -1021,6 +1036,7 @@ module tb;
       $display("FAIL coverage: reference locks %0d losses %0d forced %0d holds %0d clears %0d runs short %0d",
                cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold, cov_ref_state_clear,
                cov_ref_run_held);
+      $display("FAIL coverage: reference locks refused after a clip window %0d", cov_ref_clip_refused);
     end
 
     $display("coverage: soft sat +%0d -%0d, ties %0d, u saturated %0d, fold in/out %0d/%0d",
@@ -1036,6 +1052,7 @@ module tb;
     $display("coverage: reference locks %0d, losses %0d, forced decisions %0d, clip holds %0d",
              cov_ref_lock, cov_ref_loss, cov_ref_forced, cov_ref_hold);
     $display("coverage: window ends below LOCK_LEVEL without a full run %0d", cov_ref_run_held);
+    $display("coverage: of which after a clip window cut the run %0d", cov_ref_clip_refused);
 
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches in %0d checks", errors, checks);
     $display("PASS slicer: %0d checks, seed %0d", checks, seed);

@@ -144,7 +144,6 @@ and run in `make test_long`, outside CI.
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
 | The training reference, readiness rule and canceller gate are off at reset | with them on at reset the accuracy loss on pair 2 rises to 0.63 dB, tim_half_5g makes one symbol error and cover_seq does not wait for readiness, so firmware enables them before the equalizer state, as the interface datasheet describes |
-| A lock right after a clip window can load decisions its run did not check | the run count holds during the pair's clip window while the decisions shift on; clearing the run at the clip is not built |
 | The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 32 dB; the level is not derived in the specification yet, and ref_start at 100 m on seed 130 reaches data mode locked and ready with symbol errors |
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
