@@ -1102,8 +1102,9 @@ Formal Proofs
 =============
 
 The formal proofs run SymbiYosys on the coefficient access channel, the save
-store, the register file, the final slicer's fold, the sequencer's state-6
-entry and readiness rule, the window pair and the timing unit at reduced sizes. Each proof has a harness in
+store, the register file, the final slicer's fold, the training reference
+lock, the sequencer's state-6 entry and readiness rule, the window pair and
+the timing unit at reduced sizes. Each proof has a harness in
 dv/formal that instantiates the modules, constrains their inputs to what the
 rest of the block can present, and states the properties as immediate
 assertions. The formal flow takes no concurrent assertion, so the modules are
@@ -1246,6 +1247,15 @@ lane_sat           apd_lms_lane, COEF_W    Every write of the lane lies inside t
                                            update formula with x_q at most 7 and e_m at most
                                            2^19 in magnitude, so it never wraps, and an
                                            update that sets o_sat writes a limit.
+lock               apd_train_ref           Outside a locked training cycle the training        prove  the slicer and the clip detection,   118
+                                           decisions are the decisions, and lane 1's                  whose outputs are free inputs
+                                           feedback takes lane 0's prediction only for a
+                                           symbol that meets a locked training cycle. A lock
+                                           is set only at a window end of a counting cycle
+                                           with COUNT below LOCK_LEVEL and RUN at 15, and
+                                           every one of the 15 decisions that it loads into
+                                           G was decided in a counting cycle, outside the
+                                           clip window, and matched its prediction.
 =================  ======================  ==================================================  =====  ===================================  ====
 
 The times of the first six rows are from a run of 64 s with FORMAL_JOBS = 2,
@@ -1258,7 +1268,8 @@ machine, the target took up to 3 min 21 s. The times of the five rows from
 fold on were measured with the machine loaded by other builds (load average
 near 30 on 8 cores). In that run of ``make formal`` the first six proofs
 took 134 to 417 s and access_write ran past 600 s, and the time of lane_sat
-is from a run of its proof alone. A proof that fails, is undecided or runs
+is from a run of its proof alone. The time of lock is from a run of its
+proof alone with the machine loaded by other builds. A proof that fails, is undecided or runs
 past 600 s fails the target, as does a missing tool (sby, yosys,
 yosys-smtbmc or yosys-abc).
 
@@ -1281,6 +1292,8 @@ apd_regs_train   a_timeout_set_wins, a_timeout_soft_rst, a_timeout_sticky,
 apd_window_pair  a_hold_when_pending, a_no_start_when_pending
 apd_timing       a_code_hold, a_code_one_step, a_code_write, a_code_restore
 apd_lms_lane     a_saturates
+apd_train_ref    a_feedback_is_decision, a_next_is_decision, a_lock_set_rule,
+                 a_run_after_lock_set, a_run_clear_in_clip
 ===============  ===================================================================
 
 Gate-Level Run
