@@ -270,7 +270,6 @@ module apd_train_ref (
 
   // a lock after a clip window needs 15 matched symbols decided after it
   a_run_clear_in_clip :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en && i_clip |=> run_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_clip |=> run_r == '0);
 
 endmodule
