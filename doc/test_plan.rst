@@ -670,6 +670,31 @@ ref_clip                 30 m, lock, a rail burst of 12 conversions on one pair 
                          every pair stays locked for 16 windows, STATUS.CLIP of the pair set and
                          no REF_LOSS, then data mode with zero symbol errors, REF_LOCK 0 and no
                          REF_LOSS after the link-up
+ref_lock_max_rate        30 m with the background noise at 41 codes rms at 100 m (+NOISE), so
+                         that an unlocked window of 256 symbols at the reset REF_CTRL counts
+                         about LOCK_LEVEL - 1 = 7 mismatches, and the equalizer dwell off.
+                         After 256 frames of the equalizer state with LOCK_LEVEL 0, the mean
+                         count of 64 unlocked windows per pair must lie from 6 to below 8.
+                         Then with LOCK_LEVEL 8, in each of 16 rounds every pair locks and
+                         holds through its next window end, and REF_CTRL.ENABLE is cleared
+                         and set again. A tracker applies the lock rule to the model's
+                         training flag, state, clip flag and mismatch of every tentative
+                         symbol and must agree with the model's COUNT, WPOS, RUN and LOCK in
+                         every cycle. Every lock of the model must come at a window end with
+                         RUN 15, no lock may be lost at the next window end, every STATE and
+                         STATUS read must agree with the model and the tracker, and at least
+                         one window end below LOCK_LEVEL must be refused by the run
+ref_lock_after_clip      30 m, every pair locked in the equalizer state, then eight trials,
+                         each restarting the reference by REF_CTRL.ENABLE and starting a rail
+                         burst of 2 conversions on one pair (0 to 3 in turn) so that its clip
+                         window of 64 cycles ends k = 1 to 8 counted cycles before the window
+                         end. At that window end the pair must be unlocked with fewer than
+                         LOCK_LEVEL mismatches and a run of 15 had the clip window only held
+                         it, so a lock there would rest on decisions of the clip window. The
+                         tracker of ref_lock_max_rate, whose RUN clears in the clip window,
+                         expects no lock there for k up to 7 and a lock for k = 8, and the
+                         STATE reads must agree with it and with the model. Every pair must
+                         be locked one window later, and no REF_LOSS is set
 ready_late               100 m, READY_CTRL.ENABLE with FRAMES 16, an equalizer dwell of 160 frames
                          and a READY_MSE level reached only after the dwell: READY reads 0 at
                          the end of the dwell and the state ends at the first frame boundary

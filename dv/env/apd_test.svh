@@ -88,7 +88,8 @@ class apd_test;
       "tim_drift":         test_tim_drift();
       "window_top":        test_window_top();
       "ref_lock", "ref_jump", "ref_wrong_poly", "ref_retrain", "ref_soft_reset", "ref_clip",
-      "ready_late", "ready_never", "ready_export", "gate_step", "ref_start": run_ref_test();
+      "ready_late", "ready_never", "ready_export", "gate_step", "ref_start", "ref_lock_max_rate",
+      "ref_lock_after_clip": run_ref_test();
       default: $fatal(1, "FAIL %s seed %0d cycle 0: unknown test", test_name, seed);
     endcase
     env.sb.summary();
@@ -132,6 +133,7 @@ class apd_test;
     sample_pins();
     env.clock();
     env.sb.model.end_of_clock();
+    if (track_on) track_step();
     drive_pins();
     if (walk_frames > 0 && env.sb.use_real) walk_probe();
     if (env.cycle > CYCLE_LIMIT) env.sb.fail(env.cycle, "cycle budget", "test end", "still running");

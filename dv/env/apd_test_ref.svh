@@ -767,6 +767,430 @@
   endtask
 
   // ===========================================================================
+  // Lock rule tracker
+  // ===========================================================================
+  // The tracker applies the lock rule to the training flag, state, clip flag
+  // and mismatch that the model keeps for each tentative symbol, with RUN
+  // cleared in every cycle in which the clip window holds the counts. It also
+  // keeps RUN as a clip window that only holds it would leave it, which shows
+  // whether a lock would have been taken on decisions of the clip window.
+  localparam int TRACK_RUN_FULL  = 15;
+  localparam int TRACK_COUNT_MAX = 255;
+  // A STATE read within this many clocks of a lock change is left to the
+  // scoreboard, which compares it with the model at its exact cycle.
+  localparam int TRACK_SETTLE    = 16;
+
+  bit          track_on;
+  bit          track_strict;
+  int          track_model_cycle;
+  int unsigned track_word;
+  bit          model_lock_prev [NUM_PAIRS];
+  bit          track_lock      [NUM_PAIRS];
+  bit          track_loss      [NUM_PAIRS];
+  int          track_count     [NUM_PAIRS];
+  int          track_run       [NUM_PAIRS];
+  int          track_held_run  [NUM_PAIRS];
+  int          track_wpos      [NUM_PAIRS];
+  int          track_clean     [NUM_PAIRS];
+  int          track_held      [NUM_PAIRS];
+  longint      track_changed   [NUM_PAIRS];
+  longint      track_first_held [NUM_PAIRS];
+
+  // last window end of each pair
+  int          ends_seen       [NUM_PAIRS];
+  longint      end_cycle       [NUM_PAIRS];
+  int          end_count       [NUM_PAIRS];
+  int          end_run         [NUM_PAIRS];
+  int          end_held_run    [NUM_PAIRS];
+  int          end_clean       [NUM_PAIRS];
+  bit          end_was_locked  [NUM_PAIRS];
+  bit          end_locks       [NUM_PAIRS];
+
+  // window statistics
+  int          locks_taken     [NUM_PAIRS];
+  int          refused_by_run  [NUM_PAIRS];
+  int          refused_by_count [NUM_PAIRS];
+  longint      unlocked_sum    [NUM_PAIRS];
+  int          unlocked_ends   [NUM_PAIRS];
+
+  function void track_clear(int p);
+    track_lock[p]     = 1'b0;
+    track_count[p]    = 0;
+    track_run[p]      = 0;
+    track_held_run[p] = 0;
+    track_wpos[p]     = 0;
+    track_clean[p]    = 0;
+  endfunction
+
+  function void track_clear_stats();
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      locks_taken[p]      = 0;
+      refused_by_run[p]   = 0;
+      refused_by_count[p] = 0;
+      unlocked_sum[p]     = 0;
+      unlocked_ends[p]    = 0;
+    end
+  endfunction
+
+  // RUN after the two symbols of a cycle, lane 0 first
+  static function int next_run(int matched, bit miss0, bit miss1);
+    if (miss1) return 0;
+    if (miss0) return 1;
+    return (matched + LANES > TRACK_RUN_FULL) ? TRACK_RUN_FULL : matched + LANES;
+  endfunction
+
+  // start from the model's values, which must hold no clip history
+  function void track_start(bit strict);
+    track_on          = 1'b1;
+    track_strict      = strict;
+    track_model_cycle = env.sb.model.cycle;
+    track_word        = env.sb.model.ref_word;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      track_lock[p]       = env.sb.model.ref_lock[p];
+      track_loss[p]       = 1'b0;
+      track_count[p]      = env.sb.model.ref_count[p];
+      track_run[p]        = env.sb.model.ref_run[p];
+      track_held_run[p]   = env.sb.model.ref_run[p];
+      track_wpos[p]       = env.sb.model.ref_wpos[p];
+      track_clean[p]      = 0;
+      track_held[p]       = 0;
+      track_changed[p]    = env.cycle;
+      track_first_held[p] = -1;
+      model_lock_prev[p]  = env.sb.model.ref_lock[p];
+      ends_seen[p]        = 0;
+      end_locks[p]        = 1'b0;
+    end
+    track_clear_stats();
+  endfunction
+
+  // end of the enabled cycle whose tentative register holds symbols n and n + 1
+  function void track_update(int p, bit train, bit state_changed, bit clip, bit miss0, bit miss1);
+    int  lock_level;
+    int  loss_level;
+    int  window;
+    bit  was_locked;
+    bit  locked_at_last_end;
+    if (!train || state_changed) begin
+      track_clear(p);
+      return;
+    end
+    if (clip) begin
+      track_run[p]   = 0;
+      track_clean[p] = 0;
+      track_held[p]++;
+      if (track_first_held[p] < 0) track_first_held[p] = env.cycle;
+      return;
+    end
+
+    track_run[p]      = next_run(track_run[p], miss0, miss1);
+    track_held_run[p] = next_run(track_held_run[p], miss0, miss1);
+    track_clean[p]   += LANES;
+    track_count[p]   += int'(miss0) + int'(miss1);
+    if (track_count[p] > TRACK_COUNT_MAX) track_count[p] = TRACK_COUNT_MAX;
+    track_wpos[p]    += LANES;
+    window = int'(track_word[11:8]);
+    if (window < 4) window = 4;
+    if (track_wpos[p] < (1 << window)) return;
+
+    // window end
+    lock_level         = int'(track_word[23:16]);
+    loss_level         = int'(track_word[31:24]);
+    was_locked         = track_lock[p];
+    locked_at_last_end = ends_seen[p] > 0 && end_locks[p];
+    ends_seen[p]++;
+    end_cycle[p]       = env.cycle;
+    end_count[p]       = track_count[p];
+    end_run[p]         = track_run[p];
+    end_held_run[p]    = track_held_run[p];
+    end_clean[p]       = track_clean[p];
+    end_was_locked[p]  = was_locked;
+    end_locks[p]       = 1'b0;
+    if (!was_locked && track_count[p] < lock_level && track_run[p] == TRACK_RUN_FULL) begin
+      track_lock[p] = 1'b1;
+      end_locks[p]  = 1'b1;
+      locks_taken[p]++;
+    end else if (was_locked && track_count[p] > loss_level) begin
+      track_lock[p] = 1'b0;
+      track_loss[p] = 1'b1;
+      if (locked_at_last_end)
+        ref_fail(env.cycle, $sformatf("lock of pair %0d at the window end after its lock", p), "held",
+                 $sformatf("lost with %0d mismatches", track_count[p]));
+    end
+    if (!was_locked) begin
+      unlocked_sum[p] += track_count[p];
+      unlocked_ends[p]++;
+      if (!track_lock[p]) begin
+        if (track_count[p] < lock_level) refused_by_run[p]++;
+        else refused_by_count[p]++;
+      end
+    end
+    track_count[p] = 0;
+    track_wpos[p]  = 0;
+  endfunction
+
+  // after every clock: one update per enabled cycle of the model
+  function void track_step();
+    apd_model_pkg::apd_model model;
+    int n;
+    int previous;
+    model = env.sb.model;
+    if (model.cycle != track_model_cycle) begin
+      n        = (2 * (model.cycle - 1 - 8)) & apd_model_pkg::SYM_MASK;
+      previous = (n - 1) & apd_model_pkg::SYM_MASK;
+      for (int p = 0; p < NUM_PAIRS; p++) begin
+        bit was_locked;
+        was_locked = track_lock[p];
+        track_update(p, model.tent_train[p][n], model.tent_state[p][n] != model.tent_state[p][previous],
+                     model.tent_clip[p][n], model.tent_miss[p][n],
+                     model.tent_miss[p][(n + 1) & apd_model_pkg::SYM_MASK]);
+        if (track_lock[p] != was_locked) track_changed[p] = env.cycle;
+        track_against_model(p);
+      end
+    end
+    track_model_cycle = model.cycle;
+    track_word        = model.ref_word;
+  endfunction
+
+  // The counts never depend on the clip rule. RUN and LOCK are compared only
+  // where the run needs no clip rule of the model.
+  function void track_against_model(int p);
+    apd_model_pkg::apd_model model;
+    model = env.sb.model;
+    if (model.ref_lock[p] && !model_lock_prev[p] &&
+        (model.ref_wpos[p] != 0 || model.ref_run[p] != TRACK_RUN_FULL))
+      ref_fail(env.cycle, $sformatf("lock of pair %0d taken by the model", p), "at a window end with RUN 15",
+               $sformatf("WPOS %0d, RUN %0d", model.ref_wpos[p], model.ref_run[p]));
+    model_lock_prev[p] = model.ref_lock[p];
+    if (model.ref_count[p] != track_count[p] || model.ref_wpos[p] != track_wpos[p])
+      ref_fail(env.cycle, $sformatf("model COUNT and WPOS of pair %0d", p),
+               $sformatf("%0d and %0d", track_count[p], track_wpos[p]),
+               $sformatf("%0d and %0d", model.ref_count[p], model.ref_wpos[p]));
+    if (track_strict && (model.ref_run[p] != track_run[p] || model.ref_lock[p] != track_lock[p]))
+      ref_fail(env.cycle, $sformatf("model RUN and LOCK of pair %0d", p),
+               $sformatf("%0d and %0d", track_run[p], track_lock[p]),
+               $sformatf("%0d and %0d", model.ref_run[p], model.ref_lock[p]));
+  endfunction
+
+  // STATE read against the tracker, STATUS read against its loss bits
+  task track_poll_state();
+    read_state();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (env.cycle - track_changed[p] > TRACK_SETTLE && (lock_field(state_word) >> p & 1) != track_lock[p])
+        ref_fail(env.cycle, $sformatf("REF_LOCK of pair %0d, last window end at cycle %0d with %0d mismatches, RUN %0d and %0d symbols after a clip window",
+                                      p, end_cycle[p], end_count[p], end_run[p], end_clean[p]),
+                 $sformatf("%0d", track_lock[p]), $sformatf("%0d", lock_field(state_word) >> p & 1));
+  endtask
+
+  task track_poll_status();
+    int unsigned data;
+    int          expected;
+    read_reg(REG_STATUS, data, 0);
+    expected = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) expected |= int'(track_loss[p]) << p;
+    if (loss_field(data) != expected)
+      ref_fail(env.cycle, "STATUS.REF_LOSS against the lock rule", $sformatf("0x%01h", expected),
+               $sformatf("0x%01h", loss_field(data)));
+  endtask
+
+  task track_poll(longint cycles);
+    longint stop;
+    stop = env.cycle + cycles;
+    while (env.cycle < stop) begin
+      track_poll_state();
+      track_poll_status();
+    end
+  endtask
+
+  // REF_CTRL.ENABLE cleared for one read and set again, which clears every
+  // lock and count
+  task ref_restart(int lock_level);
+    write_reg(REG_REF_CTRL, ref_ctrl_word(1'b0, ref_window_log, lock_level, REF_LOSS_LEVEL), 4'hF, 0);
+    track_poll_state();
+    write_reg(REG_REF_CTRL, ref_ctrl_word(1'b1, ref_window_log, lock_level, REF_LOSS_LEVEL), 4'hF, 0);
+  endtask
+
+  // ===========================================================================
+  // Lock at the highest mismatch rate that LOCK_LEVEL admits
+  // ===========================================================================
+  // While a pair is unlocked, a wrong decision mismatches its own prediction
+  // and the two that take it 14 and 15 symbols later, so an unlocked window
+  // counts about three mismatches per decision error. MAX_RATE_NOISE puts the
+  // mean count of an unlocked window of 256 symbols near LOCK_LEVEL - 1 at
+  // 30 m, and the test measures it before it lets the pairs lock.
+  localparam real MAX_RATE_LENGTH        = 30.0;
+  localparam real MAX_RATE_NOISE         = 41.0;
+  localparam int  MAX_RATE_SETTLE_FRAMES = 256;
+  localparam int  MAX_RATE_WINDOWS       = 64;
+  localparam int  MAX_RATE_ROUNDS        = 16;
+  localparam int  MAX_RATE_LOCK_WINDOWS  = 64;
+  localparam real MAX_RATE_MEAN_LOW      = 2.0;
+
+  task test_ref_lock_max_rate();
+    int     lock_level;
+    longint start;
+    real    mean_all;
+    int     ends_all;
+    int     total_locks;
+    int     total_run;
+    int     total_count;
+    env.channel.noise_nominal = MAX_RATE_NOISE;
+    setup_channel(MAX_RATE_LENGTH);
+    lock_level = plusarg_int("REF_LOCK_LEVEL", REF_LOCK_LEVEL);
+    ref_window_log = plusarg_int("REF_WINDOW", REF_WINDOW);
+    wait_live();
+    program_training();
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+
+    // no lock while the equalizer settles and the rate is measured
+    write_reg(REG_REF_CTRL, ref_ctrl_word(1'b1, ref_window_log, 0, REF_LOSS_LEVEL), 4'hF, 0);
+    wait_state(ST_EQUALIZER, STATE_LIMIT);
+    track_start(1'b1);
+    track_poll(MAX_RATE_SETTLE_FRAMES * frame_clocks());
+    track_clear_stats();
+    track_poll(MAX_RATE_WINDOWS * window_clocks());
+    mean_all = 0.0;
+    ends_all = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("FIGURE ref_lock_max_rate pair %0d: %0.2f mismatches per unlocked window of %0d symbols (%0d windows)",
+               p, real'(unlocked_sum[p]) / real'(unlocked_ends[p]), 1 << ref_window_log, unlocked_ends[p]);
+      mean_all += real'(unlocked_sum[p]);
+      ends_all += unlocked_ends[p];
+    end
+    mean_all /= real'(ends_all);
+    $display("FIGURE ref_lock_max_rate %0.2f mismatches per unlocked window over every pair, LOCK_LEVEL %0d",
+             mean_all, lock_level);
+    if (mean_all >= real'(lock_level) || mean_all < real'(lock_level) - MAX_RATE_MEAN_LOW)
+      ref_fail(env.cycle, "mean mismatches per unlocked window",
+               $sformatf("%0.1f to %0d", real'(lock_level) - MAX_RATE_MEAN_LOW, lock_level),
+               $sformatf("%0.2f", mean_all));
+
+    // every pair locks, holds to its next window end, and starts again
+    track_clear_stats();
+    write_reg(REG_REF_CTRL, ref_ctrl_word(1'b1, ref_window_log, lock_level, REF_LOSS_LEVEL), 4'hF, 0);
+    for (int round = 0; round < MAX_RATE_ROUNDS; round++) begin
+      bit done;
+      start = env.cycle;
+      do begin
+        track_poll_state();
+        track_poll_status();
+        done = 1'b1;
+        for (int p = 0; p < NUM_PAIRS; p++)
+          if (!track_lock[p] || end_locks[p]) done = 1'b0;
+        if (env.cycle - start > MAX_RATE_LOCK_WINDOWS * window_clocks())
+          ref_fail(env.cycle, $sformatf("locks of round %0d", round),
+                   $sformatf("every pair within %0d windows", MAX_RATE_LOCK_WINDOWS),
+                   $sformatf("REF_LOCK 0x%01h", lock_field(state_word)));
+      end while (!done);
+      $display("REF round %0d: every pair locked and held one window end, %0.1f windows", round,
+               real'(env.cycle - start) / real'(window_clocks()));
+      if (env.model_state != ST_EQUALIZER)
+        ref_fail(env.cycle, "training state", "3", $sformatf("%0d", env.model_state));
+      ref_restart(lock_level);
+    end
+
+    total_locks = 0;
+    total_run   = 0;
+    total_count = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      $display("FIGURE ref_lock_max_rate pair %0d: %0d locks in %0d unlocked window ends, %0d refused by the run alone, %0d by the count",
+               p, locks_taken[p], unlocked_ends[p], refused_by_run[p], refused_by_count[p]);
+      total_locks += locks_taken[p];
+      total_run   += refused_by_run[p];
+      total_count += refused_by_count[p];
+    end
+    $display("FIGURE ref_lock_max_rate %0d locks, %0d window ends refused by the run alone and %0d by the count",
+             total_locks, total_run, total_count);
+    if (total_run == 0)
+      ref_fail(env.cycle, "unlocked window ends below LOCK_LEVEL refused by the run", "at least 1", "0");
+    track_poll_status();
+    expect_loss("at the end", 0);
+  endtask
+
+  // ===========================================================================
+  // No lock on decisions of a clip window
+  // ===========================================================================
+  // Each trial restarts the reference, so every pair is unlocked, and starts
+  // a rail burst on one pair so that its clip window holds the counts until
+  // k counted cycles before the window end. Only 2k symbols are checked after
+  // the clip window at that window end, so the pair must not lock there for
+  // k up to 7, and k = 8 gives the 15 symbols that allow it.
+  //
+  // A burst started after a clock reaches the ADC port two enabled cycles
+  // later, in cycle e. The clip window is open from e + 2, and the symbols
+  // decided there update at the end of e + 3, so four counted cycles come
+  // between the start and the first held update.
+  localparam int CLIP_LOCK_BURST   = 2;
+  localparam int CLIP_LOCK_LATENCY = 4;
+  localparam int CLIP_LOCK_TRIALS  = 8;
+
+  task test_ref_lock_after_clip();
+    int     lock_level;
+    longint start;
+    setup_channel(30.0);
+    ref_to_equalizer();
+    lock_level = plusarg_int("REF_LOCK_LEVEL", REF_LOCK_LEVEL);
+    write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
+    track_start(1'b0);
+    start = env.cycle;
+    while (!(track_lock[0] && track_lock[1] && track_lock[2] && track_lock[3])) begin
+      track_poll_state();
+      if (env.cycle - start > REF_LOCK_WINDOWS * window_clocks())
+        ref_fail(env.cycle, "REF_LOCK after the equalizer entry", "0xf", $sformatf("0x%01h", lock_field(state_word)));
+    end
+    track_poll(2 * window_clocks());
+
+    for (int trial = 0; trial < CLIP_LOCK_TRIALS; trial++) begin
+      int     pair;
+      int     k;
+      int     target;
+      int     ends_before;
+      longint burst_cycle;
+      pair = trial % NUM_PAIRS;
+      k    = trial + 1;
+      ref_restart(lock_level);
+      target = (1 << ref_window_log) - 2 * k - 2 * CLIP_LOCK_LATENCY;
+      start  = env.cycle;
+      while (track_wpos[pair] != target) begin
+        tick();
+        if (env.cycle - start > window_clocks())
+          ref_fail(env.cycle, $sformatf("WPOS of pair %0d before the burst", pair), $sformatf("%0d", target),
+                   $sformatf("%0d", track_wpos[pair]));
+      end
+      track_held[pair]       = 0;
+      track_first_held[pair] = -1;
+      ends_before            = ends_seen[pair];
+      burst_cycle            = env.cycle;
+      env.afe.clip_burst(pair, CLIP_LOCK_BURST, env.rng_test.coin() ? 1 : -1);
+      while (ends_seen[pair] == ends_before) track_poll_state();
+      $display("REF trial %0d pair %0d: burst at cycle %0d, first held update at cycle %0d, %0d held cycles, window end at cycle %0d with %0d symbols after the clip window, %0d mismatches, RUN %0d (%0d if held), lock %0d",
+               trial, pair, burst_cycle, track_first_held[pair], track_held[pair], end_cycle[pair], end_clean[pair],
+               end_count[pair], end_run[pair], end_held_run[pair], end_locks[pair]);
+
+      // the window end must fall k counted cycles after the clip window, on
+      // an unlocked pair that a held run would have locked
+      if (track_held[pair] == 0 || end_clean[pair] != 2 * k)
+        ref_fail(env.cycle, $sformatf("window end of pair %0d after its clip window", pair),
+                 $sformatf("%0d symbols after it", 2 * k),
+                 $sformatf("%0d symbols after %0d held cycles", end_clean[pair], track_held[pair]));
+      if (end_was_locked[pair] || end_count[pair] >= lock_level || end_held_run[pair] != TRACK_RUN_FULL)
+        ref_fail(env.cycle, $sformatf("window end of pair %0d after its clip window", pair),
+                 $sformatf("unlocked, below %0d mismatches, held RUN 15", lock_level),
+                 $sformatf("lock %0d, %0d mismatches, held RUN %0d", end_was_locked[pair], end_count[pair],
+                           end_held_run[pair]));
+      if (end_locks[pair] != (2 * k > TRACK_RUN_FULL - 1))
+        ref_fail(env.cycle, $sformatf("lock rule of pair %0d at the window end", pair),
+                 $sformatf("lock %0d", 2 * k > TRACK_RUN_FULL - 1), $sformatf("lock %0d", end_locks[pair]));
+
+      // the design follows the rule through the next window end
+      track_poll(window_clocks() + window_clocks() / 2);
+      if (!track_lock[pair])
+        ref_fail(env.cycle, $sformatf("lock of pair %0d one window after its clip window", pair), "1", "0");
+    end
+    track_poll(window_clocks());
+    expect_loss("after the clip trials", 0);
+  endtask
+
+  // ===========================================================================
   // Partner-start sweep: cold start to data with the reference and readiness
   // ===========================================================================
   task test_ref_start();
@@ -817,6 +1241,8 @@
       "ready_export":   test_ready_export();
       "gate_step":      test_gate_step();
       "ref_start":      test_ref_start();
+      "ref_lock_max_rate":  test_ref_lock_max_rate();
+      "ref_lock_after_clip": test_ref_lock_after_clip();
       default: ;
     endcase
     ref_finish();
