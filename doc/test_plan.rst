@@ -683,7 +683,12 @@ ref_lock_max_rate        30 m with the background noise at 41 codes rms at 100 m
                          every cycle. Every lock of the model must come at a window end with
                          RUN 15, no lock may be lost at the next window end, every STATE and
                          STATUS read must agree with the model and the tracker, and at least
-                         one window end below LOCK_LEVEL must be refused by the run
+                         one window end below LOCK_LEVEL must be refused by the run. The noise
+                         was taken from runs of seed 131 at 40, 41, 42, 45 and 55 codes,
+                         whose unlocked windows counted 6.1, 7.2, 8.2, 12.3 and 30.0
+                         mismatches on average over 32 windows per pair. The run measures
+                         7.27 (6.00 to 8.56 per pair) and takes 64 locks, with 10 window ends
+                         refused by the run alone, in about 19 s of CPU time
 ref_lock_after_clip      30 m, every pair locked in the equalizer state, then eight trials,
                          each restarting the reference by REF_CTRL.ENABLE and starting a rail
                          burst of 2 conversions on one pair (0 to 3 in turn) so that its clip
@@ -692,9 +697,11 @@ ref_lock_after_clip      30 m, every pair locked in the equalizer state, then ei
                          LOCK_LEVEL mismatches and a run of 15 had the clip window only held
                          it, so a lock there would rest on decisions of the clip window. The
                          tracker of ref_lock_max_rate, whose RUN clears in the clip window,
-                         expects no lock there for k up to 7 and a lock for k = 8, and the
-                         STATE reads must agree with it and with the model. Every pair must
-                         be locked one window later, and no REF_LOSS is set
+                         expects no lock there for k up to 7 and a lock for k = 8. The
+                         model's COUNT, WPOS, RUN and LOCK must agree with it in every cycle,
+                         and every STATE read with it and the model. Every pair must
+                         be locked one window later, and no REF_LOSS is set. The run takes
+                         about 9 s of CPU time
 ready_late               100 m, READY_CTRL.ENABLE with FRAMES 16, an equalizer dwell of 160 frames
                          and a READY_MSE level reached only after the dwell: READY reads 0 at
                          the end of the dwell and the state ends at the first frame boundary

@@ -951,8 +951,7 @@
     track_word        = model.ref_word;
   endfunction
 
-  // The counts never depend on the clip rule. RUN and LOCK are compared only
-  // where the run needs no clip rule of the model.
+  // model locks, counts, and in a strict run RUN and LOCK
   function void track_against_model(int p);
     apd_model_pkg::apd_model model;
     model = env.sb.model;
@@ -1130,7 +1129,7 @@
     ref_to_equalizer();
     lock_level = plusarg_int("REF_LOCK_LEVEL", REF_LOCK_LEVEL);
     write_reg(REG_DWELL + 4 * ST_EQUALIZER, 0, 4'hF, 0);
-    track_start(1'b0);
+    track_start(1'b1);
     start = env.cycle;
     while (!(track_lock[0] && track_lock[1] && track_lock[2] && track_lock[3])) begin
       track_poll_state();
@@ -1161,7 +1160,12 @@
       ends_before            = ends_seen[pair];
       burst_cycle            = env.cycle;
       env.afe.clip_burst(pair, CLIP_LOCK_BURST, env.rng_test.coin() ? 1 : -1);
-      while (ends_seen[pair] == ends_before) track_poll_state();
+      while (ends_seen[pair] == ends_before) begin
+        track_poll_state();
+        if (env.cycle - burst_cycle > 2 * window_clocks())
+          ref_fail(env.cycle, $sformatf("window end of pair %0d after the burst", pair),
+                   $sformatf("within %0d cycles", 2 * window_clocks()), "none");
+      end
       $display("REF trial %0d pair %0d: burst at cycle %0d, first held update at cycle %0d, %0d held cycles, window end at cycle %0d with %0d symbols after the clip window, %0d mismatches, RUN %0d (%0d if held), lock %0d",
                trial, pair, burst_cycle, track_first_held[pair], track_held[pair], end_cycle[pair], end_clean[pair],
                end_count[pair], end_run[pair], end_held_run[pair], end_locks[pair]);
