@@ -85,6 +85,12 @@ units: $(addprefix unit_,$(filter lms,$(UNITS)) $(filter-out lms,$(UNITS)))
 # changed module and the compiler cache serves the others.
 MUTANT_VFLAGS := --output-groups 0 -fno-dfg
 
+# The window testbench calls its clock task from many places, and Verilator
+# inlines the task with its loops unrolled at every call, giving about 160 MB
+# of C++. Its reduced environment runs the same test with loops left rolled
+# and modules not inlined (dv/unit/win/mutant_flags), about 22 MB, so a
+# mutated window module compiles in files of its own.
+
 unit_%_mutant:
 	$(MAKE) unit_$* BUILD=$(BUILD)/mutant UNIT_FLAGS="$(MUTANT_VFLAGS) $$(cat dv/unit/$*/mutant_flags)"
 

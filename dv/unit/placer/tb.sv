@@ -336,6 +336,7 @@ module tb;
     if (errors <= 20) begin
       $display("ERROR cycle %0d device %0d: %s is %0d, model %0d", cycle, d, what, got, want);
     end
+    if ($test$plusargs("stop_first")) $fatal(1, "FAIL placer: stopped at the first mismatch");
   endfunction
 
   function automatic void check(int d);
