@@ -105,6 +105,15 @@ and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
 the first mismatch (`+stop_first`). Only a row that this environment leaves
 alive runs the whole LMS test. The CI run of the whole test is unchanged.
 
+A mutant row of the window test first runs the same test in a build with
+loops left rolled and modules not inlined (`dv/unit/win/mutant_flags`,
+`make unit_win_mutant`). The whole build inlines the testbench's clock task
+with its loops unrolled at every call, which gives about 160 MB of C++ and a
+compile of over 20 minutes on two CPUs. The reduced build is about 22 MB and
+compiled in about a minute, and a mutated window module recompiles only its
+own files. Its run takes about 70 s against 42 s for the whole test. The
+placer test stops at its first mismatch under `+stop_first`.
+
 ## Measured Results
 
 Each figure names the make target that measured it.
