@@ -108,11 +108,12 @@ alive runs the whole LMS test. The CI run of the whole test is unchanged.
 A mutant row of the window test first runs the same test in a build with
 loops left rolled and modules not inlined (`dv/unit/win/mutant_flags`,
 `make unit_win_mutant`). The whole build inlines the testbench's clock task
-with its loops unrolled at every call, which gives about 160 MB of C++ and a
-compile of over 20 minutes on two CPUs. The reduced build is about 22 MB and
-compiled in about a minute, and a mutated window module recompiles only its
-own files. Its run takes about 70 s against 42 s for the whole test. The
-placer test stops at its first mismatch under `+stop_first`.
+with its loops unrolled at every call, which gives about 160 MB of C++. On
+two CPUs of a busy machine that build took 22 minutes at 2.8 GB per
+compiler, and the reduced one (about 22 MB) took about a minute at 0.3 GB.
+A mutated window module then recompiles only its own files. The reduced run
+takes about 70 s against 42 s for the whole test. The placer test stops at
+its first mismatch under `+stop_first`.
 
 ## Measured Results
 
