@@ -515,3 +515,48 @@ A further reading found five cases, listed below.
      - ref_clip
      - built; ref_clip passes, with the lock kept through the burst and no
        loss bit after the link-up
+
+Findings from the Reference Tests
+---------------------------------
+
+Runs of the training reference and of the working reset values found the
+following cases, which the plan did not list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - G1
+     - medium
+     - At a window error rate just under LOCK_LEVEL one of the 15 decisions
+       that the lock loads into the generator can be wrong, so a pair locks
+       and loses the lock at the next window end
+     - a lock also needs a run of 15 matched predictions (specification,
+       Training Reference)
+     - ref_lock, ref_lock_max_rate, mutant row M97
+     - built; both tests pass and M97 is killed
+   * - G2
+     - medium
+     - The run holds during a clip window while the decisions shift into the
+       generator, so a window end just after the clip window can lock on
+       decisions that no prediction checked
+     - the run clears in the clip window, so a lock needs 15 matched
+       symbols decided after it
+     - ref_lock_after_clip
+     - built; the test passes and fails on the earlier rule
+   * - G3
+     - high
+     - With the gate on at reset and GATE_MSE equal to READY_MSE, a pair
+       with a strong echo stays above the gate level with its cancellers at
+       a sixteenth of the step, and enters data mode with symbol errors
+       (tim_half_5g, pair 2)
+     - not built; the reference, readiness and gate stay off at reset until
+       a gate level and readiness level are derived together
+     - tim_half_5g, accuracy and cover_seq with the working reset values
+     - open
