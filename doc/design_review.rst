@@ -558,5 +558,5 @@ following cases, which the plan did not list.
        (tim_half_5g, pair 2)
      - not built; the reference, readiness and gate stay off at reset until
        a gate level and readiness level are derived together
-     - tim_half_5g, accuracy and cover_seq with the working reset values
+     - tim_half_5g and accuracy with the working reset values
      - open
