@@ -1,51 +1,49 @@
 // =============================================================================
-// apd_pnr_timing.sv : timing unit and replica as one layout top
+// apd_pnr_timing.sv : timing unit and one pair's interpolator
 // =============================================================================
 
 module apd_pnr_timing
   import apd_pkg::*;
 (
-    input  logic                                                       i_clk,
-    input  logic                                                       i_rst_n,
-    input  logic                                                       i_dp_rst_n,
-    input  logic                                                       i_en,
-    input  logic         [     PHASE_W-1:0]                            i_phi,
-    input  logic                                                       i_run,
-    input  train_state_e                                               i_state,
-    input  logic                                                       i_master,
-    input  logic                                                       i_freeze,
-    input  errq_t        [   NUM_PAIRS-1:0][LANES-1:0]                 i_tent_err,
-    input  logic         [   NUM_PAIRS-1:0][LANES-1:0]                 i_tent_valid,
-    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][ TIM_DEC_W-1:0] i_tent_level,
-    input  logic         [   NUM_PAIRS-1:0]                            i_tent_pam16,
-    input  logic         [   NUM_PAIRS-1:0]                            i_clip_active,
-    input  logic                                                       i_enable,
-    input  logic                                                       i_loop_freeze,
-    input  logic                                                       i_invert,
-    input  logic         [   NUM_PAIRS-1:0]                            i_pairs,
-    input  logic         [ TIM_SHIFT_W-1:0]                            i_kp,
-    input  logic         [ TIM_SHIFT_W-1:0]                            i_ki,
-    input  logic         [ TIM_DWELL_W-1:0]                            i_walk_train,
-    input  logic         [ TIM_DWELL_W-1:0]                            i_walk_data,
-    input  logic                                                       i_walk_hold,
-    input  logic                                                       i_manual_up,
-    input  logic                                                       i_manual_down,
-    output logic                                                       o_manual_taken,
-    input  logic                                                       i_code_load,
-    input  logic         [  TIM_CODE_W-1:0]                            i_code_value,
-    input  logic                                                       i_restore,
-    input  tim_state_t                                                 i_restore_state,
-    output tim_state_t                                                 o_state,
-    output logic         [  TIM_CODE_W-1:0]                            o_pi_code,
-    output logic signed  [  TIM_FRAC_W-1:0]                            o_fraction,
-    output interp_coef_t [ INTERP_TAPS-1:0]                            o_coef,
-    output logic signed  [TIM_ORIGIN_W-1:0]                            o_lms_origin,
-    output logic                                                       o_range_event,
-    output logic                                                       o_phase_sat_event,
-    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_echo,
-    input  logic         [  NEXT_PATHS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_next,
-    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][FFIR_OUT_W-1:0] i_win,
-    output res_t         [   NUM_PAIRS-1:0][LANES-1:0]                 o_replica
+    input  logic                                                      i_clk,
+    input  logic                                                      i_rst_n,
+    input  logic                                                      i_dp_rst_n,
+    input  logic                                                      i_en,
+    input  logic         [     PHASE_W-1:0]                           i_phi,
+    input  logic                                                      i_run,
+    input  train_state_e                                              i_state,
+    input  logic                                                      i_master,
+    input  logic                                                      i_freeze,
+    input  errq_t        [   NUM_PAIRS-1:0][LANES-1:0]                i_tent_err,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0]                i_tent_valid,
+    input  logic         [   NUM_PAIRS-1:0][LANES-1:0][TIM_DEC_W-1:0] i_tent_level,
+    input  logic         [   NUM_PAIRS-1:0]                           i_tent_pam16,
+    input  logic         [   NUM_PAIRS-1:0]                           i_clip_active,
+    input  logic                                                      i_enable,
+    input  logic                                                      i_loop_freeze,
+    input  logic                                                      i_invert,
+    input  logic         [   NUM_PAIRS-1:0]                           i_pairs,
+    input  logic         [ TIM_SHIFT_W-1:0]                           i_kp,
+    input  logic         [ TIM_SHIFT_W-1:0]                           i_ki,
+    input  logic         [ TIM_DWELL_W-1:0]                           i_walk_train,
+    input  logic         [ TIM_DWELL_W-1:0]                           i_walk_data,
+    input  logic                                                      i_walk_hold,
+    input  logic                                                      i_manual_up,
+    input  logic                                                      i_manual_down,
+    output logic                                                      o_manual_taken,
+    input  logic                                                      i_code_load,
+    input  logic         [  TIM_CODE_W-1:0]                           i_code_value,
+    input  logic                                                      i_restore,
+    input  tim_state_t                                                i_restore_state,
+    output tim_state_t                                                o_state,
+    output logic         [  TIM_CODE_W-1:0]                           o_pi_code,
+    output logic signed  [  TIM_FRAC_W-1:0]                           o_fraction,
+    output interp_coef_t [ INTERP_TAPS-1:0]                           o_coef,
+    output logic signed  [TIM_ORIGIN_W-1:0]                           o_lms_origin,
+    output logic                                                      o_range_event,
+    output logic                                                      o_phase_sat_event,
+    input  res_t         [       LANES-1:0]                           i_sum,
+    output res_t         [       LANES-1:0]                           o_replica
 );
 
   interp_coef_t [ INTERP_TAPS-1:0] coef;
@@ -94,12 +92,10 @@ module apd_pnr_timing
       .o_phase_sat_event(o_phase_sat_event)
   );
 
-  apd_replica u_replica (
+  apd_interp u_interp (
       .i_clk    (i_clk),
       .i_en     (i_en),
-      .i_echo   (i_echo),
-      .i_next   (i_next),
-      .i_win    (i_win),
+      .i_sum    (i_sum),
       .i_origin (origin),
       .i_coef   (coef),
       .o_replica(o_replica)
