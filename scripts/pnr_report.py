@@ -22,6 +22,8 @@ STAGES = (("5_1_grt", "globalroute"), ("4_1_cts", "cts"), ("3_5_place_dp", "deta
 CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"^slack (\S+)\s+(\S+)\s+(-?\d+(?:\.\d+)?)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
+# STA gives an infinite slack to a check without a constrained path
+NO_PATH_PS = 1e9
 
 
 class ReportError(Exception):
@@ -63,7 +65,10 @@ def read_corners(path, final=True):
             match = SLACK_LINE.match(line.strip())
             if not match or match.group(1) not in CORNERS or match.group(2) not in CHECKS:
                 raise ReportError(f"unparsed line in {path}: {line.strip()}")
-            slack[(match.group(1), match.group(2))] = float(match.group(3))
+            value = float(match.group(3))
+            if abs(value) >= NO_PATH_PS:
+                raise ReportError(f"no constrained path in {path}: {line.strip()}")
+            slack[(match.group(1), match.group(2))] = value
         elif line.startswith("nets "):
             match = NETS_LINE.match(line.strip())
             if not match:
@@ -82,12 +87,19 @@ def stage_reached(out, unit):
     """Last stage with metrics, its worst setup and hold slack over the corners."""
     logs = out / unit / "logs" / "asap7" / unit / "base"
     reports = out / unit / "reports" / "asap7" / unit / "base"
+    route = logs / "5_2_route.json"
+    corners = reports / "5_1_corners.rpt"
+    if route.is_file():
+        drc = int(metric(read_json(route), "detailedroute__route__drc_errors", route))
+        slack, _ = read_corners(corners, final=False)
+        return "5_2_route", f"DRC {drc}, after global route " + " ".join(
+            f"{corner} {check} {slack[(corner, check)]:.1f}"
+            for corner in CORNERS for check in CHECKS)
     for stem, prefix in STAGES:
         path = logs / f"{stem}.json"
         if not path.is_file():
             continue
         data = read_json(path)
-        corners = reports / "5_1_corners.rpt"
         if stem == "5_1_grt" and corners.is_file():
             slack, _ = read_corners(corners, final=False)
             return stem, " ".join(f"{corner} {check} {slack[(corner, check)]:.1f}"
