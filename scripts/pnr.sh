@@ -24,8 +24,9 @@ cores=${PNR_CORES:-2}
 run_unit() {
   local unit=$1 top=$2 util=$3 macros=$4 files=$5 params=$6 dir=$out/$1
   local before=0
-  if [[ ${PNR_RESUME:-0} == 1 && -f $dir/time.txt ]]; then
-    before=$(cat "$dir/time.txt")
+  # A run stopped by a signal leaves no time.txt, and its stages are kept too.
+  if [[ ${PNR_RESUME:-0} == 1 && -d $dir ]]; then
+    [[ -f $dir/time.txt ]] && before=$(cat "$dir/time.txt")
   else
     rm -rf "$dir"
   fi
