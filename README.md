@@ -84,21 +84,20 @@ and the target runs go beside the others.
 
 | Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 253 s | T_CHECKS |
-| units | `make units` | 642 s | T_UNITS |
-| tb | reduced-size top-level build | 297 s | T_TB |
-| test_top | `make test_top` | 888 s | T_TOP |
-| tb_full | full-size top-level build | 663 s | T_FULL, beside the steps above |
-| targets | `make targets` | 88 s | T_TARGETS, beside the steps above |
-| mutants | `scripts/run_mutants.py` | not finished: 68 of 87 rows in about 64 minutes | T_MUTANTS |
-| total | | over 100 minutes (estimate) | T_TOTAL |
+| checks | `make lint elab formal` | 253 s | 257 s |
+| units | `make units` | 642 s | 735 s |
+| tb | reduced-size top-level build | 297 s | 256 s |
+| test_top | `make test_top` | 888 s | 296 s |
+| tb_full | full-size top-level build | 663 s | 704 s, beside the steps above |
+| targets | `make targets` | 88 s | 303 s, beside the steps above |
+| mutants | `scripts/run_mutants.py` | about 40 to 55 minutes (estimate from rows timed on two CPUs) | 970 s |
+| total | | about 87 to 102 minutes (estimate) | 2,514 s |
 
-The two-CPU times were taken with `.ci/run` pinned to CPUs 0 and 1 by
-taskset on a clean clone with an empty HOME, while other work ran on the
-other CPUs, on a tree that differed from this one only in the reset values
-of the training reference, readiness and gate. The eight-CPU times are from
-`.ci/run` on a clean clone of this tree with an empty HOME, beside other
-builds.
+The two-CPU times were taken on the tree before this one with `.ci/run`
+pinned to CPUs 0 and 1 by taskset on a clean clone with an empty HOME,
+while other work ran on the other CPUs. The eight-CPU times are from
+`.ci/run` on a clean clone of this tree with an empty HOME on an otherwise
+idle machine.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
@@ -122,27 +121,28 @@ Each figure names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, ADC word to soft symbol at 10G | at most 20 cycles | 12 cycles at deskew 0, 20 at the maximum deskew of 16 symbols | `make targets` (latency) |
-| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | CONV symbols, every pair within 1 dB of its steady state over the run's whole data interval | `make targets` (convergence_100m) |
+| Convergence from cold start, 100 m, full size | under 400,000 symbols per pair | 234,886 symbols, every pair within 1 dB of its steady state over the run's whole data interval | `make targets` (convergence_100m) |
 | Convergence at 1, 30 and 60 m, full size | under 400,000 symbols per pair | 304,518, 226,694 and 218,502 symbols (earlier tree, not rerun) | `make targets_long` |
-| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss ACC dB over the four pairs (seed 1) | `make targets` (accuracy) |
+| Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss 0.39 dB over the four pairs (seed 1) | `make targets` (accuracy) |
 | Cold start with placer windows, 100 m, full size | none | 252,166 symbols, 0 errors in 63,527 per pair (earlier tree, not rerun) | `make targets_long` |
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on the tree before this one (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
 | Setup slack of every module, before placement | no negative slack | met on the tree before this one; this tree's changed units meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, sequencer 827.3 ps, register file 576.3 ps | `make synth` |
 | Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
+| Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | TOPROW | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 65 pass and the 27 known failures fail as listed, none unexpected | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
-| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | MUTROW; M95 is waived (a fault that only four-state simulation shows) and M52, and M91 is proved equivalent with eqy | `make mutants` |
-| Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 73 s each on two CPUs, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
+| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 86 of 89 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
+| Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
-| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the save store (15,084 cells, 604.7 and 7.2 ps), FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack; missed for the other units (known issue) | `make pnr` |
+| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
-| CI time, 8 CPUs | about 30 minutes | T_TOTAL beside other builds | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | not met: the steps before the mutants take 2,831 s and the mutant step had run 68 of 87 rows after about 64 minutes (known issue) | `.ci/run` pinned with taskset |
+| CI time, 8 CPUs | about 30 minutes | 2,514 s (42 minutes), missed (known issue) | `.ci/run` |
+| CI time, 2 CPUs | under 100 minutes | not measured on this tree: 2,831 s for the steps before the mutants on the tree before, and about 40 to 55 minutes for the mutant step, estimated from rows timed pinned to two CPUs, so about 87 to 102 minutes in all (known issue) | `.ci/run` pinned with taskset |
 
 ## Known Issues
 
@@ -153,11 +153,11 @@ and run in `make test_long`, outside CI.
 |---|---|
 | Canceller area per tap is above 1,800 NAND2-eq | 2,092.7 on the last full `make synth`; the filters cost 1,413 to 1,734 per tap of their own, the FEXT multiply-accumulate alone about 1,310 per FEXT tap with the XOR and majority gates the flow maps, and clock gates, coarser rounding columns, fewer stored fraction bits and the back-filter removal are not built |
 | Several LMS lanes are above 850 NAND2-eq | the 17, 18 and 20-bit echo, window, FFE and FEXT lanes map to 866 to 964; a 20-bit lane without any enable multiplexer still maps to 880 |
-| The training reference, readiness rule and canceller gate are off at reset | with them on at reset the accuracy loss on pair 2 rises to 0.63 dB, tim_half_5g makes one symbol error and cover_seq does not wait for readiness, so firmware enables them before the equalizer state, as the interface datasheet describes |
-| The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 32 dB; the level is not derived in the specification yet, and ref_start at 100 m on seed 130 reaches data mode locked and ready with symbol errors |
+| The training reference, readiness rule and canceller gate are off at reset | with them on at reset, GATE_MSE at the READY_MSE level holds a pair with a strong echo at the gated step (tim_half_5g: 20 errors on pair 2, 0 with the gate off), and the accuracy loss on pair 2 is 0.63 dB because neither model has settled by the end of the equalizer dwell (0.18 dB with the dwell doubled); firmware enables them before the equalizer state, as the interface datasheet describes |
+| The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 33 dB, which a level of 2,048 gives with 1.1 dB of margin; with that level and GATE_MSE at 16,384 both ref_start rows at 100 m pass on a branch that was not merged, because it needs the working reset values |
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
-| CI takes over 100 minutes on two CPUs | the mutant rows of the window unit rebuild its whole environment, each for over 15 minutes on two CPUs |
+| CI is over its times | 2,514 s on eight CPUs against about 30 minutes, with the LMS unit test (735 s step) and the mutant step (970 s) the largest parts; on two CPUs the whole pinned run was not made on this tree, and the estimate is 87 to 102 minutes against under 100 |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | Some timing tests pass on an eased channel | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start use the hybrid at 30 dB and NEXT at 40 dB, which their names do not say |
@@ -173,7 +173,7 @@ and run in `make test_long`, outside CI.
 | reset_soft checks no output symbol after the soft reset | window_reset covers the release timing |
 | The window replica sum adds eight terms in one stage | 87.3 ps of slack before placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB |
-| Layout reached sign-off for one unit | the LMS lane is routed; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack and their detailed routes ran out of memory beside other builds; the timing unit, monitor, NEXT and window filters are not run |
+| Layout reached sign-off for one unit | the LMS lane is routed; the register file with the sequencer, save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack, and their detailed routes were stopped for memory beside other builds; the monitor was stopped in placement, and the timing unit with one pair's interpolator (about 54,000 gates by a generic estimate) and the NEXT and window filters were not run |
 | Coverage runs outside CI | its instrumented build and tests take over an hour; not rerun on this tree |
 | Formal proofs leave parts unproved | the lane proof bounds the step rather than the exact value, and the window proof takes its pending flag as an input |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes |
