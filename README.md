@@ -84,18 +84,19 @@ and the target runs go beside the others.
 
 | Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 253 s | 257 s |
-| units | `make units` | 642 s | 735 s |
-| tb | reduced-size top-level build | 297 s | 256 s |
-| test_top | `make test_top` | 888 s | 296 s |
-| tb_full | full-size top-level build | 663 s | 704 s, beside the steps above |
-| targets | `make targets` | 88 s | 303 s, beside the steps above |
+| checks | `make lint elab formal` | 350 s | 257 s |
+| units | `make units` | 1,120 s | 735 s |
+| tb | reduced-size top-level build | 473 s | 256 s |
+| test_top | `make test_top` | 888 s (tree before) | 296 s |
+| tb_full | full-size top-level build | 663 s (tree before) | 704 s, beside the steps above |
+| targets | `make targets` | 88 s (tree before) | 303 s, beside the steps above |
 | mutants | `scripts/run_mutants.py` | about 40 to 55 minutes (estimate from rows timed on two CPUs) | 970 s |
-| total | | about 87 to 102 minutes (estimate) | 2,514 s |
+| total | | about 98 to 113 minutes (estimate) | 2,514 s |
 
-The two-CPU times were taken on the tree before this one with `.ci/run`
-pinned to CPUs 0 and 1 by taskset on a clean clone with an empty HOME,
-while other work ran on the other CPUs. The eight-CPU times are from
+The two-CPU times were taken with `.ci/run` pinned to CPUs 0 and 1 by
+taskset on a clean clone with an empty HOME. The first three are of this
+tree on an otherwise idle machine, and the run was stopped after them; the
+next three are of the tree before, while other work ran on the other CPUs. The eight-CPU times are from
 `.ci/run` on a clean clone of this tree with an empty HOME on an otherwise
 idle machine.
 
@@ -142,7 +143,7 @@ Each figure names the make target that measured it.
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
 | CI time, 8 CPUs | about 30 minutes | 2,514 s (42 minutes), missed (known issue) | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | not measured on this tree: 2,831 s for the steps before the mutants on the tree before, and about 40 to 55 minutes for the mutant step, estimated from rows timed pinned to two CPUs, so about 87 to 102 minutes in all (known issue) | `.ci/run` pinned with taskset |
+| CI time, 2 CPUs | under 100 minutes | not met (estimate): 1,943 s for the first three steps of this tree, 1,639 s for the next three on the tree before, and about 40 to 55 minutes for the mutant step from rows timed pinned to two CPUs, about 98 to 113 minutes in all (known issue) | `.ci/run` pinned with taskset |
 
 ## Known Issues
 
@@ -157,7 +158,7 @@ and run in `make test_long`, outside CI.
 | The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 33 dB, which a level of 2,048 gives with 1.1 dB of margin; with that level and GATE_MSE at 16,384 both ref_start rows at 100 m pass on a branch that was not merged, because it needs the working reset values |
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
-| CI is over its times | 2,514 s on eight CPUs against about 30 minutes, with the LMS unit test (735 s step) and the mutant step (970 s) the largest parts; on two CPUs the whole pinned run was not made on this tree, and the estimate is 87 to 102 minutes against under 100 |
+| CI is over its times | 2,514 s on eight CPUs against about 30 minutes, with the LMS unit test (735 s step) and the mutant step (970 s) the largest parts; on two CPUs the whole pinned run was not made on this tree, and the estimate is 98 to 113 minutes against under 100, with the units step at 1,120 s |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | Some timing tests pass on an eased channel | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start use the hybrid at 30 dB and NEXT at 40 dB, which their names do not say |
