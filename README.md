@@ -95,7 +95,7 @@ and the target runs go beside the others.
 
 The two-CPU times were taken with `.ci/run` pinned to CPUs 0 and 1 by
 taskset on a clean clone with an empty HOME. The first three are of this
-tree on an otherwise idle machine, and the run was stopped after them; the
+tree on an otherwise idle machine, from a run not finished when this was written; the
 next three are of the tree before, while other work ran on the other CPUs. The eight-CPU times are from
 `.ci/run` on a clean clone of this tree with an empty HOME on an otherwise
 idle machine.
