@@ -324,6 +324,7 @@ Case                                                    Outcome
 STATUS or WIN_STATUS bit set as a W1C write clears it   the bit stays set
 CMD or WIN_CMD written while its command is pending     the new command replaces the old one
 SCHED_CTRL written in the cycle the schedule is taken   the write wins and the new value stands
+CMD written with GO in the cycle GO is taken            the written command stands and is pending
 WIN_CMD written with GO in the cycle GO is taken        the written command stands and is pending
 WIN_LAGp_w written in the cycle its placement is taken  the written lag stands and is pending
 Command, schedule and dwell expiry at one boundary      command first, then schedule, then dwell

@@ -53,7 +53,9 @@ timers that count clock cycles run in every cycle.
 A frame is 16 symbols, which is 8 enabled cycles. The frame phase is
 phi = E mod 8, and a frame boundary is the end of an enabled cycle with
 phi = 7. The mode register takes effect at a frame boundary while the
-sequencer is in the silent state.
+sequencer is in the silent state. After a mode change the first enabled
+cycle comes one period of the new mode (1, 2 or 4 clock cycles) after the
+boundary cycle.
 
 Resets
 ------
@@ -1066,12 +1068,15 @@ Retrain      6     PAM2, DFE frozen  track  track  --      train  --     final
 The state changes only at a frame boundary, and every stage uses the state
 held in the cycle in which it works. A pending command (CMD.GO) wins over a
 due schedule, which wins over an expired dwell timer. The dwell timer of a
-state counts frames from its entry; at DWELL[state] frames (0 disables it)
-the sequencer moves to the next state in the order of the table, and from
-the retrain state to the data state. A schedule is due when
-SCHED_CTRL.ARMED is set and the symbol counter has reached SCHED_SYMBOL;
-taking it clears ARMED. A command or schedule for state 7 sets
-STATUS.CMD_ERR and is dropped. The retrain state, its restore and its dwell
+state counts frames from its entry. At DWELL[state] frames (0 disables it)
+the sequencer moves from each of the states 0 to 4 to the next state in the
+order of the table, and from the retrain state to the data state. The data
+state has no dwell move, so DWELL5 has no effect. A schedule is due when
+SCHED_CTRL.ARMED is set and the symbol counter held in the boundary cycle
+has reached SCHED_SYMBOL, and taking it clears ARMED. A command or schedule
+for state 7 sets STATUS.CMD_ERR and is dropped. A dropped state-7 request
+uses its boundary, so a dwell move due there waits for the next one.
+The retrain state, its restore and its dwell
 are described in Section 16.4. It adapts nothing until its restore
 completes.
 
