@@ -110,8 +110,9 @@ and the datapath reset follows one clock later. Clearing it releases the
 datapath reset one clock later in the same way, so the flush begins in the
 second clock after the access completes.
 
-PSTRB masks the bytes of a write to a read-write register and of a W1C clear
-of STATUS or WIN_STATUS. CMD.GO, SCHED_CTRL.ARMED and WIN_CMD.GO sit in byte 3.
+PSTRB masks the bytes of a write to a read-write register and of every W1C
+clear (STATUS, WIN_STATUS, TIM_STATUS and STORE_STATUS). CMD.GO,
+SCHED_CTRL.ARMED and WIN_CMD.GO sit in byte 3.
 COEF_DATA ignores PSTRB. An access to an unmapped or misaligned address, a
 write to a read-only register, and the COEF_DATA cases of Section 7.6 of the
 functional specification end with PSLVERR and have no effect. PPROT is not
@@ -310,7 +311,8 @@ The class numbers are 0 dense echo, 1 NEXT, 2 FFE, 3 DFE, 4 window and 5
 FEXT. For NEXT and FEXT, PAIR is the victim and PATH the index of the
 disturber among the other pairs in ascending order, and a FEXT TAP is 0 to
 15. DFE taps are numbered 1 to 16. For windows, TAP is 32 w + k for tap k (0
-to 23) of engine w (0 to 4) and PATH is 0.
+to 23) of engine w (0 to 4). PATH is ignored for the dense echo, FFE, DFE
+and window classes.
 
 Requests That Meet
 ==================
@@ -333,7 +335,8 @@ Dwell expiry of the equalizer state before readiness    with READY_CTRL.ENABLE t
 READY_LIMIT reached at the boundary at which R reaches  READY_TIMEOUT is set, because readiness is
 FRAMES                                                  judged on R as held in that cycle
 REF_LOSS of a pair set as a W1C write clears it         the bit stays set
-COEF_DATA access and an LMS update in one lane slot     the access replaces the update
+COEF_DATA access and an LMS update in one lane slot     a write replaces the update, and a read leaves
+                                                        the update unchanged
 PI_CODE written in the cycle of a code step             the written code stands, the step is dropped
                                                         and the phase count does not move
 TIM_STEP request and a loop step in one frame           the request is taken and the loop step dropped
@@ -347,8 +350,8 @@ Manual placement and a placer move in flight on a pair  the move is cancelled, M
                                                         the placement is taken
 Copy or clear of the shadow or victim in a move         the move ends without a swap, and MOVE_CANCEL
                                                         is not set
-COEF_DATA access and a window copy or clear write       the access replaces the copy or clear write in
-                                                        that lane slot
+COEF_DATA access and a window copy or clear write       a write replaces the copy or clear write in
+                                                        that lane slot, and a read leaves it
 Several window changes of a pair due at one boundary    one kind is taken per pair and boundary, in the
                                                         order manual placement, command, swap, placer,
                                                         and the rest wait

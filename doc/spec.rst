@@ -82,8 +82,8 @@ after the flush. STATE.FLUSH reads 1 from the first clock cycle out of reset
 to the end of the last flush cycle. That cycle is the first one with i_rst_n
 high after a hard reset, even when the first enabled cycle comes later, and
 the second clock cycle after the access that clears CTRL.SOFT_RST, so a read
-right after a reset does not show a live silent state. An APB coefficient
-access during a reset or a flush ends with PSLVERR.
+right after a reset does not show a live silent state. A COEF_DATA access
+whose setup cycle lies in a reset or the flush ends with PSLVERR.
 
 Timing After Layout
 -------------------
@@ -583,8 +583,9 @@ fills bits 4 to 11 of that fraction and the constant 8 rounds the bits
 below it. Adding d before truncation makes the rounding unbiased and spreads
 its error as noise, following *Multichannel coherent arbitrary waveform
 generator* (thesis), Sections 2.4.4 and 3.2.2. When the sum leaves the
-range, C' is clamped and the class's saturation status bit is set. A
-coefficient never wraps.
+range, C' is clamped and the class's saturation status bit is set in the
+clock cycle after the clamped write at the end of E + 2. A W1C clear that
+completes in that clock cycle leaves the bit set. A coefficient never wraps.
 
 The step shift is the one that applies in cycle E (Sections 7.5 and 13.2),
 and e_m is registered at the end of E, so all lanes of one error use it in
@@ -1208,7 +1209,8 @@ placement does.
 
 Placements, copies, clears and swaps are taken only at a frame boundary at
 which no window-coefficient access is pending (an access of class 4 that has
-begun and not completed), no save is pending or running and no restore is
+begun and not completed, which it is until the end of the clock cycle in
+which PREADY is high), no save is pending or running and no restore is
 running, and never during a reset or flush. The placements of a restore are
 the exception (Section 16.3). Otherwise they
 wait for the next such boundary. At one boundary a pair takes one kind of
@@ -1317,9 +1319,9 @@ stop as Section 7.5 states for the canceller classes. The dither lane numbers ar
 LANE_BASE_WIN + 4w + 2b + tp, from 66 to 85.
 
 A COEF_DATA access of class 4 addresses tap k of engine w as TAP = 32w + k
-(PATH is 0). It is served in the slot in which lane (w, floor(k/16), k mod 2)
-reads tap k, and it replaces the lane's write in that slot, including a copy
-or clear write.
+(PATH is ignored). It is served in the slot in which lane (w, floor(k/16),
+k mod 2) reads tap k. A write replaces the lane's write in that slot,
+including a copy or clear write, and a read leaves that write as it is.
 
 Window Placer
 =============
@@ -2368,7 +2370,9 @@ and a save from the clock cycle after its start boundary to its completion
 cycle. A COEF_DATA access meets a transfer when the transfer runs in the
 first clock cycle of the access phase, in which the access begins. An access
 set up in the last boundary cycle of a restore or in the completion cycle of
-a save therefore begins after the transfer and is served.
+a save therefore begins after the transfer and is served. An access is
+pending until the end of the clock cycle in which PREADY is high, so a save
+pending at a boundary in that clock cycle starts at a later boundary.
 
 Resets
 ------
