@@ -192,8 +192,8 @@ Offset  Name            Access  Fields (reset value)
                                 w = 0 to 4; reads the lag in use, a write requests a
                                 manual placement (reset 192 + 24 w)
 0x254   WIN_CTRLp       RW      4:0 LOCK per engine (0); read-only 10:8 SHADOW,
-                                20:16 SETTLING per engine, 24 MOVE_BUSY, 30:28 VICTIM,
-                                at 0x254 + 0x40 p
+                                20:16 SETTLING per engine, 24 MOVE_BUSY, 30:28 VICTIM
+                                (valid while MOVE_BUSY is set), at 0x254 + 0x40 p
 0x258   WIN_STATUSp     W1C     0 CMD_ERR, 1 MOVE_CANCEL; read-only 31:16 MOVE_COUNT
                                 (swaps, wraps), at 0x258 + 0x40 p
 0x260   PLACER_BINp_i   RO      5:0 BIN, 31:8 ENERGY (saturated) of the i-th kept bin

@@ -1340,7 +1340,9 @@ phase p and the two errors e_q[par] that the canceller lanes take,
 
 where o_regr[b] is chain output b + s_E of Section 7.7, using the error and
 the error validity of the window lanes (an invalid error or a clip
-window adds nothing). Every accumulator starts at zero in the first frame of
+window adds nothing). While FREEZE is set or a restore runs, the placer adds
+nothing, and its pass timing goes on.
+Every accumulator starts at zero in the first frame of
 a dwell. It is 19 bits wide, which holds the largest dwell of 255 frames
 without overflow, because abs(e_q x_q) is at most 896. The bin energy is
 
