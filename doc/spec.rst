@@ -945,6 +945,8 @@ Lane Crossbar
 -------------
 
 Output lane i carries physical pair LANE_MAP[i]. The default is the identity.
+Soft scaling and the crossbar use SOFT_SCALE and LANE_MAP as held in the
+enabled cycle at whose end the output register is loaded.
 A LANE_MAP written by software that is not a permutation is used as written.
 A pair named on two lanes appears on both, and a pair that is not named is not
 output. o_soft_valid follows the slicer state of the named pairs. The link
@@ -1659,7 +1661,9 @@ neither error is set and MON_CTRL.AUTO is set, the found deskew and lane map
 replace DESKEW and LANE_MAP at the next frame boundary and APPLIED is set.
 Otherwise nothing is loaded. Detection runs once per entry into the
 equalizer state, and again from its start when MON_CTRL is written with
-DETECT set during the equalizer state.
+DETECT set during the equalizer state. A command or schedule for the
+equalizer state while in it restarts neither the detection nor the
+monitor's frame count.
 
 A polarity swap inside a pair gives negative counts and is reported as not
 found.
