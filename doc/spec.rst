@@ -647,7 +647,10 @@ Without a change the table gives 16 - d for every symbol. An increase
 (d1 > d0) makes the deskew stage pass d1 - d0 symbols twice. Their errors are
 taken from the first pass and every error stays valid. A decrease (d1 < d0)
 skips the d0 - d1 symbols k = 16 - d0 to 15 - d1, which never reach the final
-slicer, and exactly their canceller errors are not valid. The lanes with an
+slicer, and exactly their canceller errors are not valid. While the lag
+origin of Section 15.6 is not zero, the deskew-change table applies to the
+symbols, and the origin delay moves each symbol's error with its validity.
+The lanes with an
 invalid error skip their update as in Section 7.5. The echo, NEXT and window
 lanes all take this error, from the equalizer state on through the
 back-filter, where a position that is not valid makes 24 filter outputs not

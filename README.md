@@ -168,7 +168,6 @@ and run in `make test_long`, outside CI.
 | The accuracy margin rests on one seed | three seeds are not run |
 | No single set of reset loop gains serves both roles | the specification gives gains per role |
 | The reset TIM_WALK dwells do not match the reset tracking step | firmware programs TIM_WALK with MU_TRACK before the master leaves the crosstalk state |
-| The origin delay and the deskew-change rule are not specified together | no test changes DESKEW while the lag origin is not zero |
 | Placer readings of the model and the RTL differ in three places | the hold count, the PLACER_SHIFT sampling and the pass start after an abandon, found by reading and not by a failing test |
 | The model leaves the release of the soft reset to the environment | the environment calls the model's datapath reset in the second clock after SOFT_RST clears |
 | reset_soft checks no output symbol after the soft reset | window_reset covers the release timing |
