@@ -175,6 +175,7 @@ module tb;
   bit     pending_check;
   int     pending_group;
   int     pending_addr;
+  int     pending_bank;
   int     save_done_count;
   int     restore_done_count;
   int     save_abort_count;
@@ -272,9 +273,9 @@ module tb;
               fail("restore group", pending_group, restore_group);
             end
             for (int f = 0; f < STORE_FIELDS; f++) begin
-              if (restore_word[f] != bank_model[exp_bank][pending_addr][f]) begin
+              if (restore_word[f] != bank_model[pending_bank][pending_addr][f]) begin
                 fail($sformatf("restore field %0d of word %0d", f, pending_addr),
-                     bank_model[exp_bank][pending_addr][f], restore_word[f]);
+                     bank_model[pending_bank][pending_addr][f], restore_word[f]);
               end
             end
             restore_count++;
@@ -303,6 +304,7 @@ module tb;
         pending_check = exp_restore_busy && run && exp_frame >= 1 && exp_frame <= GROUPS;
         pending_group = exp_frame - 1;
         pending_addr  = FRAME_CYCLES * (exp_frame - 1) + int'(phi);
+        pending_bank  = exp_bank;
       end
 
       if (!run) begin
@@ -326,6 +328,8 @@ module tb;
         saved_lane_map[exp_bank] = lane_map;
         saved_tim[exp_bank]      = tim_state;
       end else if (restore_start) begin
+        // a restore replaced at its last boundary still completes there
+        if (exp_restore_busy && exp_frame == GROUPS && !restore_done) fail("restore done", 1, 0);
         exp_restore_busy = 1'b1;
         exp_frame        = 0;
         exp_bank         = int'(restore_bank);
@@ -420,6 +424,27 @@ module tb;
     wait_clocks(2 * spacing + 2);
   endtask
 
+  // a second restore taken at the boundary that ends frame restart_frame of the first
+  task automatic restart(int first_bank, int restart_frame, int second_bank);
+    wait_boundary();
+    do @(negedge clk); while (!(en && phi == 3'd7));
+    restore_start = 1'b1;
+    restore_bank  = 2'(first_bank);
+    @(negedge clk);
+    restore_start = 1'b0;
+    for (int f = 0; f <= restart_frame; f++) begin
+      do @(negedge clk); while (!(en && phi == 3'd7));
+      if (f == restart_frame) begin
+        restore_start = 1'b1;
+        restore_bank  = 2'(second_bank);
+      end
+      @(negedge clk);
+      restore_start = 1'b0;
+    end
+    wait (!exp_restore_busy);
+    wait_clocks(2 * spacing + 2);
+  endtask
+
   task automatic check_counts(string what, int want_captures, int want_restores);
     if (capture_count != want_captures)
       fail({what, ": captured words"}, want_captures, capture_count);
@@ -473,6 +498,28 @@ module tb;
     restore(1, 5);
     check_counts("stopped restore", 0, 4 * FRAME_CYCLES);
 
+    // a restore replaced in frame 0, in a later frame and at its last
+    // boundary, by one of the same or another bank: the first writes the
+    // groups of its frames 1 to k and the second writes nothing in its frame 0
+    spacing = 1;
+    restart(0, 0, 0);
+    check_counts("restore replaced in frame 0, same bank", 0, GROUPS * FRAME_CYCLES);
+    spacing = 2;
+    restart(1, 0, 2);
+    check_counts("restore replaced in frame 0, other bank", 0, GROUPS * FRAME_CYCLES);
+    spacing = 1;
+    restart(2, 5, 2);
+    check_counts("restore replaced in frame 5, same bank", 0, (5 + GROUPS) * FRAME_CYCLES);
+    spacing = 2;
+    restart(0, 5, 1);
+    check_counts("restore replaced in frame 5, other bank", 0, (5 + GROUPS) * FRAME_CYCLES);
+    spacing = 4;
+    restart(1, 12, 0);
+    check_counts("restore replaced in frame 12, other bank", 0, (12 + GROUPS) * FRAME_CYCLES);
+    spacing = 1;
+    restart(2, GROUPS, 1);
+    check_counts("restore replaced at its last boundary", 0, 2 * GROUPS * FRAME_CYCLES);
+
     // a reset during a save stops it
     spacing = 2;
     salt++;
@@ -496,8 +543,8 @@ module tb;
     check_counts("restore after reset", 0, GROUPS * FRAME_CYCLES);
 
     if (save_done_count != STORE_BANKS) fail("completed saves", STORE_BANKS, save_done_count);
-    if (restore_done_count != STORE_BANKS + 1) begin
-      fail("completed restores", STORE_BANKS + 1, restore_done_count);
+    if (restore_done_count != STORE_BANKS + 8) begin
+      fail("completed restores", STORE_BANKS + 8, restore_done_count);
     end
     if (save_abort_count != 1) fail("aborted saves", 1, save_abort_count);
     if (restore_abort_count != 1) fail("aborted restores", 1, restore_abort_count);
