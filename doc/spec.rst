@@ -2288,6 +2288,12 @@ ends frame G, no lane updates, whatever its class, so every coefficient
 holds the saved value when the restore completes at that boundary. Lanes
 read in the enabled cycles after it update as the state allows.
 
+A restore that stops at a boundary, or that a new restore replaces there,
+still writes the word whose cycle E is that boundary cycle, at the end of
+E + 2, and no later word. The new restore writes no coefficient in its frame
+0, so a coefficient of a group that the replaced restore had not reached
+keeps its value until the new restore writes it.
+
 At full size a transfer takes 256 enabled cycles, which is 256 clock cycles
 at 10G, 512 at 5G and 1,024 at 2.5G. SAVE_CYCLES and RESTORE_CYCLES report
 the length of the last transfer, counted from the clock cycle after B to the

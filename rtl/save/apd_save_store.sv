@@ -231,7 +231,9 @@ module apd_save_store
       rd_coef_r <= 1'b0;
     end else if (i_en) begin
       rd_hdr_r  <= rd_hdr;
-      rd_coef_r <= rd_coef;
+      // A restart boundary drops the read it issued for the next frame of the
+      // replaced restore, because the new restore writes nothing in frame 0.
+      rd_coef_r <= rd_coef && !i_restore_start;
     end
   end
 
@@ -396,6 +398,28 @@ module apd_save_store
   a_save_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       save_start |-> !i_acc_pending && !i_restore_start && !restore_busy_r && !save_busy_r);
+
+  // ---------------------------------------------------------------------------
+  // Restore writes only in the word slots of a running restore
+  // ---------------------------------------------------------------------------
+  logic restore_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_slot_r <= 1'b0;
+    end else if (i_en) begin
+      restore_slot_r <= restore_busy_r && i_run && frame_r != '0 && frame_r <= LAST_FRAME;
+    end
+  end
+
+  a_restore_write_of_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && o_restore_wr |-> restore_slot_r);
+
+  // Frame 0 carries only the word of the boundary slot of a replaced restore.
+  a_no_restore_write_in_frame0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && restore_busy_r && frame_r == '0 && o_restore_wr |-> i_phi == '0 && restore_slot_r);
 
   a_ram_idle_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
