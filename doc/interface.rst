@@ -285,7 +285,12 @@ results, the status, MSEp and MARGINp.
 The TIM registers control the timing recovery of Section 15 of the
 functional specification. o_pi_code carries the code C, which PI_CODE loads
 when written and the loop and TIM_STEP move by one code per frame at most.
-PI_CODE reads back the written value and TIM_CODE the code in use. TIM_CTRL,
+PI_CODE reads back the written value and TIM_CODE the code in use. A
+restore loads PI_CODE and the timing state on the master only. On the
+slave it leaves PI_CODE, the code, the wrap count and the integrator as
+they are, because the slave's recovered clock follows the partner, so its
+saved timing is stale by the partner's drift since the save (Section 15.8
+of the functional specification). TIM_CTRL,
 TIM_WALK and a pending TIM_STEP request are kept by the soft reset.
 TIM_STATUS is cleared by it and held at zero while SOFT_RST is set, as
 STATUS is. A TIM_STEP write with both or neither of UP and DOWN set
@@ -357,7 +362,9 @@ MON_CTRL written with DETECT during a detection         the detection and a pend
 State-6 command or schedule while a save runs           the sequencer leaves that boundary unused and
                                                         the request stays pending
 STORE_CMD.SAVE_GO and a state-6 entry at one boundary   the restore starts and the save waits for it
-PI_CODE, DESKEW or LANE_MAP write and a restore header  the restored value stands
+PI_CODE, DESKEW or LANE_MAP write and a restore header  the restored value stands, but on the slave,
+                                                        whose PI code is not restored, the written
+                                                        PI_CODE stands
 COEF_DATA access while a save or restore runs           the access ends with PSLVERR and has no effect
 COEF_DATA access pending when a restore starts          the access ends with PSLVERR, and a write it
                                                         has made is overwritten by the restore

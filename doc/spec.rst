@@ -1765,10 +1765,12 @@ Loop Filter and Code Update
 
 The loop works on S_F in three enabled cycles, 8F + 10, 8F + 11 and
 8F + 12. In cycle 8F + 10 it takes TIM_CTRL (except PAIRS, which the
-detector takes in cycle E), CTRL.FREEZE, CTRL.MASTER and the sequencer
-state, and the later two cycles use these values. The loop runs for frame F when TIM_CTRL.ENABLE is set,
+detector takes in cycle E), CTRL.FREEZE, CTRL.MASTER, STORE_STATUS.RESTORE_BUSY
+and the sequencer state, and the later two cycles use these values. The loop runs for frame F when TIM_CTRL.ENABLE is set,
 TIM_CTRL.FREEZE and CTRL.FREEZE are clear, the state is equalizer,
-DFE-export or data, and the block is not in reset or flush. With
+DFE-export or data, no restore runs (RESTORE_BUSY clear), and the block is
+not in reset or flush. The timing unit takes the fast retrain state (state 6)
+as the DFE-export state (Section 16.4). With
 S' = S_F, or -S_F when TIM_CTRL.INVERT is set, the integrator I (24 bits,
 LSB 2^-16 code per frame) and the proportional term are
 
@@ -1776,7 +1778,8 @@ LSB 2^-16 code per frame) and the proportional term are
    Pp  = S' >>> KP
 
 with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
-data state, taken from the state held in cycle 8F + 10. The product g S' and
+data state, taken from the state held in cycle 8F + 10. In state 6 the loop
+therefore runs at gear 8 once the restore has completed. The product g S' and
 the sum are exact before the saturation. The integrator holds on the master
 and whenever the loop does not run. In
 cycle 8F + 11 the phase accumulator sum
@@ -1873,7 +1876,9 @@ cancellers relearn it, and a sixteenth of a code moves it about 24 dB less.
 A walk counter (16 bits) works in the walk cycles, which are the enabled
 cycles with phi = 4 in which P is not being cleared. Its dwell is
 TIM_WALK.TRAIN in the equalizer and DFE-export states and TIM_WALK.DATA in
-every other state, with the state and dwell held in that cycle. At the end of
+every other state, with the state and dwell held in that cycle. State 6 is
+taken as the DFE-export state, so there the walk uses TIM_WALK.TRAIN once the
+restore has completed (it holds while the restore runs, see below). At the end of
 a walk cycle in which the counter plus one is at least the dwell, the counter
 returns to 0 and P_ref moves by one towards 16 P (by +1 when 16 P > P_ref, by
 -1 when 16 P < P_ref and not at all when they are equal, using the P and
@@ -2082,14 +2087,28 @@ zero, the replica equals the replica sum exactly and every latency is as
 before the timing unit was built.
 
 The unit exports its state as tim_state_t (code, wrap count, P, P_ref, lag
-origin and integrator) for the save store. A restore pulse, given in an
-enabled cycle with phi = 7, loads every field at the end of that cycle,
-clears A and the walk counter, and wins over every other change in that
-cycle. The split register takes the restored origin with f = 0 and the row
+origin and integrator) for the save store, which saves all of it in both
+roles. A restore pulse, given in an enabled cycle with phi = 7, acts at the
+end of that cycle according to CTRL.MASTER as held in that cycle, and wins
+over every other change of the values it loads in that cycle:
+
+* On the master it loads every field and clears A and the walk counter.
+* On the slave it loads P, P_ref and the lag origin and clears the walk
+  counter, and it leaves the code, the wrap count, I and A unchanged (and
+  with them the PI_CODE register, Section 16.3), so a PI_CODE write in that
+  cycle loads the code as in any other cycle. The slave's recovered clock
+  follows the partner, so its saved code, wrap count and integrator are
+  stale by the partner's drift since the save, while the tracked ones are
+  current. The partner's offset in ppm gives the same phase drift per
+  symbol at every rate, so I (codes per frame of 16 symbols) and the code
+  keep their meaning when a retrain changes the mode.
+
+The split register takes the restored origin with f = 0 and the row
 register rows 0 and 1 with fw = 0, and both are loaded from the restored P
 and P_ref at the end of the next enabled cycle.
 P and P_ref then follow the clearing rule above, so they survive only on the
-master outside the silent, echo-only and crosstalk states.
+master outside the silent, echo-only and crosstalk states. The loop does not
+run while the restore runs, and the walk holds (Sections 15.2 and 15.3).
 
 FFE Constraint
 --------------
@@ -2187,7 +2206,9 @@ Timing state           PI code, wrap count, phase count, reference phase with
 
 The exported DFE taps are the DFE coefficients, so they are part of the set
 and need no field of their own. Until the timing unit is built, the timing
-state holds the PI_CODE register and zeros. Window engines are saved by role.
+state holds the PI_CODE register and zeros. The whole timing state is saved
+in both roles, and a restore applies it as Section 15.8 gives, on the slave
+in part. Window engines are saved by role.
 Role slots 0 to 3 are the active engines of the pair in ascending engine
 order, and slot 4 is the shadow, whose lag and taps are saved as well. With
 shadow index s, slot r below 4 is engine r when r < s and engine r + 1
@@ -2266,8 +2287,8 @@ ends frame G. There the valid bit of the bank sets and SAVE_BUSY clears.
 A restore reads the header in frame 0 and applies it at the boundary that
 ends frame 0:
 
-* the PI_CODE register takes the saved PI code, and the timing unit its
-  state,
+* the timing unit takes the saved timing state as Section 15.8 gives, and
+  on the master the PI_CODE register takes the saved PI code,
 * DESKEW and LANE_MAP take the saved values, and the slicer takes the new
   deskew at the following frame boundary, as after a register write,
 * G and o of every pair take the saved values from the next clock cycle,
@@ -2317,6 +2338,10 @@ NEXT and window classes track and the FFE trains, while gain, offset, DFE
 and FEXT hold. The FEXT lanes neither update nor write zero in state 6, so
 the restored FEXT taps are kept, and the data state that follows counts its
 FEXT_DWELL from its first frame. Nothing adapts while the restore runs.
+The timing unit takes state 6 as state 4 as well, so once the restore has
+completed the timing loop runs at gear 8 and the reference walk uses the
+TIM_WALK.TRAIN dwell. A slave keeps its tracked code, wrap count and
+integrator through the restore (Section 15.8).
 
 The frame count of state 6 stays at zero at every boundary at which the
 restore is running and counts from the boundary that completes it. The
@@ -2354,7 +2379,9 @@ COEF_DATA access pending when a restore starts                       the access 
                                                                      has already made is overwritten by the restore
 Window change due while a save is pending or a save or restore runs  the change waits for the first frame boundary
                                                                      after the transfer completes
-PI_CODE, DESKEW or LANE_MAP written as the header is applied         the restored value stands
+PI_CODE, DESKEW or LANE_MAP written as the header is applied         the restored value stands, but on the slave,
+                                                                     whose PI code is not restored (Section
+                                                                     15.8), the written PI_CODE stands
 ===================================================================  ==============================================
 
 A save is pending from the clock cycle in which SAVE_GO is set. A restore

@@ -1247,10 +1247,11 @@ pi_code_step       apd_timing,             The code changes only in the clock af
                    apd_timing_loop,        enabled cycle of frame phase 4 (8F + 12), by one           table, and the direction and size
                    apd_phase_track         code either way modulo 128, or in the clock after          of the loop's step
                                            a load. A PI_CODE write is a load to the written
-                                           value and a restore a load to the saved code (the
-                                           restore wins in one clock), and a load clock takes
-                                           no step, so the code moves by one at most per
-                                           frame apart from loads.
+                                           value and a restore on the master a load to the
+                                           saved code (it wins in one clock). On the slave a
+                                           restore leaves the code, and a write in its clock
+                                           loads it. A load clock takes no step, so the code
+                                           moves by one at most per frame apart from loads.
 ready_timeout      apd_sequencer,          With READY_CTRL.ENABLE set, the equalizer state     prove  the gate (GATE_CTRL, GATE_MSE),      717
                    apd_regs_train          does not advance in a clock in which the link is           the register read data and the
                                            not ready (R below FRAMES) and no command or               monitor that loads MSEp

@@ -466,7 +466,7 @@ module apd_regs_core
       lane_map_nxt = i_mon_apply_lane_map;
     end
     if (i_hdr_apply) begin
-      pi_code_nxt  = i_hdr_pi_code;
+      if (master_r) pi_code_nxt = i_hdr_pi_code;  // the slave keeps its tracked code
       deskew_nxt   = i_hdr_deskew;
       lane_map_nxt = i_hdr_lane_map;
     end

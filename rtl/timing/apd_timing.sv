@@ -11,6 +11,7 @@ module apd_timing
     input  logic                                                      i_en,
     input  logic         [     PHASE_W-1:0]                           i_phi,
     input  logic                                                      i_run,
+    input  logic                                                      i_restore_busy,
     input  train_state_e                                              i_state,
     input  logic                                                      i_master,
     input  logic                                                      i_freeze,
@@ -80,6 +81,7 @@ module apd_timing
       .i_en           (i_en),
       .i_phi          (i_phi),
       .i_run          (i_run),
+      .i_restore_busy (i_restore_busy),
       .i_state        (i_state),
       .i_frame_sum    (frame_sum),
       .i_frame_sum_neg(frame_sum_neg),
@@ -246,6 +248,11 @@ module apd_timing
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // The top maps the fast retrain state to the DFE-export state.
+  a_state_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state != ST_RETRAIN)
+  else $error("timing unit sees the fast retrain state");
+
   a_restore_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restore |-> i_en && i_phi == PHASE_W'(FRAME_CYCLES - 1))
@@ -277,12 +284,15 @@ module apd_timing
     else $error("interpolated coefficient does not fit its width");
   end
 
-  // A PI_CODE write and a restore load the code and are not steps, and a
-  // restore wins over a write in the same clock. Otherwise the code moves by
-  // one at most, and only in the step cycle of a frame.
+  // A PI_CODE write and a restore on the master load the code and are not
+  // steps, and the restore wins over a write in the same clock. On the slave
+  // a restore leaves the code as it is, and a write in its clock loads it.
+  // Otherwise the code moves by one at most, and only in the step cycle of a
+  // frame.
   a_code_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_en && i_phi == PHASE_W'(TIM_STEP_PHI)) && !i_code_load && !i_restore |=> $stable(
+      !(i_en && i_phi == PHASE_W'(TIM_STEP_PHI)) && !i_code_load && !(i_restore && i_master) |=>
+      $stable(
       o_pi_code
   ));
 
@@ -299,13 +309,26 @@ module apd_timing
 
   a_code_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_code_load && !i_restore |=> o_pi_code == $past(
+      i_code_load && !(i_restore && i_master) |=> o_pi_code == $past(
       i_code_value
   ));
 
   a_code_restore :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restore |=> o_pi_code == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore && i_master |=> o_pi_code == $past(
       i_restore_state.pi_code
+  ) && wrap_count == $past(
+      i_restore_state.wrap_count
+  ) && integrator == $past(
+      i_restore_state.integrator
+  ));
+
+  a_code_restore_slave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore && !i_master && !i_code_load |=> $stable(
+      o_pi_code
+  ) && $stable(
+      wrap_count
   ));
 
 endmodule

@@ -11,6 +11,7 @@ module apd_timing_loop
     input  logic                           i_en,
     input  logic         [    PHASE_W-1:0] i_phi,
     input  logic                           i_run,
+    input  logic                           i_restore_busy,
     input  train_state_e                   i_state,
     input  logic signed  [  TIM_FRAME_W:0] i_frame_sum,
     input  logic signed  [  TIM_FRAME_W:0] i_frame_sum_neg,
@@ -37,7 +38,8 @@ module apd_timing_loop
 
   // The integral path runs 2^TRAIN_GEAR times faster in the equalizer and
   // DFE-export states, because the FFE adapts at its training step there and
-  // takes up any phase drift that the loop leaves behind.
+  // takes up any phase drift that the loop leaves behind. The top maps the
+  // fast retrain state to the DFE-export state, so the loop never sees it.
   localparam int TRAIN_GEAR = 3;
   localparam int SCALED_W = TIM_FRAME_W + 1;
   localparam int GEARED_W = SCALED_W + TRAIN_GEAR;
@@ -89,7 +91,8 @@ module apd_timing_loop
   end
 
   assign training = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT);
-  assign run_nxt  = i_run && i_enable && !i_freeze && training_or_data;
+  // nothing adapts while a restore runs
+  assign run_nxt  = i_run && i_enable && !i_freeze && !i_restore_busy && training_or_data;
   assign scaled   = i_invert ? i_frame_sum_neg : i_frame_sum;
 
   // training gear
@@ -169,15 +172,23 @@ module apd_timing_loop
     else if (stage_step && run_r) step = loop_step;
   end
 
+  // A restore loads the saved timing on the master only. The slave's recovered
+  // clock follows the partner, so its saved code, wrap count and integrator
+  // are stale by the partner's drift since the save, and the restore leaves
+  // its code, wrap count, A and I as they are.
+  logic restore_load;
+
+  assign restore_load = i_restore && i_master;
+
   // Accumulator and integrator sit on the datapath reset.
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       acc_r   <= '0;
       integ_r <= '0;
-    end else if (i_restore) begin
+    end else if (restore_load) begin
       acc_r   <= '0;
       integ_r <= i_restore_integ;
-    end else begin
+    end else if (!i_restore) begin
       if (stage_step && run_r) acc_r <= o_manual_taken ? acc_clamped : acc_stepped;
       if (stage_filter && run_nxt && !i_master) integ_r <= integ_nxt;
     end
@@ -196,7 +207,7 @@ module apd_timing_loop
     if (!i_rst_n) begin
       code_r <= '0;
       wrap_r <= '0;
-    end else if (i_restore) begin
+    end else if (restore_load) begin
       code_r <= i_restore_code;
       wrap_r <= i_restore_wrap;
     end else if (i_code_load) begin
@@ -233,5 +244,31 @@ module apd_timing_loop
       integ_r
   ))
   else $error("integrator moved on the master");
+
+  a_restore_busy_hold :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) stage_filter && i_restore_busy |=> !run_r)
+  else $error("loop runs a frame while a restore runs");
+
+  a_slave_restore_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      i_restore && !i_master |=> $stable(
+      acc_r
+  ) && $stable(
+      integ_r
+  ) && $stable(
+      wrap_r
+  ))
+  else $error("restore changed the slave's accumulator, integrator or wrap count");
+
+  a_master_restore_loads :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      i_restore && i_master |=> acc_r == '0 && integ_r == $past(
+      i_restore_integ
+  ) && code_r == $past(
+      i_restore_code
+  ) && wrap_r == $past(
+      i_restore_wrap
+  ))
+  else $error("restore did not load the saved timing on the master");
 
 endmodule

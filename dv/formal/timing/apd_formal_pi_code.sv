@@ -10,6 +10,7 @@ module apd_formal_pi_code
     input logic                                                      i_soft_rst,
     input logic                                                      i_flush_last,
     input logic                                                      i_en,
+    input logic                                                      i_restore_busy,
     input train_state_e                                              i_state,
     input logic                                                      i_master,
     input logic                                                      i_freeze,
@@ -82,6 +83,7 @@ module apd_formal_pi_code
       .i_en             (i_en),
       .i_phi            (phi_r),
       .i_run            (run_r),
+      .i_restore_busy   (i_restore_busy),
       .i_state          (i_state),
       .i_master         (i_master),
       .i_freeze         (i_freeze),
@@ -119,14 +121,17 @@ module apd_formal_pi_code
   // Reference: the last clock's code, loads and step slot
   // ===========================================================================
   // A PI_CODE write and a restored timing state are loads, not steps. The code
-  // after a load must equal the loaded value (a restore wins over a write in
-  // the same clock), and a load clock takes no step.
+  // after a load must equal the loaded value, and a load clock takes no step.
+  // A restore loads the code on the master only and there wins over a write
+  // in the same clock. On the slave a restore leaves the code as it is, and a
+  // write in its clock loads it.
   logic                  live_prev_r = 1'b0;
   logic [TIM_CODE_W-1:0] code_prev_r;
   logic                  slot_prev_r;
   logic                  load_prev_r;
   logic [TIM_CODE_W-1:0] value_prev_r;
   logic                  restore_prev_r;
+  logic                  master_prev_r;
   logic [TIM_CODE_W-1:0] restored_prev_r;
 
   always_ff @(posedge i_clk) begin
@@ -136,6 +141,7 @@ module apd_formal_pi_code
     load_prev_r     <= i_code_load;
     value_prev_r    <= i_code_value;
     restore_prev_r  <= i_restore;
+    master_prev_r   <= i_master;
     restored_prev_r <= i_restore_state.pi_code;
   end
 
@@ -144,12 +150,13 @@ module apd_formal_pi_code
   // ===========================================================================
   always_comb begin
     if (live_prev_r) begin
-      if (restore_prev_r) begin
+      if (restore_prev_r && master_prev_r) begin
         assert (code == restored_prev_r);
       end else if (load_prev_r) begin
         assert (code == value_prev_r);
-      end else if (!slot_prev_r) begin
-        // outside the step slot the code holds
+      end else if (restore_prev_r || !slot_prev_r) begin
+        // outside the step slot, and in a restore clock on the slave, the
+        // code holds
         assert (code == code_prev_r);
       end else begin
         // in the step slot it moves by one code at most, wrapping at 128

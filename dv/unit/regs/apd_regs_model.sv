@@ -50,6 +50,11 @@ package apd_regs_model_pkg;
     bit                   mon_apply;
     bit [3:0][4:0]        mon_apply_deskew;
     bit [3:0][1:0]        mon_apply_lane_map;
+    // restored header of the save store
+    bit                   hdr_apply;
+    bit [6:0]             hdr_pi_code;
+    bit [3:0][4:0]        hdr_deskew;
+    bit [3:0][1:0]        hdr_lane_map;
     // training reference
     bit [3:0]             ref_lock;
     bit [3:0]             ref_loss;
@@ -577,6 +582,7 @@ package apd_regs_model_pkg;
       bit         [31:0] next_read;
       bit                next_err;
       int                index;
+      bit                master_held;
 
       out = outputs(in);
 
@@ -732,6 +738,7 @@ package apd_regs_model_pkg;
         end
       end
 
+      master_held = master;
       if (write) begin
         merged = (value & ~mask) | (in.pwdata & mask);
         case (in.paddr)
@@ -842,6 +849,16 @@ package apd_regs_model_pkg;
         for (int p = 0; p < 4; p++) begin
           deskew[p]   = in.mon_apply_deskew[p];
           lane_map[p] = in.mon_apply_lane_map[p];
+        end
+      end
+      // A restored header replaces both. Its PI code is taken on the master
+      // only (CTRL.MASTER as held in the cycle), because the slave's saved
+      // code is stale by the partner's drift since the save.
+      if (in.hdr_apply) begin
+        if (master_held) pi_code = in.hdr_pi_code;
+        for (int p = 0; p < 4; p++) begin
+          deskew[p]   = in.hdr_deskew[p];
+          lane_map[p] = in.hdr_lane_map[p];
         end
       end
       acc_req      = next_acc_req;

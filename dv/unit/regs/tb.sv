@@ -205,6 +205,11 @@ module tb;
   logic                                               mon_apply_dir;
   logic         [            3:0][         4:0]       mon_apply_deskew;
   logic         [            3:0][         1:0]       mon_apply_lane_map;
+  // restored header of the save store
+  logic                                               hdr_apply;
+  logic         [            6:0]                     hdr_pi_code;
+  logic         [            3:0][         4:0]       hdr_deskew;
+  logic         [            3:0][         1:0]       hdr_lane_map;
   // readiness and canceller gate
   logic                                               ready_enable;
   logic         [           15:0]                     ready_frames;
@@ -432,10 +437,10 @@ module tb;
       .i_restore_busy       (1'b0),
       .i_empty_err          (empty_err),
       .i_store_cycles       ('0),
-      .i_hdr_apply          (1'b0),
-      .i_hdr_pi_code        ('0),
-      .i_hdr_deskew         ('0),
-      .i_hdr_lane_map       ('0),
+      .i_hdr_apply          (hdr_apply),
+      .i_hdr_pi_code        (hdr_pi_code),
+      .i_hdr_deskew         (hdr_deskew),
+      .i_hdr_lane_map       (hdr_lane_map),
       .o_tim_step_up        (tim_step_up),
       .o_tim_step_down      (tim_step_down),
       .i_tim_step_taken     (tim_step_taken),
@@ -492,6 +497,10 @@ module tb;
     in.mon_apply          = mon_apply;
     in.mon_apply_deskew   = mon_apply_deskew;
     in.mon_apply_lane_map = mon_apply_lane_map;
+    in.hdr_apply          = hdr_apply;
+    in.hdr_pi_code        = hdr_pi_code;
+    in.hdr_deskew         = hdr_deskew;
+    in.hdr_lane_map       = hdr_lane_map;
     return in;
   endfunction
 
@@ -769,10 +778,15 @@ module tb;
     mon_apply_rand     = 0;
     mon_apply_deskew   = '0;
     mon_apply_lane_map = '0;
+    hdr_apply          = 0;
+    hdr_pi_code        = '0;
+    hdr_deskew         = '0;
+    hdr_lane_map       = '0;
     forever begin
       @(posedge clk);
       #1;
       mon_apply_rand = (event_rate > 0) && ($urandom % event_rate == 0);
+      hdr_apply      = (event_rate > 0) && ($urandom % (4 * event_rate) == 0);
       for (int p = 0; p < 4; p++) begin
         mon_mse_load[p] = live_random ? ($urandom % 16 == 0) : mse_load_all;
       end
@@ -784,6 +798,9 @@ module tb;
         mon_skew[$urandom%4]           = 5'($urandom);
         mon_apply_deskew[$urandom%4]   = 5'($urandom % 17);
         mon_apply_lane_map[$urandom%4] = 2'($urandom);
+        hdr_pi_code                    = 7'($urandom);
+        hdr_deskew[$urandom%4]         = 5'($urandom % 17);
+        hdr_lane_map[$urandom%4]       = 2'($urandom);
       end
     end
   end

@@ -22,6 +22,7 @@ module tb;
   logic                                                  en;
   logic         [  PHASE_W-1:0]                          phi;
   logic                                                  run;
+  logic                                                  restore_busy;
   train_state_e                                          state;
   logic                                                  master;
   logic                                                  freeze;
@@ -61,6 +62,7 @@ module tb;
       .i_en             (en),
       .i_phi            (phi),
       .i_run            (run),
+      .i_restore_busy   (restore_busy),
       .i_state          (state),
       .i_master         (master),
       .i_freeze         (freeze),
@@ -216,6 +218,8 @@ module tb;
   int weighted_rows = 0;
   int integrator_active = 0;
   int restores = 0;
+  int slave_restores = 0;
+  int busy_frames = 0;
   longint previous_origin = 0;
   longint previous_ref = 0;
   longint previous_wrap = 0;
@@ -349,15 +353,22 @@ module tb;
     if (stage_sum) m_total = m_acc + m_prop + (m_master1 ? 0 : m_integ);
     if (stage_filter) begin
       scaled    = invert ? -m_frame_sum : m_frame_sum;
-      m_run1    = run && enable && !(loop_freeze || freeze) && in_training;
+      // the loop holds while a restore runs
+      m_run1    = run && enable && !(loop_freeze || freeze) && !restore_busy && in_training;
+      if (run && enable && !(loop_freeze || freeze) && restore_busy && in_training) busy_frames++;
       m_master1 = master;
       m_prop    = scaled >>> kp;
       gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
-    // a restore wins over every other change of the timing state
-    if (restore) begin
+    // A restore on the master wins over every other change of the timing
+    // state. On the slave it leaves the code, wrap count, A and I as they are
+    // (its saved timing is stale by the partner's drift since the save), so a
+    // PI_CODE write in its clock loads the code as in any other clock. A
+    // restore comes in a phi = 7 cycle, where no step is due.
+    if (restore && !master) slave_restores++;
+    if (restore && master) begin
       m_code  = longint'(restore_state.pi_code);
       m_wrap  = longint'(restore_state.wrap_count);
       m_integ = longint'(restore_state.integrator);
@@ -580,6 +591,7 @@ module tb;
     else if (choice < 5) state = ST_DFE_EXPORT;
     else state = ST_DATA;
     master      = pick(0, 3) != 0;
+    restore_busy = pick(0, 5) == 0;
     freeze      = pick(0, 9) == 0;
     loop_freeze = pick(0, 9) == 0;
     enable      = pick(0, 7) != 0;
@@ -755,10 +767,13 @@ module tb;
              manual_steps, wraps, origin_moves);
     $display("activity: %0d walk moves, %0d range cycles, %0d integrator cycles, %0d restores",
              walk_moves, range_hits, integrator_active, restores);
+    $display("activity: %0d slave restores, %0d frames held by a running restore", slave_restores,
+             busy_frames);
     $display("activity: %0d held walk cycles, %0d cycles with a nonzero weight", held_walks,
              weighted_rows);
     if (loop_steps < 100 || manual_steps < 10 || wraps < 2 || origin_moves < 10 || walk_moves < 100 ||
         range_hits == 0 || integrator_active < 1000 || restores < 10 || held_walks < 100 ||
+        slave_restores < 3 || busy_frames < 50 ||
         weighted_rows < 1000) begin
       errors++;
       $display("FAIL timing: the run did not reach every case above");
