@@ -200,6 +200,8 @@ package apd_pkg;
   // digital gain: unsigned, LSB 2^-14 level unit per ADC code
   localparam int GAIN_W         = 14;
   localparam int GAIN_SHIFT     = 12;
+  // start frame of the second AGC window
+  localparam int AGC_RESTART_W  = 11;
   // equalized signal: level units with EQ_FRAC fraction bits (PAM16 levels are odd integers)
   localparam int EQ_W           = 16;
   localparam int EQ_FRAC        = 8;

@@ -39,6 +39,7 @@ module apd_regs_core
     output gain_t                                         o_gain_init,
     output logic       [     SHIFT_W-1:0]                 o_agc_shift,
     output logic       [            15:0]                 o_agc_dwell,
+    output logic       [AGC_RESTART_W-1:0]                o_agc_restart,
     output logic       [             3:0]                 o_offset_shift,
     output logic       [            15:0]                 o_clip_window,
     output logic       [             7:0]                 o_soft_scale,
@@ -131,15 +132,16 @@ module apd_regs_core
   // Reset values
   // ===========================================================================
   // verilog_format: off
-  localparam logic [SHIFT_W-1:0] MU_TRAIN_RESET     = 5'd8;
-  localparam logic [SHIFT_W-1:0] MU_TRACK_RESET     = 5'd12;
-  localparam gain_t              GAIN_INIT_RESET    = 14'h0800;
-  localparam logic [SHIFT_W-1:0] AGC_SHIFT_RESET    = 5'd8;
-  localparam logic [15:0]        AGC_DWELL_RESET    = 16'd256;
-  localparam logic [3:0]         OFFSET_SHIFT_RESET = 4'd10;
-  localparam logic [15:0]        CLIP_WINDOW_RESET  = 16'd64;
-  localparam logic [7:0]         SOFT_SCALE_RESET   = 8'd64;
-  localparam logic [7:0]         LANE_MAP_RESET     = 8'hE4;
+  localparam logic [SHIFT_W-1:0]       MU_TRAIN_RESET     = 5'd8;
+  localparam logic [SHIFT_W-1:0]       MU_TRACK_RESET     = 5'd12;
+  localparam gain_t                    GAIN_INIT_RESET    = 14'h0800;
+  localparam logic [SHIFT_W-1:0]       AGC_SHIFT_RESET    = 5'd8;
+  localparam logic [15:0]              AGC_DWELL_RESET    = 16'd256;
+  localparam logic [AGC_RESTART_W-1:0] AGC_RESTART_RESET  = 11'd768;
+  localparam logic [3:0]               OFFSET_SHIFT_RESET = 4'd10;
+  localparam logic [15:0]              CLIP_WINDOW_RESET  = 16'd64;
+  localparam logic [7:0]               SOFT_SCALE_RESET   = 8'd64;
+  localparam logic [7:0]               LANE_MAP_RESET     = 8'hE4;
   // verilog_format: on
 
   // ===========================================================================
@@ -159,6 +161,7 @@ module apd_regs_core
   gain_t                                          gain_init_r;
   logic       [    SHIFT_W-1:0]                   agc_shift_r;
   logic       [           15:0]                   agc_dwell_r;
+  logic       [AGC_RESTART_W-1:0]                 agc_restart_r;
   logic       [            3:0]                   offset_shift_r;
   logic       [           15:0]                   clip_window_r;
   logic       [            7:0]                   soft_scale_r;
@@ -185,6 +188,7 @@ module apd_regs_core
   gain_t                                          gain_init_nxt;
   logic       [    SHIFT_W-1:0]                   agc_shift_nxt;
   logic       [           15:0]                   agc_dwell_nxt;
+  logic       [AGC_RESTART_W-1:0]                 agc_restart_nxt;
   logic       [            3:0]                   offset_shift_nxt;
   logic       [           15:0]                   clip_window_nxt;
   logic       [            7:0]                   soft_scale_nxt;
@@ -216,7 +220,7 @@ module apd_regs_core
     for (int c = 0; c < NUM_CLASSES; c++) begin
       step_word[c] = {11'd0, step_r[c].leak, 3'd0, step_r[c].mu_track, 3'd0, step_r[c].mu_train};
     end
-    agc_ctrl_word = {agc_dwell_r, 11'd0, agc_shift_r};
+    agc_ctrl_word = {agc_dwell_r, agc_restart_r, agc_shift_r};
     for (int p = 0; p < NUM_PAIRS; p++) begin
       deskew_word[8*p+:8] = {3'd0, deskew_r[p]};
     end
@@ -372,6 +376,7 @@ module apd_regs_core
     gain_init_nxt    = gain_init_r;
     agc_shift_nxt    = agc_shift_r;
     agc_dwell_nxt    = agc_dwell_r;
+    agc_restart_nxt  = agc_restart_r;
     offset_shift_nxt = offset_shift_r;
     clip_window_nxt  = clip_window_r;
     soft_scale_nxt   = soft_scale_r;
@@ -418,9 +423,10 @@ module apd_regs_core
           gain_init_nxt = word[GAIN_W-1:0];
         end
         IDX_AGC_CTRL: begin
-          word          = merge(agc_ctrl_word, i_pwdata, byte_mask);
-          agc_shift_nxt = word[4:0];
-          agc_dwell_nxt = word[31:16];
+          word            = merge(agc_ctrl_word, i_pwdata, byte_mask);
+          agc_shift_nxt   = word[4:0];
+          agc_restart_nxt = word[15:5];
+          agc_dwell_nxt   = word[31:16];
         end
         IDX_OFFSET_CTRL: begin
           word             = merge(32'(offset_shift_r), i_pwdata, byte_mask);
@@ -523,6 +529,7 @@ module apd_regs_core
       gain_init_r      <= GAIN_INIT_RESET;
       agc_shift_r      <= AGC_SHIFT_RESET;
       agc_dwell_r      <= AGC_DWELL_RESET;
+      agc_restart_r    <= AGC_RESTART_RESET;
       offset_shift_r   <= OFFSET_SHIFT_RESET;
       clip_window_r    <= CLIP_WINDOW_RESET;
       soft_scale_r     <= SOFT_SCALE_RESET;
@@ -549,6 +556,7 @@ module apd_regs_core
       gain_init_r      <= gain_init_nxt;
       agc_shift_r      <= agc_shift_nxt;
       agc_dwell_r      <= agc_dwell_nxt;
+      agc_restart_r    <= agc_restart_nxt;
       offset_shift_r   <= offset_shift_nxt;
       clip_window_r    <= clip_window_nxt;
       soft_scale_r     <= soft_scale_nxt;
@@ -580,6 +588,7 @@ module apd_regs_core
   assign o_gain_init    = gain_init_r;
   assign o_agc_shift    = agc_shift_r;
   assign o_agc_dwell    = agc_dwell_r;
+  assign o_agc_restart  = agc_restart_r;
   assign o_offset_shift = offset_shift_r;
   assign o_clip_window  = clip_window_r;
   assign o_soft_scale   = soft_scale_r;

@@ -13,6 +13,9 @@ module apd_sequencer
     input  logic         [         31:0]       i_symbol_count,
     input  logic         [    ST_DATA:0][15:0] i_dwell,
     input  logic         [         15:0]       i_agc_dwell,
+    input  logic         [AGC_RESTART_W-1:0]   i_agc_restart,
+    input  logic                               i_master,
+    input  logic                               i_tim_enable,
     input  logic                               i_cmd_go,
     input  logic         [          2:0]       i_cmd_target,
     input  logic                               i_sched_armed,
@@ -192,8 +195,24 @@ module apd_sequencer
     end
   end
 
-  assign o_state      = state_r;
-  assign o_agc_active = (state_r == ST_EQUALIZER) && (frames_r < i_agc_dwell);
+  assign o_state = state_r;
+
+  // ===========================================================================
+  // AGC windows
+  // ===========================================================================
+  // A slave with its loop running measures the gain a second time from frame
+  // RESTART, because its first window sees the far-end signal while the loop
+  // still pulls in and the phase swings.
+  logic              agc_first;
+  logic              agc_second;
+  logic [FRAMES_W:0] agc_restart_end;
+
+  assign agc_restart_end = (FRAMES_W + 1)'(i_agc_restart) + {1'b0, i_agc_dwell};
+  assign agc_first       = (frames_r < i_agc_dwell);
+  assign agc_second      = !i_master && i_tim_enable && (i_agc_restart != '0) &&
+                           (frames_r >= FRAMES_W'(i_agc_restart)) &&
+                           ({1'b0, frames_r} < agc_restart_end);
+  assign o_agc_active    = (state_r == ST_EQUALIZER) && (agc_first || agc_second);
 
   // ===========================================================================
   // Assertions
@@ -258,6 +277,14 @@ module apd_sequencer
   a_ready_clears_on_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     state_nxt != state_r |=> ready_count_r == '0);
+
+  a_agc_in_equalizer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_agc_active |-> state_r == ST_EQUALIZER);
+
+  a_agc_master_first_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_agc_active && i_master |-> frames_r < i_agc_dwell);
 
   a_empty_goes_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);

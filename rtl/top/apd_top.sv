@@ -52,6 +52,7 @@ module apd_top
   gain_t                                    gain_init;
   logic          [                     4:0] agc_shift;
   logic          [                    15:0] agc_dwell;
+  logic          [       AGC_RESTART_W-1:0] agc_restart;
   logic          [                     3:0] offset_shift;
   logic          [                    15:0] clip_window;
   logic          [                     7:0] soft_scale;
@@ -255,6 +256,7 @@ module apd_top
       .o_gain_init    (gain_init),
       .o_agc_shift    (agc_shift),
       .o_agc_dwell    (agc_dwell),
+      .o_agc_restart  (agc_restart),
       .o_offset_shift (offset_shift),
       .o_clip_window  (clip_window),
       .o_soft_scale   (soft_scale),
@@ -408,6 +410,9 @@ module apd_top
       .i_symbol_count (symbol_count),
       .i_dwell        (dwell),
       .i_agc_dwell    (agc_dwell),
+      .i_agc_restart  (agc_restart),
+      .i_master       (master),
+      .i_tim_enable   (tim_enable),
       .i_cmd_go       (cmd_go),
       .i_cmd_target   (cmd_target),
       .i_sched_armed  (sched_armed),

@@ -150,6 +150,7 @@ module apd_pnr_regs
   logic [31:0] sched_symbol;
   logic [ST_DATA:0][15:0] dwell;
   logic [15:0] agc_dwell;
+  logic [AGC_RESTART_W-1:0] agc_restart;
   logic [1:0] retrain_mode;
   logic [15:0] retrain_dwell;
   logic [STORE_BANKS-1:0] bank_valid;
@@ -195,6 +196,7 @@ module apd_pnr_regs
       .o_gain_init          (o_gain_init),
       .o_agc_shift          (o_agc_shift),
       .o_agc_dwell          (agc_dwell),
+      .o_agc_restart        (agc_restart),
       .o_offset_shift       (o_offset_shift),
       .o_clip_window        (o_clip_window),
       .o_soft_scale         (o_soft_scale),
@@ -330,6 +332,9 @@ module apd_pnr_regs
       .i_symbol_count (i_symbol_count),
       .i_dwell        (dwell),
       .i_agc_dwell    (agc_dwell),
+      .i_agc_restart  (agc_restart),
+      .i_master       (o_master),
+      .i_tim_enable   (o_tim_enable),
       .i_cmd_go       (cmd_go),
       .i_cmd_target   (cmd_target),
       .i_sched_armed  (sched_armed),

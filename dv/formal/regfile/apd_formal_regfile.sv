@@ -113,6 +113,7 @@ module apd_formal_regfile
   gain_t                                                            gain_init;
   logic       [        SHIFT_W-1:0]                                 agc_shift;
   logic       [               15:0]                                 agc_dwell;
+  logic       [  AGC_RESTART_W-1:0]                                 agc_restart;
   logic       [                3:0]                                 offset_shift;
   logic       [               15:0]                                 clip_window;
   logic       [                7:0]                                 soft_scale;
@@ -236,6 +237,7 @@ module apd_formal_regfile
       .o_gain_init(gain_init),
       .o_agc_shift(agc_shift),
       .o_agc_dwell(agc_dwell),
+      .o_agc_restart(agc_restart),
       .o_offset_shift(offset_shift),
       .o_clip_window(clip_window),
       .o_soft_scale(soft_scale),
@@ -491,6 +493,7 @@ module apd_formal_regfile
         gain_init,
         agc_shift,
         agc_dwell,
+        agc_restart,
         offset_shift,
         clip_window,
         soft_scale,
@@ -555,6 +558,7 @@ module apd_formal_regfile
     gain_init,
     agc_shift,
     agc_dwell,
+    agc_restart,
     offset_shift,
     clip_window,
     soft_scale,
