@@ -121,7 +121,7 @@ The soft reset clears STATUS and the clip counters and holds them at zero
 while SOFT_RST is set. It keeps CMD and SCHED_CTRL, so a pending command or
 schedule is taken at the first frame boundary after the flush. A command or
 schedule that names the current state enters it again and restarts its dwell
-and AGC frame counts.
+count and both AGC windows.
 
 The soft reset also clears WIN_STATUS and holds it at zero while SOFT_RST is
 set. The placer registers, WIN_CTRL.LOCK, WIN_CMD and the pending manual
@@ -150,7 +150,8 @@ Offset  Name            Access  Fields (reset value)
                                 one register per class at 0x040 + 4 c; LEAK 0 is off,
                                 L leaks 2^-max(L, 12) of a tap per update on average
 0x060   GAIN_INIT       RW      13:0 (0x0800)
-0x064   AGC_CTRL        RW      4:0 AGC_SHIFT (8), 31:16 AGC_DWELL frames (256)
+0x064   AGC_CTRL        RW      4:0 AGC_SHIFT (8), 15:5 RESTART frames (768),
+                                31:16 AGC_DWELL frames (256)
 0x068   OFFSET_CTRL     RW      3:0 SHIFT (10)
 0x06C   CLIP_WINDOW     RW      15:0 enabled cycles (64)
 0x070   SOFT_SCALE      RW      7:0 (64)

@@ -851,8 +851,24 @@ Digital Gain and AGC
 The gain stage forms z = sat16((s * G + 2^11) >>> 12) on both lanes. G is
 loaded from GAIN_INIT at reset and flush.
 
-During the first AGC_DWELL frames of the equalizer state the AGC sums the
-level of each frame. In the enabled cycle with phi = 0 the level sum A is
+The AGC runs only in the equalizer state. With F the sequencer's frame count
+of the state (0 in its first frame, saturating at 16 bits), it is active in
+an enabled cycle when
+
+   F < AGC_DWELL, or
+   CTRL.MASTER = 0, TIM_CTRL.ENABLE = 1, RESTART != 0 and
+   RESTART <= F < RESTART + AGC_DWELL
+
+where RESTART is AGC_CTRL.RESTART, the sum is exact, and CTRL.MASTER,
+TIM_CTRL.ENABLE and AGC_CTRL are those held in that cycle. The first window
+sets a roughly right gain before the FFE trains. On a slave the loop still
+pulls in during that window (Section 15.2) and the level it sees is off by
+several percent, more than the FFE takes up at its training step, so the
+slave measures the gain a second time once the loop has locked. The master
+has only the first window.
+
+While the AGC is active it sums the level of each frame. In the enabled
+cycle with phi = 0 the level sum A is
 loaded with abs(z_0) + abs(z_1) from the gained-sample register held in that
 cycle, and the two magnitudes of each later enabled cycle of the frame
 (phi = 1 to 7) are added to it. abs() is exact (abs(-32768) = 32768). In the
@@ -862,13 +878,15 @@ that cycle, updates the gain at the end of that same cycle:
    G <- clamp(G - ((A - 32768) >>> AGC_SHIFT), 0, 16383)
 
 The target 32768 is 16 magnitudes of 2048. The update is made only if the AGC
-ran in all eight enabled cycles of the frame. In each of them the dwell must
+ran in all eight enabled cycles of the frame. In each of them the AGC must
 have been active and the pair running, and neither FREEZE nor the pair's clip
 window may have stopped it. G is held in every other cycle.
 
 With the default AGC_SHIFT of 8 the gain error falls by about 1/16 per frame.
-The gain settles within about 50 frames of the 256-frame dwell, and its noise
-is that of a 256-sample mean.
+The gain settles within about 50 frames of a 256-frame window, and its noise
+is that of a 256-sample mean. The reset RESTART of 768 frames opens the
+second window as the training loop finishes settling, and the gain reaches
+the locked level well before the window closes.
 
 FFE
 ---
