@@ -494,16 +494,14 @@ module apd_slicer_pair (
   // only while nothing but the fold can change them (no deskew, no FEXT term).
   logic [3:0][1:0][FOLD_W-1:0] fold_y_r;
   logic [3:0]                  fold_ok_r;
-  logic [7:0]                  fold_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fold_ok_r <= '0;
     end else if (i_en) begin
-      fold_y_r     <= {fold_y_r[2:0], i_y[1][FOLD_W-1:0], i_y[0][FOLD_W-1:0]};
-      fold_scale_r <= i_soft_scale;
-      fold_ok_r    <= {fold_ok_r[2:0], i_on && i_pam16 && i_deskew == '0 && o_deskew == '0 &&
-                       i_fext == '0 && i_soft_scale == fold_scale_r};
+      fold_y_r  <= {fold_y_r[2:0], i_y[1][FOLD_W-1:0], i_y[0][FOLD_W-1:0]};
+      fold_ok_r <= {fold_ok_r[2:0], i_on && i_pam16 && i_deskew == '0 && o_deskew == '0 &&
+                    i_fext == '0};
     end
   end
 
@@ -523,10 +521,12 @@ module apd_slicer_pair (
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       &fold_ok_r |-> o_hard[0] == fold_hard(fold_y_r[3][0]) && o_hard[1] == fold_hard(fold_y_r[3][1]));
 
+  // The soft symbol takes SOFT_SCALE as held in the cycle that loads the
+  // output register, so a write needs no settling time here.
   a_fold_soft :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      &fold_ok_r |-> o_soft[0] == fold_soft(fold_y_r[3][0], fold_scale_r) &&
-                     o_soft[1] == fold_soft(fold_y_r[3][1], fold_scale_r));
+      &fold_ok_r |-> o_soft[0] == fold_soft(fold_y_r[3][0], i_soft_scale) &&
+                     o_soft[1] == fold_soft(fold_y_r[3][1], i_soft_scale));
 `endif
 
 endmodule

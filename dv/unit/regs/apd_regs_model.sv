@@ -78,6 +78,9 @@ package apd_regs_model_pkg;
   localparam int RETRAIN_STATE = 6;
   localparam int LAG_MAX = 1000;
   localparam int LAST_CLASS = 5;
+  // ENABLE, FREEZE, INVERT, PAIRS, KP and KI, reset KI 10, KP 2, all pairs
+  localparam bit [31:0] TIM_CTRL_MASK = 32'h001F_1FF7;
+  localparam bit [31:0] TIM_CTRL_RESET = 32'h000A_02F0;
 
   function automatic bit [31:0] sext(input bit [31:0] value, input int width);
     bit [31:0] result;
@@ -113,10 +116,13 @@ package apd_regs_model_pkg;
     bit     [13:0] gain_init;
     bit     [ 4:0] agc_shift;
     bit     [15:0] agc_dwell;
+    bit     [10:0] agc_restart;
     bit     [ 3:0] offset_shift;
     bit     [15:0] clip_window;
     bit     [ 7:0] soft_scale;
     bit     [ 6:0] pi_code;
+    // TIM_CTRL is the only timing register held here, for the AGC window
+    bit     [31:0] tim_ctrl;
     // save store: no save or restore runs in this testbench, so every bank stays empty
     bit            store_go;
     bit            store_empty_err;
@@ -234,10 +240,12 @@ package apd_regs_model_pkg;
       gain_init    = 14'h800;
       agc_shift    = 8;
       agc_dwell    = 256;
+      agc_restart  = 768;
       offset_shift = 10;
       clip_window  = 64;
       soft_scale   = 64;
       pi_code      = 0;
+      tim_ctrl     = TIM_CTRL_RESET;
       store_go      = 0;
       store_empty_err = 0;
       retrain_mode  = 0;
@@ -421,7 +429,7 @@ package apd_regs_model_pkg;
       end else if (offset == 12'h060) begin
         value = 32'(gain_init);
       end else if (offset == 12'h064) begin
-        value = {agc_dwell, 11'd0, agc_shift};
+        value = {agc_dwell, agc_restart, agc_shift};
       end else if (offset == 12'h068) begin
         value = 32'(offset_shift);
       end else if (offset == 12'h06C) begin
@@ -465,6 +473,8 @@ package apd_regs_model_pkg;
         n         = (offset - 12'h100) / 4;
         value     = sext(32'(in.dfe[n/16][n%16]), 14);
         read_only = 1;
+      end else if (offset == 12'h380) begin
+        value = tim_ctrl;
       end else if (offset == 12'h200) begin
         value = word_placer_ctrl();
       end else if (offset == 12'h204) begin
@@ -551,7 +561,10 @@ package apd_regs_model_pkg;
       out.sched_taken = run && frame_end && !cmd_go && schedule_due();
       out.cmd_err     = (out.cmd_taken && cmd_target > RETRAIN_STATE) ||
                         (out.sched_taken && sched_target > RETRAIN_STATE);
-      out.agc_active = (state == 3) && (frames < int'(agc_dwell));
+      out.agc_active = (state == 3) &&
+                       (frames < int'(agc_dwell) ||
+                        (!master && tim_ctrl[0] && agc_restart != 0 &&
+                         frames >= int'(agc_restart) && frames < int'(agc_restart) + int'(agc_dwell)));
       // the timeout counts frames from the entry, whatever the boundary takes
       out.ready_timeout = run && frame_end && state == 3 && ready_limit != 0 &&
                           frames + 1 == int'(ready_limit) && !ready();
@@ -754,8 +767,9 @@ package apd_regs_model_pkg;
           12'h014: sched_symbol = merged;
           12'h060: gain_init = merged[13:0];
           12'h064: begin
-            agc_shift = merged[4:0];
-            agc_dwell = merged[31:16];
+            agc_shift   = merged[4:0];
+            agc_restart = merged[15:5];
+            agc_dwell   = merged[31:16];
           end
           12'h068: offset_shift = merged[3:0];
           12'h06C: clip_window = merged[15:0];
@@ -803,6 +817,7 @@ package apd_regs_model_pkg;
             mon_det_start = merged[31:16];
           end
           12'h224: mon_ref = merged[19:0];
+          12'h380: tim_ctrl = merged & TIM_CTRL_MASK;
           12'h0D4: begin
             ready_enable = merged[0];
             ready_frames = merged[31:16];

@@ -57,6 +57,7 @@ module tb;
   localparam bit [11:0] A_LANE_MAP = 12'h07C;
   localparam bit [11:0] A_TIM_STEP = 12'h388;
   localparam bit [11:0] A_TIM_BASE = 12'h380;
+  localparam bit [11:0] A_TIM_CTRL = 12'h380;
   localparam bit [11:0] A_TIM_WALK = 12'h384;
   localparam bit [11:0] A_TIM_PHASE = 12'h390;
   localparam bit [11:0] A_TIM_SPLIT = 12'h394;
@@ -124,6 +125,8 @@ module tb;
   gain_t                                              gain_init;
   logic         [    SHIFT_W-1:0]                     agc_shift;
   logic         [           15:0]                     agc_dwell;
+  logic         [AGC_RESTART_W-1:0]                   agc_restart;
+  logic                                               tim_enable;
   logic         [            3:0]                     offset_shift;
   logic         [           15:0]                     clip_window;
   logic         [            7:0]                     soft_scale;
@@ -278,6 +281,9 @@ module tb;
       .i_symbol_count(symbol_count),
       .i_dwell       (dwell),
       .i_agc_dwell   (agc_dwell),
+      .i_agc_restart (agc_restart),
+      .i_master      (master),
+      .i_tim_enable  (tim_enable),
       .i_cmd_go      (cmd_go),
       .i_cmd_target  (cmd_target),
       .i_sched_armed (sched_armed),
@@ -334,6 +340,7 @@ module tb;
       .o_gain_init          (gain_init),
       .o_agc_shift          (agc_shift),
       .o_agc_dwell          (agc_dwell),
+      .o_agc_restart        (agc_restart),
       .o_offset_shift       (offset_shift),
       .o_clip_window        (clip_window),
       .o_soft_scale         (soft_scale),
@@ -441,6 +448,7 @@ module tb;
       .i_hdr_pi_code        (hdr_pi_code),
       .i_hdr_deskew         (hdr_deskew),
       .i_hdr_lane_map       (hdr_lane_map),
+      .o_tim_enable         (tim_enable),
       .o_tim_step_up        (tim_step_up),
       .o_tim_step_down      (tim_step_down),
       .i_tim_step_taken     (tim_step_taken),
@@ -563,6 +571,8 @@ module tb;
     check_value("o_gain_init", gain_init, model.gain_init);
     check_value("o_agc_shift", agc_shift, model.agc_shift);
     check_value("o_agc_dwell", agc_dwell, model.agc_dwell);
+    check_value("o_agc_restart", agc_restart, model.agc_restart);
+    check_value("o_tim_enable", tim_enable, model.tim_ctrl[0]);
     check_value("o_offset_shift", offset_shift, model.offset_shift);
     check_value("o_clip_window", clip_window, model.clip_window);
     check_value("o_ref_enable", ref_enable, model.ref_enable);
@@ -1069,7 +1079,7 @@ module tb;
     for (int s = 0; s < 6; s++) add(A_DWELL + 12'(4 * s), RW, 32'h0, 32'h0000_FFFF);
     for (int c = 0; c < 6; c++) add(A_STEP + 12'(4 * c), RW, 32'h0000_0C08, 32'h001F_1F1F);
     add(A_GAIN_INIT, RW, 32'h0000_0800, 32'h0000_3FFF);
-    add(A_AGC_CTRL, RW, 32'h0100_0008, 32'hFFFF_001F);
+    add(A_AGC_CTRL, RW, 32'h0100_6008, '1);
     add(12'h068, RW, 32'h0000_000A, 32'h0000_000F);
     add(12'h06C, RW, 32'h0000_0040, 32'h0000_FFFF);
     add(12'h070, RW, 32'h0000_0040, 32'h0000_00FF);
@@ -1103,6 +1113,7 @@ module tb;
       add(A_MARGIN + 12'(8 * p), RO, 32'h0, '1, 1);
     end
     add(A_FEXT_CTRL, RW, 32'h0000_0100, 32'h0000_FFFF);
+    add(A_TIM_CTRL, RW, 32'h000A_02F0, 32'h001F_1FF7);
     for (int p = 0; p < 4; p++) begin
       for (int w = 0; w < 5; w++) add(a_win_lag(p, w), LAG, 32'h0, 32'h0000_03FF, 1);
       // the mask covers LOCK, the other fields follow the window pair
@@ -1178,6 +1189,8 @@ module tb;
       end else if (regs[i].offset >= A_DFE_TAP && regs[i].offset < A_PLACER_CTRL) begin
         n   = (regs[i].offset - A_DFE_TAP) / 4;
         exp = 32'(signed'(dfe_taps[n/16][n%16]));
+      end else if (regs[i].offset == A_TIM_CTRL) begin
+        exp = regs[i].reset;
       end else if ((regs[i].offset >= A_MON_STATUS && regs[i].offset <= A_MON_SKEW) ||
                    regs[i].offset >= A_MSE) begin
         exp = mon_live_word(regs[i].offset);
@@ -1597,6 +1610,52 @@ module tb;
     end
     wr(A_AGC_CTRL, {16'd256, 16'd8});
     for (int s = 0; s < 6; s++) wr(A_DWELL + 12'(4 * s), 32'd0);
+  endtask
+
+  // AGC frames of the equalizer state entered by a command, one bit a frame
+  task automatic agc_frames(output bit [15:0] active);
+    active = '0;
+    wr(A_CMD, GO | 32'd3);
+    do @(negedge clk); while (!cmd_taken);
+    for (int f = 0; f < 16; f++) begin
+      do begin
+        @(negedge clk);
+        if (agc_active) active[f] = 1'b1;
+      end while (!frame_end);
+    end
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic expect_agc_frames(input bit [15:0] expected, input string what);
+    bit [15:0] active;
+    agc_frames(active);
+    if (active != expected)
+      fail($sformatf("AGC frames %016b expected %016b, %s", active, expected, what));
+  endtask
+
+  // second AGC window from frame RESTART, on a slave with its loop enabled
+  task automatic test_agc_restart();
+    wr(A_DWELL + 12'd12, 32'd0);
+    wr(A_TIM_CTRL, 32'h000A_02F1);
+    wr(A_AGC_CTRL, {16'd2, 11'd4, 5'd8});
+    expect_agc_frames(16'h0033, "slave");
+    wr(A_CTRL, 32'h10);
+    expect_agc_frames(16'h0003, "master");
+    wr(A_CTRL, 32'h0);
+    wr(A_TIM_CTRL, 32'h000A_02F0);
+    expect_agc_frames(16'h0003, "loop disabled");
+    wr(A_TIM_CTRL, 32'h000A_02F1);
+    wr(A_AGC_CTRL, {16'd2, 11'd0, 5'd8});
+    expect_agc_frames(16'h0003, "RESTART zero");
+    wr(A_AGC_CTRL, {16'd3, 11'd1, 5'd8});
+    expect_agc_frames(16'h000F, "overlapping windows");
+    wr(A_AGC_CTRL, {16'd3, 11'd9, 5'd8});
+    expect_agc_frames(16'h0E07, "RESTART 9");
+    wr(A_AGC_CTRL, {16'd0, 11'd5, 5'd8});
+    expect_agc_frames(16'h0000, "AGC_DWELL zero");
+    wr(A_TIM_CTRL, 32'h000A_02F0);
+    wr(A_AGC_CTRL, 32'h0100_6008);
   endtask
 
   // readiness count, the dwell wait and the timeout, against the model and
@@ -2188,7 +2247,10 @@ module tb;
       end else if (pick < 30) begin
         wr(A_DWELL + 12'(4 * ($urandom % 6)), $urandom % 4, 4'($urandom));
       end else if (pick < 36) begin
-        wr(A_AGC_CTRL, {16'($urandom % 6), 16'($urandom)}, 4'($urandom));
+        // RESTART of a few frames, so that the second window opens in the soak
+        if ($urandom % 2) wr(A_AGC_CTRL, {16'($urandom % 6), 16'($urandom)}, 4'($urandom));
+        else if ($urandom % 2) wr(A_AGC_CTRL, {16'($urandom % 6), 11'($urandom % 8), 5'($urandom)});
+        else wr(A_TIM_CTRL, $urandom, 4'($urandom));
       end else if (pick < 46) begin
         wr(A_STATUS, $urandom, 4'($urandom));
       end else if (pick < 56) begin
@@ -2222,8 +2284,8 @@ module tb;
         if ($urandom % 4 == 0) addr[1:0] = 2'($urandom);
         if (addr == A_CTRL || addr == A_CMD || addr == A_SCHED_CTRL) addr = A_ID;
         if (addr >= A_DWELL && addr < A_DWELL + 12'h18) addr = A_ID;
-        // the register model holds no TIM register
-        if (addr >= A_TIM_BASE && addr < A_TIM_END) addr = A_ID;
+        // the register model holds no TIM register but TIM_CTRL
+        if (addr > A_TIM_CTRL && addr < A_TIM_END) addr = A_ID;
         apb(1'($urandom), addr, $urandom, 4'($urandom), data, err);
       end else if (pick < 99) begin
         idle($urandom % 24);
@@ -2335,6 +2397,7 @@ module tb;
     test_coef();
     test_cadence();
     test_dwell();
+    test_agc_restart();
     test_commands();
     test_windows();
     test_monitor();
