@@ -56,9 +56,9 @@ def known_failures():
     if os.path.isfile(KNOWN_FILE):
         with open(KNOWN_FILE) as handle:
             for line in handle:
-                parts = line.rstrip("\n").split(" ", 1)
-                if parts[0]:
-                    known[parts[0]] = parts[1] if len(parts) > 1 else ""
+                parts = line.rstrip("\n").split(" | ")
+                if parts[0] and not parts[0].startswith("#"):
+                    known[parts[0].strip()] = parts[-1] if len(parts) > 1 else ""
     return known
 
 
