@@ -108,6 +108,7 @@ class apd_test_random extends apd_test;
   endfunction
 
   task run_selected();
+    init_pins();
     case (test_name)
       "random":     test_random();
       "cover_seq":  test_cover_seq();

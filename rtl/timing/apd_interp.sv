@@ -112,11 +112,6 @@ module apd_interp
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  a_origin_range :
-  assert property (@(posedge i_clk) i_en |->
-      int'(i_origin) <= TIM_ORIGIN_MAX && int'(i_origin) >= -TIM_ORIGIN_MAX)
-  else $error("lag origin outside the select range");
-
   a_data_hold :
   assert property (@(posedge i_clk) !i_en |=> $stable({history_r, window_r, product_r, replica_r}))
   else $error("interpolator register moved in a disabled cycle");

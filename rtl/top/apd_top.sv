@@ -1158,4 +1158,11 @@ module apd_top
   a_no_valid_in_flush :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush |-> !o_soft_valid);
 
+  // The interpolators have no reset, so their select range is checked here,
+  // where the first clock edges of a reset from an arbitrary state are left out.
+  a_replica_origin_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sym_en |->
+      int'(replica_origin) <= TIM_ORIGIN_MAX && int'(replica_origin) >= -TIM_ORIGIN_MAX)
+  else $error("lag origin outside the select range");
+
 endmodule
