@@ -227,9 +227,9 @@ for the plan and is listed below.
        tim_step_frame_100m and tim_step_frame_20m (the steps at the default
        channel levels, written from every frame phase)
      - built; bit-exact through the 63 to 65 steps and the jitter in every
-       test. tim_step_margin passes with zero symbol errors; tim_step and
-       the two tim_step_frame tests are known failures on symbol errors at
-       half a UI (README)
+       test. tim_step_margin passes with zero symbol errors; tim_step is a
+       known failure on symbol errors at half a UI, and the two
+       tim_step_frame tests on their symbol count (T6)
    * - S3
      - serious
      - Rounding every update to the coefficient LSB adds a random walk that
@@ -388,12 +388,17 @@ rule they need is in the plan but not yet in the functional specification.
        coefficients switch on the first ADC word of a new code
      - a one-code register step at every cycle offset in a frame:
        tim_step_frame_100m and tim_step_frame_20m write TIM_STEP from each of
-       the 8 frame phases at phase count 0 and at 64 to 65
+       the 8 frame phases at phase count 0 and at 64 to 65 and check that
+       all 16 writes are made. Both run with +ERRORS_TO_END, so a symbol
+       error does not end them before the writes
      - built: the split, row and coefficient registers follow the phase
        difference in every enabled cycle, so select, fraction and
-       coefficients change on the same replica; both tests stay bit-exact
-       through every write phase and remain known failures on symbol errors
-       that do not depend on the write's frame phase (a request is taken at
+       coefficients change on the same replica. Both tests make all 16
+       writes and stay bit-exact through every write phase. They remain
+       known failures on their symbol count (44,864 and 28,143 errors in
+       140,492), which starts 541 symbols into data mode at 100 m, ahead of
+       the first write, and in the ramp to 64 codes at 20 m. The count per
+       write phase does not depend on the phase (a request is taken at
        phase 4 whatever phase its write ends in)
    * - T7
      - serious

@@ -9,6 +9,7 @@
   localparam int STEP_HALF_UI      = 64;
 
   bit [FRAME_CYCLES-1:0] step_phases;
+  int                    step_writes;
 
   // TIM_STEP written from a given frame phase, back when the unit has taken
   // it; the frame phase at the end of the access is recorded
@@ -34,6 +35,7 @@
       run(STEP_SWEEP_SETTLE);
       tim_step_from(offset, -direction);
       run(STEP_SWEEP_SETTLE);
+      step_writes++;
       $display("STEP %s offset %0d at cycle %0d: %0d symbol errors", label, offset, env.cycle,
                env.meter.total_errors() - errors);
     end
@@ -55,6 +57,7 @@
   // codes of zero and the steps at 64 and 65 meet the interpolator near
   // half a UI.
   task test_tim_step_frame();
+    step_writes = 0;
     tim_setup(1'b1, 1'b1, 1'b1, TIM_WALK_RESET_VALUE & 'hFFFF, TIM_WALK_RESET_VALUE >> 16);
     tim_train(plusarg_real("LENGTH", 100.0));
     expect_clean();
@@ -76,6 +79,12 @@
     tim_step_sweep("half a UI", 1);
     expect_phase_count("after the half-UI sweep", STEP_HALF_UI);
     tim_residual("at the end", TIM_SETTLE_CYCLES);
+
+    // every write of both sweeps made, the model compared in every cycle
+    if (step_writes != 2 * FRAME_CYCLES)
+      env.sb.fail(env.cycle, "TIM_STEP writes of both sweeps", $sformatf("%0d", 2 * FRAME_CYCLES),
+                  $sformatf("%0d", step_writes));
+    $display("STEP %0d writes from every frame phase at P 0 and 64 to 65, bit-exact", step_writes);
     report_symbols(1'b1);
   endtask
 
