@@ -81,6 +81,9 @@ class apd_test;
       "save_empty":        test_save_empty();
       "save_reset_access": test_save_reset_access();
       "save_coef":         test_save_coef();
+      "soft_scale":        test_soft_scale();
+      "restart_same":      test_restart_same();
+      "restart_bank":      test_restart_bank();
       "retrain_loop":      test_retrain_loop();
       "s5_lane_delay":     test_s5_lane_delay();
       "t5_far_in_span":    test_t5_far_in_span();
@@ -3700,6 +3703,7 @@ class apd_test;
   `include "apd_test_save.svh"
   `include "apd_test_phase.svh"
   `include "apd_test_ref.svh"
+  `include "apd_test_restart.svh"
 
   // ===========================================================================
   // Training pattern with a short lane delay on the local transmitter
