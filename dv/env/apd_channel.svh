@@ -20,6 +20,10 @@ class apd_channel;
   localparam int  FINE_STEPS      = 1024;
   localparam int  FINE_PER_CODE   = FINE_STEPS / PI_CODES;
   localparam int  SINC_HALF       = 8;
+  // clean far-end channel: raised-cosine pulse, peak codes per unit, noise
+  localparam real CLEAN_ROLL_OFF  = 0.5;
+  localparam real CLEAN_PEAK      = 8.0;
+  localparam real CLEAN_NOISE     = 1.0;
 
   // ===========================================================================
   // Random parameters, one randomize() per channel
@@ -195,6 +199,7 @@ class apd_channel;
   bit     invert              [NUM_PAIRS];     // polarity swap inside the pair
   int     loop_latency;         // symbols from DAC word to the echo onset
   int     prbs_start;           // partner's sequence index minus the local one
+  bit     clean_far;            // raised-cosine far end, no echo or crosstalk, uniform noise
   bit     randomized;
   bit     built;
 
@@ -284,6 +289,7 @@ class apd_channel;
 
     return_loss_level = 0.012;
     reflection_count  = -1;
+    clean_far         = 1'b0;
     loop_latency      = L_AFE_SYMBOLS;
     randomized        = 1'b0;
     built             = 1'b0;
@@ -345,6 +351,24 @@ class apd_channel;
     return best_t;
   endfunction
 
+  // raised-cosine pulse of the clean channel, 1 at t = 0
+  static function real raised_cosine(real t);
+    real pi;
+    real taper;
+    pi    = 3.14159265358979;
+    taper = 1.0 - 4.0 * CLEAN_ROLL_OFF * CLEAN_ROLL_OFF * t * t;
+    if (t == 0.0) return 1.0;
+    if (taper < 1.0e-9 && taper > -1.0e-9)
+      return pi / 4.0 * $sin(pi / (2.0 * CLEAN_ROLL_OFF)) / (pi / (2.0 * CLEAN_ROLL_OFF));
+    return $sin(pi * t) / (pi * t) * $cos(pi * CLEAN_ROLL_OFF * t) / taper;
+  endfunction
+
+  // far-end pulse at t symbols from the cursor
+  function real far_shape(real t);
+    if (clean_far) return CLEAN_PEAK * raised_cosine(t);
+    return far_gain * pulse(far_peak + t, far_tau, 0.3);
+  endfunction
+
   // ===========================================================================
   // Build every response from the configuration
   // ===========================================================================
@@ -368,12 +392,19 @@ class apd_channel;
     pga_100    = FAR_CURSOR_CODES / (pulse(pulse_peak(cable_tau(100.0), 0.3), cable_tau(100.0), 0.3)
                                      * $pow(10.0, -insertion_loss_db * 100.0 / 20.0));
     noise_rms  = noise_nominal * far_pga / pga_100;
+    far_gain   = far_pga * flat;
+    far_peak   = peak;
+    far_tau    = tau1;
+
+    // the clean channel has no cable, so its gain and noise are fixed
+    if (clean_far) begin
+      far_pga      = 1.0;
+      noise_rms    = CLEAN_NOISE / $sqrt(3.0);
+      fext_loss_db = 0.0;
+    end
     for (int p = 0; p < NUM_PAIRS; p++)
       for (int k = 0; k < FAR_LEN; k++)
-        far_response[p][k] = far_pga * flat * pulse(peak + real'(k - FAR_PRE), tau1, 0.3);
-    far_gain = far_pga * flat;
-    far_peak = peak;
-    far_tau  = tau1;
+        far_response[p][k] = far_shape(real'(k - FAR_PRE));
 
     // hybrid echo and cable return loss
     scale_echo = real'(echo_taps) / real'(ECHO_TAPS_FULL);
@@ -384,7 +415,7 @@ class apd_channel;
       real main_peak;
       echo_response[p] = new[echo_taps];
       echo_ripple[p]   = new[echo_taps];
-      amp   = ECHO_REF * $pow(10.0, -hybrid_rejection_db[p] / 20.0);
+      amp   = clean_far ? 0.0 : ECHO_REF * $pow(10.0, -hybrid_rejection_db[p] / 20.0);
       tau_h = real'(echo_tau_milli[p]) / 1000.0;
       phase = real'(echo_phase_milli[p]) / 1000.0;
       main_peak = pulse(pulse_peak(tau_h, 0.3), tau_h, 0.3);
@@ -397,7 +428,7 @@ class apd_channel;
         real ripple;
         value  = echo_shape(p, real'(j));
         ripple = 0.0;
-        if (j >= 4)
+        if (j >= 4 && !clean_far)
           ripple = return_loss_level * 0.6 * shape_rng.gauss()
                    * $exp(-real'(j - 4) / (40.0 * scale_echo));
         echo_ripple[p][j]    = ripple;
@@ -423,7 +454,7 @@ class apd_channel;
           end
           continue;
         end
-        amp   = NEXT_REF * $pow(10.0, -next_loss_db[q][p] / 20.0);
+        amp   = clean_far ? 0.0 : NEXT_REF * $pow(10.0, -next_loss_db[q][p] / 20.0);
         tau_n = real'(next_tau_milli[q][p]) / 1000.0;
         phase = real'(next_phase_milli[q][p]) / 1000.0;
         main_peak = pulse(pulse_peak(tau_n, 0.3), tau_n, 0.3);
@@ -462,6 +493,7 @@ class apd_channel;
       shape_tau[p].delete();
       shape_peak[p].delete();
       count = (reflection_count < 0) ? int'(reflections[p]) : reflection_count;
+      if (clean_far) count = 0;
       if (count > MAX_REFLECTIONS) count = MAX_REFLECTIONS;
       for (int r = 0; r < count; r++)
         insert_reflection(p, reflection_peak[p][r], real'(reflection_cdb[p][r]) / 100.0,
@@ -600,7 +632,7 @@ class apd_channel;
     real fraction;
     fraction = real'(step) / real'(FINE_STEPS);
     for (int k = 0; k <= FAR_LEN; k++)
-      far_row[step][k] = far_gain * pulse(far_peak + real'(k - FAR_PRE) + fraction, far_tau, 0.3);
+      far_row[step][k] = far_shape(real'(k - FAR_PRE) + fraction);
     far_row_built[step] = 1'b1;
   endfunction
 
@@ -857,7 +889,8 @@ class apd_channel;
         end
 
         echo_part[p][n & HIST_MASK] = sum - far_sum;
-        analog[p][l] = sum + noise_rms * noise_rng.gauss();
+        analog[p][l] = sum + (clean_far ? CLEAN_NOISE * noise_rng.uniform_range(-1.0, 1.0)
+                                        : noise_rms * noise_rng.gauss());
       end
     end
     now += LANES;
@@ -869,6 +902,9 @@ class apd_channel;
 
   // one line per pair for the log
   function void report();
+    if (clean_far)
+      $display("CHANNEL clean far end: raised cosine, roll-off %0.2f, peak %0.1f codes a unit, uniform noise of %0.1f codes",
+               CLEAN_ROLL_OFF, CLEAN_PEAK, CLEAN_NOISE);
     $display("CHANNEL length %0.1f m  noise %0.3f codes  pga %0.3f  loop latency %0d  partner start %0d",
              length_m, noise_rms, far_pga, loop_latency, prbs_start);
     for (int p = 0; p < NUM_PAIRS; p++)

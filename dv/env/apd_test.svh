@@ -408,6 +408,13 @@ class apd_test;
     env.channel.noise_nominal = plusarg_real("NOISE", env.channel.noise_nominal);
     env.channel.fext_loss_db  = plusarg_real("FEXT_DB", 0.0);
     env.channel.reflection_count = plusarg_int("REFLECTIONS", 0);
+
+    // +CLEAN_FAR=1 swaps the cable for the raised-cosine far end. +FAR_PHASE
+    // places the partner's symbol centres that fraction of a UI ahead of the
+    // sampling phase at phase count zero, which the slave holds until the
+    // partner starts in the equalizer state.
+    env.channel.clean_far = plusarg_int("CLEAN_FAR", env.channel.clean_far);
+    env.afe.far_offset    = plusarg_real("FAR_PHASE", env.afe.far_offset);
     for (int p = 0; p < NUM_PAIRS; p++) begin
       env.channel.hybrid_rejection_db[p] = plusarg_real("HYBRID_DB", env.channel.hybrid_rejection_db[p]);
       for (int q = 0; q < NUM_PAIRS; q++)
