@@ -157,7 +157,7 @@ class apd_regmap;
     for (int c = 0; c < NUM_CLASSES; c++)
       add(REG_STEP + 4 * c,  ACC_RW, 32'h001F_1F1F, 32'h0000_0C08, 1);
     add(REG_GAIN_INIT,    ACC_RW,   32'h0000_3FFF, 32'h0000_0800, 1);
-    add(REG_AGC_CTRL,     ACC_RW,   32'hFFFF_001F, 32'h0100_0008, 1);
+    add(REG_AGC_CTRL,     ACC_RW,   32'hFFFF_FFFF, AGC_CTRL_RESET_VALUE, 1);
     add(REG_OFFSET_CTRL,  ACC_RW,   32'h0000_000F, 32'h0000_000A, 1);
     add(REG_CLIP_WINDOW,  ACC_RW,   32'h0000_FFFF, 32'h0000_0040, 1);
     add(REG_SOFT_SCALE,   ACC_RW,   32'h0000_00FF, 32'h0000_0040, 1);

@@ -384,12 +384,17 @@ class apd_test;
       write_reg(REG_STEP + 4 * CLASS_WINDOW, step_word(STEP_TRAIN_RESET, STEP_TRACK_RESET, CLASS_WINDOW));
       write_reg(REG_STEP + 4 * CLASS_FEXT,   step_word(STEP_TRAIN_RESET, STEP_TRACK_RESET, CLASS_FEXT));
     end
-    write_reg(REG_AGC_CTRL, (plusarg_int("AGC_DWELL", AGC_DWELL) << 16) | plusarg_int("AGC_SHIFT", AGC_SHIFT));
+    write_reg(REG_AGC_CTRL, agc_ctrl_word(plusarg_int("AGC_DWELL", AGC_DWELL), plusarg_int("AGC_SHIFT", AGC_SHIFT)));
     write_reg(REG_DWELL + 4 * ST_ECHO,      plusarg_int("DWELL_ECHO", DWELL_ECHO * canc_dwell));
     write_reg(REG_DWELL + 4 * ST_XTALK,     plusarg_int("DWELL_XTALK", DWELL_XTALK * canc_dwell));
     write_reg(REG_DWELL + 4 * ST_EQUALIZER, plusarg_int("DWELL_EQUALIZER", DWELL_EQUALIZER * equalizer_scale));
     write_reg(REG_DWELL + 4 * ST_SILENT,    DWELL_SILENT);
   endtask
+
+  // AGC_CTRL with RESTART at its reset value unless +AGC_RESTART names another
+  function int unsigned agc_ctrl_word(int dwell, int shift);
+    return (dwell << AGC_DWELL_LSB) | (plusarg_int("AGC_RESTART", AGC_RESTART_RESET) << AGC_RESTART_LSB) | shift;
+  endfunction
 
   function real plusarg_real(string name, real fallback);
     real value;
@@ -535,9 +540,9 @@ class apd_test;
     if (first.access_cycle != env.reset_release_cycle + 1)
       env.sb.fail(first.end_cycle, "setup phase of the first access after hard reset",
                   $sformatf("cycle %0d", env.reset_release_cycle), $sformatf("cycle %0d", first.access_cycle - 1));
-    if (first.rdata != 32'h0100_0008)
-      env.sb.fail(first.end_cycle, "first access after hard reset", "AGC_CTRL 0x01000008",
-                  $sformatf("0x%08h", first.rdata));
+    if (first.rdata != AGC_CTRL_RESET_VALUE)
+      env.sb.fail(first.end_cycle, "first access after hard reset",
+                  $sformatf("AGC_CTRL 0x%08h", AGC_CTRL_RESET_VALUE), $sformatf("0x%08h", first.rdata));
 
     // every register at its reset value, then retrain
     foreach (env.regmap.regs[i])

@@ -607,9 +607,9 @@ class apd_test_random extends apd_test;
     saturate_class(CLASS_WINDOW, ST_ECHO);
     saturate_class(CLASS_NEXT, ST_XTALK);
     // the gain loop at shift 0 while the FFE saturates
-    write_reg(REG_AGC_CTRL, (AGC_DWELL << 16) | 0);
+    write_reg(REG_AGC_CTRL, agc_ctrl_word(AGC_DWELL, 0));
     saturate_class(CLASS_FFE, ST_EQUALIZER);
-    write_reg(REG_AGC_CTRL, (AGC_DWELL << 16) | AGC_SHIFT);
+    write_reg(REG_AGC_CTRL, agc_ctrl_word(AGC_DWELL, AGC_SHIFT));
     saturate_class(CLASS_DFE, ST_EQUALIZER);
     saturate_class(CLASS_FEXT, ST_DATA);
   endtask

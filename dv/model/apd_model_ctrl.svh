@@ -23,6 +23,7 @@ class apd_model_ctrl;
   int              gain_init;
   int              agc_shift;
   int              agc_dwell;
+  int              agc_restart;
   int              offset_shift;
   int              clip_window;
   int              soft_scale;
@@ -107,6 +108,7 @@ class apd_model_ctrl;
     gain_init     = 'h0800;
     agc_shift     = 8;
     agc_dwell     = 256;
+    agc_restart   = 768;
     offset_shift  = 10;
     clip_window   = 64;
     soft_scale    = 64;
@@ -227,6 +229,11 @@ class apd_model_ctrl;
     return 0;
   endfunction
 
+  // TIM_CTRL.ENABLE held in this cycle, kept by the timing registers
+  virtual function bit tim_enable_held();
+    return 0;
+  endfunction
+
   function bit reg_writable(input int unsigned addr);
     if (addr == REG_ADDR_CTRL || addr == REG_ADDR_CMD || addr == REG_ADDR_SCHED_CTRL ||
         addr == REG_ADDR_SCHED_SYMBOL || addr == REG_ADDR_STATUS || addr == REG_ADDR_COEF_ADDR ||
@@ -307,9 +314,10 @@ class apd_model_ctrl;
       REG_ADDR_SCHED_SYMBOL: sched_symbol = merge(sched_symbol, data, strb, 'hFFFF_FFFF);
       REG_ADDR_GAIN_INIT:    gain_init    = int'(merge(gain_init, data, strb, 'h3FFF));
       REG_ADDR_AGC_CTRL: begin
-        value     = merge({agc_dwell[15:0], 11'd0, agc_shift[4:0]}, data, strb, 'hFFFF_001F);
-        agc_shift = int'(value[4:0]);
-        agc_dwell = int'(value[31:16]);
+        value       = merge(agc_word(), data, strb, 'hFFFF_FFFF);
+        agc_shift   = int'(value[4:0]);
+        agc_restart = int'(value[15:5]);
+        agc_dwell   = int'(value[31:16]);
       end
       REG_ADDR_OFFSET_CTRL:  offset_shift  = int'(merge(offset_shift, data, strb, 'hF));
       REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
@@ -380,7 +388,7 @@ class apd_model_ctrl;
       REG_ADDR_SCHED_SYMBOL: return sched_symbol;
       REG_ADDR_SYMBOL_COUNT: return symbol_count;
       REG_ADDR_GAIN_INIT:    return gain_init;
-      REG_ADDR_AGC_CTRL:     return {agc_dwell[15:0], 11'd0, agc_shift[4:0]};
+      REG_ADDR_AGC_CTRL:     return agc_word();
       REG_ADDR_OFFSET_CTRL:  return offset_shift;
       REG_ADDR_CLIP_WINDOW:  return clip_window;
       REG_ADDR_SOFT_SCALE:   return soft_scale;
@@ -642,9 +650,18 @@ class apd_model_ctrl;
     return unit_state() <= XTALK_STATE;
   endfunction
 
-  // AGC dwell, held through every cycle of its frames
+  function int unsigned agc_word();
+    return {agc_dwell[15:0], agc_restart[10:0], agc_shift[4:0]};
+  endfunction
+
+  // AGC dwell, held through every cycle of its frames. A slave whose timing
+  // loop runs takes a second window from frame AGC_CTRL.RESTART, after the
+  // loop has pulled in.
   function bit agc_active();
-    return unit_state() == EQUALIZER_STATE && frames_in_state < agc_dwell;
+    if (unit_state() != EQUALIZER_STATE) return 0;
+    if (frames_in_state < agc_dwell) return 1;
+    return !master && tim_enable_held() && agc_restart != 0 &&
+           frames_in_state >= agc_restart && frames_in_state < agc_restart + agc_dwell;
   endfunction
 
   // ===========================================================================

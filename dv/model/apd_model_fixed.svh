@@ -443,6 +443,10 @@ class apd_model extends apd_model_ctrl;
     return store.header_clock == store.clock_index;
   endfunction
 
+  virtual function bit tim_enable_held();
+    return tim.enable_bit();
+  endfunction
+
   // ===========================================================================
   // Save store hooks of the sequencer
   // ===========================================================================

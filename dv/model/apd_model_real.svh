@@ -249,6 +249,10 @@ class apd_real_model extends apd_model_ctrl;
     return apd_model_timing::reg_readable(addr);
   endfunction
 
+  virtual function bit tim_enable_held();
+    return tim_regs.enable_bit();
+  endfunction
+
   function real replica_sum(input int p, input int m);
     return replica[p][m & 1][((m >>> 1) - L_AFE_CYCLES) & CYC_MASK];
   endfunction
