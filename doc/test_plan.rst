@@ -441,6 +441,18 @@ tim_reset                slave at 100 ppm (KP 2, KI 10) in the equalizer state: 
                          is the first cycle after the release; hard reset with a TIM_CTRL read in
                          the first cycle after it, every timing register at its reset value, and
                          a new lock to data mode with zero symbol errors
+agc_slave_*              slave cold start by commands on the clean far end (+CLEAN_FAR: raised
+                         cosine of roll-off 0.5 at 8 codes a unit, no echo or crosstalk,
+                         uniform noise of +-1 code), the partner 100 ppm fast with its symbol
+                         centres +FAR_PHASE UI ahead of the sampling phase at the equalizer
+                         entry, TIM_CTRL.ENABLE at the reset gains, OFFSET_CTRL.SHIFT 12 and
+                         every other register at reset: 10,000 cycles in state 1, 1,000 in
+                         state 2, 10,000 in state 3 and 1,000 in state 4, then the data state
+                         by schedule for 3,000 cycles. GAIN0 to GAIN3 at the end of state 3
+                         must lie within 2,048 to 2,063, the far-end level's gain and the
+                         16 LSB that the rounding of the AGC update leaves, and the data state
+                         must carry zero symbol errors. CI runs the phases 0, 1/4, 1/2 and
+                         3/4, dv/tb/tests_long.txt the eight phases 0 to 7/8
 tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
                          cycles, so they hold half the symbols of the 10G run
 tim_half_2g5             tim_half at 2.5G, with a quarter of the symbols of the 10G run

@@ -75,6 +75,7 @@ class apd_test;
       "tim_slave":         test_tim_slave();
       "tim_reset":         test_tim_reset();
       "tim_reset_master":  test_tim_reset_master();
+      "agc_slave":         test_agc_slave();
       "retrain":           test_retrain();
       "save_window":       test_save_window();
       "save_soft_reset":   test_save_soft_reset();
@@ -3712,6 +3713,7 @@ class apd_test;
   `include "apd_test_save.svh"
   `include "apd_test_phase.svh"
   `include "apd_test_ref.svh"
+  `include "apd_test_agc.svh"
 
   // ===========================================================================
   // Training pattern with a short lane delay on the local transmitter

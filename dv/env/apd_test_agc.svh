@@ -1,0 +1,143 @@
+// =============================================================================
+// apd_test_agc.svh : slave AGC windows on a clean far end
+// =============================================================================
+
+  // ===========================================================================
+  // Slave cold start by commands at a given partner phase
+  // ===========================================================================
+  localparam int  AGC_SILENT_CYCLES    = 10000;
+  localparam int  AGC_XTALK_CYCLES     = 1000;
+  localparam int  AGC_EQUALIZER_CYCLES = 10000;
+  localparam int  AGC_EXPORT_CYCLES    = 1000;
+  localparam int  AGC_DATA_CYCLES      = 3000;
+  localparam int  AGC_OFFSET_SHIFT     = 12;
+  localparam int  AGC_COMMAND_LIMIT    = 64;
+  localparam int  AGC_DWELL_RESET      = 256;
+  localparam int  AGC_SHIFT_RESET      = 8;
+  // magnitude the AGC aims at, unity gain, residual LSBs per ADC code
+  localparam real AGC_MAGNITUDE        = 2048.0;
+  localparam real AGC_GAIN_ONE         = 4096.0;
+  localparam real AGC_RESIDUAL_SCALE   = 64.0;
+  // Gain above the far-end level's gain that the AGC may end at. The update
+  // floor((A - 32768) / 256) cannot lower G within 16 LSB above the level,
+  // so a noiseless level leaves G at 2,048 to 2,063. The rounded +-1 code
+  // noise on 16 magnitudes moves G by 1.25 LSB rms about 2,055.5 (the AGC
+  // recursion run alone, 400 runs of 256 frames), and 2,048 to 2,063 is
+  // that mean +-6 standard deviations.
+  localparam int  AGC_GAIN_BELOW       = 0;
+  localparam int  AGC_GAIN_ABOVE       = 15;
+
+  // G that brings the clean channel's PAM2 level to 16 magnitudes of 2048
+  function int agc_level_gain();
+    real level;
+    level = apd_channel::CLEAN_PEAK * real'(PAM2_UNITS);
+    return int'(AGC_MAGNITUDE * AGC_GAIN_ONE / (AGC_RESIDUAL_SCALE * level) + 0.5);
+  endfunction
+
+  task agc_read_gains(string label, output int gain [NUM_PAIRS]);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      int unsigned data;
+      read_reg(REG_GAIN + 4 * p, data, 0);
+      gain[p] = int'(data);
+    end
+    $display("AGC %s cycle %0d frame %0d: GAIN %0d %0d %0d %0d", label, env.cycle,
+             env.sb.model.frames_in_state, gain[0], gain[1], gain[2], gain[3]);
+  endtask
+
+  // command written, back when a frame boundary has taken it
+  task agc_command(int state);
+    longint start;
+    write_reg(REG_CMD, CMD_GO | state, 4'hF, 0);
+    start = env.cycle;
+    while (env.sb.model.cmd_go) begin
+      tick();
+      if (env.cycle - start > AGC_COMMAND_LIMIT)
+        env.sb.fail(env.cycle, $sformatf("command for state %0d", state), "taken", "pending");
+    end
+  endtask
+
+  task agc_run_state(int cycles);
+    longint stop_cycle;
+    stop_cycle = env.cycle + cycles;
+    while (env.cycle < stop_cycle) tick();
+  endtask
+
+  task test_agc_slave();
+    int     gain  [NUM_PAIRS];
+    int     level;
+    int     window_end;
+    longint entry;
+    env.afe.partner_ppm  = plusarg_real("PPM", 100.0);
+    env.channel.clean_far = 1'b1;
+    env.afe.far_offset   = 0.25;
+    setup_channel(plusarg_real("LENGTH", 30.0));
+    $display("AGC partner phase %0.4f UI at %0.1f ppm", env.afe.far_offset, env.afe.partner_ppm);
+
+    // slave with the loop at its reset gains, offset shift 12
+    wait_live();
+    write_reg(REG_TIM_CTRL, TIM_CTRL_RESET_VALUE | TIM_ENABLE, 4'hF, 0);
+    write_reg(REG_OFFSET_CTRL, AGC_OFFSET_SHIFT, 4'hF, 0);
+    if (plusarg_int("AGC_RESTART", -1) >= 0)
+      write_reg(REG_AGC_CTRL, agc_ctrl_word(AGC_DWELL_RESET, AGC_SHIFT_RESET), 4'hF, 0);
+    if (env.sb.model.master || !env.sb.model.tim_enable_held())
+      env.sb.fail(env.cycle, "role and loop", "slave with TIM_CTRL.ENABLE", "other");
+
+    agc_command(ST_ECHO);
+    agc_run_state(AGC_SILENT_CYCLES);
+    agc_command(ST_XTALK);
+    agc_run_state(AGC_XTALK_CYCLES);
+
+    // The partner starts with the equalizer state, and with it the drift.
+    // The phase at the entry is the far-end offset only while the slave's
+    // PI code has not moved.
+    agc_command(ST_EQUALIZER);
+    entry = env.cycle;
+    if (env.model_state != ST_EQUALIZER)
+      env.sb.fail(env.cycle, "training state after the command", $sformatf("%0d", ST_EQUALIZER),
+                  $sformatf("%0d", env.model_state));
+    if (env.afe.phase_codes != 0)
+      env.sb.fail(env.cycle, "PI phase count at the equalizer entry", "0",
+                  $sformatf("%0d", env.afe.phase_codes));
+    while (env.sb.model.frames_in_state < env.sb.model.agc_dwell && env.model_state == ST_EQUALIZER) tick();
+    agc_read_gains("first window", gain);
+    tim_report("first window");
+    agc_run_state(AGC_EQUALIZER_CYCLES - (env.cycle - entry));
+    if (env.afe.ppm_origin < 0 || env.afe.ppm_origin > env.word_time)
+      env.sb.fail(env.cycle, "partner start in the equalizer state", "drift running", "no start");
+
+    // Both windows must have closed, else the gain check below cannot run.
+    window_end = env.sb.model.agc_dwell;
+    if (env.sb.model.agc_restart != 0 && env.sb.model.agc_restart + env.sb.model.agc_dwell > window_end)
+      window_end = env.sb.model.agc_restart + env.sb.model.agc_dwell;
+    if (env.sb.model.frames_in_state < window_end)
+      env.sb.fail(env.cycle, "frames of the equalizer state", $sformatf("%0d or more", window_end),
+                  $sformatf("%0d", env.sb.model.frames_in_state));
+    agc_read_gains("equalizer end", gain);
+    tim_report("equalizer end");
+
+    // gain against the far-end level
+    level = agc_level_gain();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (gain[p] < level - AGC_GAIN_BELOW || gain[p] > level + AGC_GAIN_ABOVE)
+        env.sb.fail(env.cycle, $sformatf("GAIN%0d after the AGC windows", p),
+                    $sformatf("%0d to %0d", level - AGC_GAIN_BELOW, level + AGC_GAIN_ABOVE),
+                    $sformatf("%0d", gain[p]));
+
+    agc_command(ST_DFE_EXPORT);
+    agc_run_state(AGC_EXPORT_CYCLES);
+    export_dfe();
+
+    // The schedule, not a command, starts the data state, so that the
+    // partner's first precoded symbol meets the first data-state decision.
+    env.update_far_slip();
+    go_data();
+    env.meter.clear();
+    tim_report("data mode");
+    run(plusarg_int("DATA_CYCLES", AGC_DATA_CYCLES));
+    tim_report("end");
+    agc_read_gains("end", gain);
+    $display("FIGURE agc_slave phase %0.4f: code moves %0d, far-end slip %0d, %0d symbols, %0d errors",
+             env.afe.far_offset, env.afe.code_moves, env.far_slip, env.meter.total_symbols(),
+             env.meter.total_errors());
+    report_symbols(1'b1);
+  endtask
