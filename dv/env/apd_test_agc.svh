@@ -31,7 +31,7 @@
   function int agc_level_gain();
     real level;
     level = apd_channel::CLEAN_PEAK * real'(PAM2_UNITS);
-    return int'(AGC_MAGNITUDE * AGC_GAIN_ONE / (AGC_RESIDUAL_SCALE * level) + 0.5);
+    return int'(AGC_MAGNITUDE * AGC_GAIN_ONE / (AGC_RESIDUAL_SCALE * level));
   endfunction
 
   task agc_read_gains(string label, output int gain [NUM_PAIRS]);
