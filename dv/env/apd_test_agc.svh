@@ -18,14 +18,15 @@
   localparam real AGC_MAGNITUDE        = 2048.0;
   localparam real AGC_GAIN_ONE         = 4096.0;
   localparam real AGC_RESIDUAL_SCALE   = 64.0;
-  // Gain above the far-end level's gain that the AGC may end at. The update
-  // floor((A - 32768) / 256) cannot lower G within 16 LSB above the level,
-  // so a noiseless level leaves G at 2,048 to 2,063. The rounded +-1 code
-  // noise on 16 magnitudes moves G by 1.25 LSB rms about 2,055.5 (the AGC
-  // recursion run alone, 400 runs of 256 frames), and 2,048 to 2,063 is
-  // that mean +-6 standard deviations.
-  localparam int  AGC_GAIN_BELOW       = 0;
-  localparam int  AGC_GAIN_ABOVE       = 15;
+  // Gain band about the far-end level's gain that the AGC may end in. The
+  // update floor((A - 32768) / 256) cannot lower G within 16 LSB above the
+  // level, and the +-1 code noise spreads G by about 1.25 LSB rms (the AGC
+  // recursion run alone). The locked loop's phase wobble at 100 ppm moves
+  // the sampled level by a few LSB more (2,047 to 2,067 seen), so the band
+  // is 20 LSB below the level and 35 above, about 1 % either way. A gain
+  // fixed while the loop pulls in ends about 9 % high.
+  localparam int  AGC_GAIN_BELOW       = 20;
+  localparam int  AGC_GAIN_ABOVE       = 35;
 
   // G that brings the clean channel's PAM2 level to 16 magnitudes of 2048
   function int agc_level_gain();
