@@ -91,6 +91,10 @@ class apd_test;
       "tim_step_frame":    test_tim_step_frame();
       "tim_drift":         test_tim_drift();
       "window_top":        test_window_top();
+      "retrain_tim_loop":  test_retrain_tim_loop();
+      "retrain_tim_walk":  test_retrain_tim_walk();
+      "retrain_slave":     test_retrain_slave();
+      "retrain_slave_5g":  test_retrain_slave_5g();
       "ref_lock", "ref_jump", "ref_wrong_poly", "ref_retrain", "ref_soft_reset", "ref_clip",
       "ready_late", "ready_never", "ready_export", "gate_step", "ref_start", "ref_lock_max_rate",
       "ref_lock_after_clip": run_ref_test();
@@ -3716,6 +3720,7 @@ class apd_test;
   `include "apd_test_save.svh"
   `include "apd_test_phase.svh"
   `include "apd_test_ref.svh"
+  `include "apd_test_retrain.svh"
   `include "apd_test_restart.svh"
   `include "apd_test_agc.svh"
 

@@ -347,8 +347,8 @@ class apd_model_timing;
     step = 0;
     new_accumulator = accumulator;
     if (phi == 2) begin
-      run_held    = enable_bit() && !freeze_bit() && !ctrl.freeze && state >= EQUALIZER_STATE &&
-                    state <= DATA_STATE;
+      run_held    = enable_bit() && !freeze_bit() && !ctrl.freeze && !ctrl.restore_running() &&
+                    state >= EQUALIZER_STATE && state <= DATA_STATE;
       master_held = ctrl.master;
       signed_sum  = invert_bit() ? -frame_sum : frame_sum;
       proportional = longint'(signed_sum) >>> kp();
@@ -666,7 +666,7 @@ class apd_real_timing;
     // loop filter over three cycles
     step = 0;
     if (phi == 2) begin
-      run_held     = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze &&
+      run_held     = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze && !ctrl.restore_running() &&
                      state >= EQUALIZER_STATE && state <= DATA_STATE;
       master_held  = ctrl.master;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
