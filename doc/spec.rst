@@ -2155,7 +2155,7 @@ p = 0 and p = 1 when all of the following hold in cycle E:
 
 * CTRL.MASTER is 0,
 * TIM_CTRL.ENABLE is set and TIM_CTRL.FREEZE is clear,
-* the training state is equalizer, DFE-export or data (not retrain).
+* the training state is equalizer, DFE-export, data or retrain.
 
 This applies to every pair and both lane parities. A skipped update
 leaves the stored coefficient unchanged, takes no leakage and sets no
@@ -2166,9 +2166,10 @@ through COEF_DATA in a held slot writes or reads the tap as in Section 7.6,
 and a restore loads the taps from the saved set. Taps 0 to 3 reset to zero
 (Section 8.4), so on a slave that has run the loop since the reset they stay
 zero. The filter, the back-filters and the shadow's FFE copy use the stored
-values of all 24 taps as before. In every other case (on the master, with the
-loop disabled or frozen, and in the retrain state) all 24 taps adapt, and the
-stops of Section 7.5 apply as well.
+values of all 24 taps as before. In every other case (on the master and with
+the loop disabled or frozen) all 24 taps adapt, and the stops of Section 7.5
+apply as well. The loop runs in the retrain state once its restore has
+completed, so the hold applies there too.
 
 The detector nulls the first precursor left at the slicer, because the DFE
 takes the postcursor in training and the precoder does in data mode. An

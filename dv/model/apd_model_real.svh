@@ -837,7 +837,7 @@ class apd_real_model extends apd_model_ctrl;
   // precursor taps held on the slave while the timing loop runs
   function bit ffe_tap_held(input int tap);
     return tap < FFE_PRE && !master && tim_regs.enable_bit() && !tim_regs.freeze_bit() &&
-           train_state >= EQUALIZER_STATE && train_state <= DATA_STATE;
+           unit_state() >= EQUALIZER_STATE && unit_state() <= DATA_STATE;
   endfunction
 
   function void stage_lms();

@@ -136,8 +136,8 @@ module apd_lms_sched
   logic ffe_pre_hold;
   logic loop_state;
 
-  assign loop_state = ((i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT) ||
-      (i_state == ST_DATA)) && !i_retrain;
+  assign loop_state = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT) ||
+      (i_state == ST_DATA);
   assign ffe_pre_hold = i_slave_loop && loop_state && (int'(o_tent_rd_phase) < FFE_PRE_PHASES);
 
   logic ffe_pre_hold_r;
