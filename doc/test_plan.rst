@@ -304,9 +304,15 @@ Tests
 
 The tests run at the reduced size (ECHO_TAPS 32, NEXT_TAPS 16) from one
 build, with assertions on and the random initial state of
-``+verilator+rand+reset+2``. CI runs the list dv/tb/tests.txt (``make
-test_top``), in which the known failures of dv/tb/known_failures.txt are
-reported without failing the run. The list dv/tb/tests_long.txt (``make
+``+verilator+rand+reset+2``, drawn from ``+verilator+seed`` set to the row's
++SEED (1 where the row has none) and printed at the head of the log. CI runs
+the list dv/tb/tests.txt (``make test_top``). A test passes when it exits with
+status 0, prints its PASS line and logs no failure message. Each line of
+dv/tb/known_failures.txt gives a test, the one failure line it is known for as
+an extended regular expression, and the reason. A listed test counts as a
+known failure only when it exits with the status of ``$fatal`` and that line
+is its only failure message. Any other model mismatch, assertion, time-out or
+crash fails the run. The list dv/tb/tests_long.txt (``make
 test_long``) holds the directed tests whose length the CI time on two cores
 cannot take, and runs outside CI. The bit-exact
 comparison of Section 3.1 runs in every cycle of every test. Every failed
@@ -581,11 +587,12 @@ t5_far_in_span           100 m at the default levels, partner lanes swapped as 0
 t5_master_in_span        the same with the block as the master (+MASTER=1, seed 47), so that the
                          local end sends PRBS_M and the monitor detects the partner's PRBS_S
 tim_step_frame_100m      master at 100 m, loop enabled and frozen, walk at the reset dwells (1
-                         and 16 frames per sixteenth of a code): in data mode a TIM_STEP up and
-                         one down written from each of the 8 frame phases at phase count 0, the
-                         steps to 63 with the partner's delay held, 63 to 64, then 64 to 65 and
-                         back from each of the 8 frame phases, every phase reached checked, P
-                         read back, zero symbol errors
+                         and 16 frames per sixteenth of a code), run with +ERRORS_TO_END: in
+                         data mode a TIM_STEP up and one down written from each of the 8 frame
+                         phases at phase count 0, the steps to 63 with the partner's delay held,
+                         63 to 64, then 64 to 65 and back from each of the 8 frame phases, every
+                         phase reached checked, all 16 writes made, P read back, zero symbol
+                         errors
 tim_step_frame_20m       the same at 20 m
 tim_drift                master at 30 m, loop enabled and frozen, walk at the derived dwells,
                          PI_CODE 126 from the silent state and the partner's delay held: in data

@@ -147,8 +147,10 @@ Each figure names the make target that measured it.
 
 ## Known Issues
 
-Failing tests are listed with their reasons in `dv/tb/known_failures.txt`
-and run in `make test_long`, outside CI.
+Failing tests are listed in `dv/tb/known_failures.txt`, each with the one
+failure line it is known for and its reason. They run in CI with the other
+tests and count as known failures only when that line is their only failure
+message, so any other mismatch, assertion or crash fails CI.
 
 | Item | Reason |
 |---|---|
@@ -161,6 +163,7 @@ and run in `make test_long`, outside CI.
 | CI is over its times | 2,514 s on eight CPUs against about 30 minutes, with the LMS unit test (735 s step) and the mutant step (970 s) the largest parts; on two CPUs the whole pinned run was not made on this tree, and the estimate is 98 to 113 minutes against under 100, with the units step at 1,120 s |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
+| tim_step_frame_100m and tim_step_frame_20m fail on their symbol count | both run with +ERRORS_TO_END, make all 16 TIM_STEP writes bit-exact and end on 44,864 and 28,143 symbol errors in 140,492, which start ahead of the writes at 100 m and in the ramp to 64 codes at 20 m |
 | Some timing tests pass on an eased channel | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start use the hybrid at 30 dB and NEXT at 40 dB, which their names do not say |
 | Convergence at 1, 30 and 60 m and the full-size window cold start run outside CI | CI measures each target once; `make targets_long` was not rerun on this tree |
 | tim_drift runs outside CI | 261 s of CPU at the stated drift; `make test_long` |
