@@ -243,8 +243,9 @@ for the plan and is listed below.
      - serious
      - A restored set carries a phase count that no longer matches the ADC
        phase
-     - the saved set holds the PI code and its wrap count, and the AFE is
-       returned to it before adaptation
+     - the saved set holds the PI code and its wrap count, and the master's
+       AFE is returned to it before adaptation (a slave keeps its tracked
+       timing, see H2)
      - retrain_10g_5g (PI code moved by half a UI and wrapped between save
        and restore; the testbench AFE samples at the code), retrain_loop
        (saved phase count 112 to 119, code 49 to 63 codes below the saved
@@ -565,3 +566,74 @@ following cases, which the plan did not list.
        a gate level and readiness level are derived together
      - tim_half_5g and accuracy with the working reset values
      - open
+
+Findings from the Retrain, Cold-Start and Runner Tests
+------------------------------------------------------
+
+Top-level cases on the slave role, on register writes in data mode and on
+the test runner found the following faults, which the plan did not list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - H1
+     - high
+     - The timing unit took the raw sequencer state, so in the retrain state
+       the slave's loop held and the master's walk used the data dwell
+     - the timing unit takes state 6 as state 4, with the loop held while
+       the restore runs, and the slave's FFE precursor hold applies in
+       state 6 as well
+     - retrain_tim_loop, retrain_tim_walk
+     - built; both tests fail on a model comparison after the restore
+       (README)
+   * - H2
+     - high
+     - A slave's restore loads a PI code and integrator that are stale by
+       the partner's drift since the save, and the link loses lock in data
+       mode
+     - a restore on the slave leaves the code, wrap count, integrator,
+       accumulator and PI_CODE as they are
+     - retrain_slave_train_fast and retrain_slave_train_slow (100 and 300
+       frames between save and retrain), retrain_slave_follow,
+       retrain_slave_48, retrain_slave_dwell_reset, retrain_slave_late,
+       retrain_slave_10g_5g
+     - built; see the README for the rows that pass
+   * - H3
+     - high
+     - A slave's AGC dwell ends while its loop still pulls in the partner's
+       phase, and the gain it leaves is about 9 % high
+     - a second AGC window of AGC_DWELL frames opens AGC_CTRL.RESTART frames
+       after the equalizer entry on a slave whose loop runs
+     - agc_slave rows at 0, 1/4, 1/2 and 3/4 UI at 100 ppm (eight phases in
+       make test_long)
+     - built; the four CI rows pass
+   * - H4
+     - medium
+     - A legal SOFT_SCALE write in data mode fired the fold assertion
+     - the assertion takes SOFT_SCALE of the cycle that loads the output
+     - soft_scale_10g, soft_scale_5g
+     - built; both pass
+   * - H5
+     - medium
+     - A state-6 request during state 6 let a word of the old restore into
+       frame 0 of the new one, from the wrong bank when the bank changed
+     - the read issued at the restart boundary is dropped
+     - restart_frame0, restart_frame2, restart_bank, restart_bank_end, save
+       unit test
+     - built; all pass
+   * - H6
+     - medium
+     - The runner counted any failure of a listed test as its known failure,
+       and the initial state was drawn from an unrecorded seed
+     - each known failure names its one failure line, and every row runs on
+       its own +SEED
+     - make test_top
+     - built
+

@@ -95,6 +95,7 @@ class apd_test;
       "retrain_tim_walk":  test_retrain_tim_walk();
       "retrain_slave":     test_retrain_slave();
       "retrain_slave_5g":  test_retrain_slave_5g();
+      "retrain_slave_train": test_retrain_slave_train();
       "ref_lock", "ref_jump", "ref_wrong_poly", "ref_retrain", "ref_soft_reset", "ref_clip",
       "ready_late", "ready_never", "ready_export", "gate_step", "ref_start", "ref_lock_max_rate",
       "ref_lock_after_clip": run_ref_test();

@@ -329,3 +329,44 @@
     report_symbols(1'b1);
     expect_integ_locked("at 5G after the retrain");
   endtask
+
+  // ===========================================================================
+  // Slave trained from cold, saved in data and retrained after a gap
+  // ===========================================================================
+  localparam int RETRAIN_OFFSET_INTEG = 13422;
+  localparam int RETRAIN_INTEG_SPAN   = 1500;
+
+  task test_retrain_slave_train();
+    int unsigned data;
+    int          integ;
+    longint      boundary;
+    real         ppm;
+    ppm = plusarg_real("PPM", 100.0);
+    env.afe.partner_ppm = ppm;
+    tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA, TIM_KP_RESET, TIM_KI_RESET);
+    tim_train(plusarg_real("LENGTH", 30.0));
+    run(DATA_CYCLES);
+    report_symbols(1'b1);
+
+    // save, then data for the gap with the partner drifting on
+    save_bank(mode_plusarg());
+    run(plusarg_int("GAP_FRAMES", RETRAIN_SLAVE_GAP) * FRAME_CYCLES * (1 << mode_plusarg()));
+    tim_report("before the retrain");
+
+    command_retrain(mode_plusarg(), plusarg_int("DWELL", 48));
+    wait_state(ST_RETRAIN, 64);
+    data_after_restore(plusarg_int("DWELL", 48), boundary);
+    env.meter.clear();
+    run(DATA_CYCLES * 3);
+    tim_report("end");
+    report_symbols(1'b1);
+
+    // integrator on the partner's offset, whose sign follows the ppm
+    read_reg(REG_TIM_INTEG, data, 0);
+    integ = int'(data[23:0] << 8) >>> 8;
+    if (ppm < 0.0) integ = -integ;
+    $display("FIGURE retrain_slave_train %0.0f ppm: TIM_INTEG %0d after the retrain", ppm, int'(data[23:0] << 8) >>> 8);
+    if (integ > -RETRAIN_OFFSET_INTEG + RETRAIN_INTEG_SPAN || integ < -RETRAIN_OFFSET_INTEG - RETRAIN_INTEG_SPAN)
+      env.sb.fail(env.cycle, "TIM_INTEG after the retrain", $sformatf("%0d +- %0d", -RETRAIN_OFFSET_INTEG, RETRAIN_INTEG_SPAN),
+                  $sformatf("%0d", integ));
+  endtask
