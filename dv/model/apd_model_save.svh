@@ -344,7 +344,7 @@ class apd_model_store;
   function void apply_header();
     int engine;
     header_clock        = clock_index;
-    model.pi_code       = pi_code[restore_bank];
+    if (model.master) model.pi_code = pi_code[restore_bank];
     model.tim.restore(pi_code[restore_bank], tim_wrap[restore_bank], tim_phase[restore_bank],
                       tim_ref[restore_bank], tim_origin[restore_bank], tim_integ[restore_bank]);
     model.deskew_word   = deskew[restore_bank];

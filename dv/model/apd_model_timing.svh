@@ -331,7 +331,7 @@ class apd_model_timing;
     bit     clearing;
     longint next;
     phi           = ctrl.cycle & (FRAME_CYCLES - 1);
-    state         = ctrl.train_state;
+    state         = ctrl.unit_state();
     walk_hold_now = ctrl.walk_held();
 
     // coefficient, row and split registers from the values held in this cycle
@@ -490,14 +490,18 @@ class apd_model_timing;
   endfunction
 
   // restore at the end of a boundary cycle, after every other change of it
+  // The slave keeps its code, wrap count, integrator and accumulator, because
+  // its partner has drifted since the save and the running loop still tracks it.
   function void restore(input int saved_code, input int saved_wrap, input int saved_phase,
                         input int saved_ref, input int saved_origin, input int saved_integ);
-    code           = saved_code & (TIM_CODES - 1);
-    wrap_count     = saved_wrap & 'hFF;
+    if (ctrl.master) begin
+      code        = saved_code & (TIM_CODES - 1);
+      wrap_count  = saved_wrap & 'hFF;
+      integrator  = saved_integ;
+      accumulator = 0;
+    end
     phase_count    = saved_phase;
     phase_ref      = saved_ref;
-    integrator     = saved_integ;
-    accumulator    = 0;
     walk_count     = 0;
     split_origin   = saved_origin;
     split_fraction = 0;
@@ -651,7 +655,7 @@ class apd_real_timing;
     real acc_high;
     real acc_low;
     phi         = ctrl.cycle & (FRAME_CYCLES - 1);
-    state       = ctrl.train_state;
+    state       = ctrl.unit_state();
     integ_limit = 2.0 ** (TIM_INTEG_W - 1);
     acc_high    = real'(TIM_ACC_LIMIT - 1);
     acc_low     = -real'(TIM_ACC_LIMIT);
