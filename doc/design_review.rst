@@ -591,8 +591,7 @@ the test runner found the following faults, which the plan did not list.
        the restore runs, and the slave's FFE precursor hold applies in
        state 6 as well
      - retrain_tim_loop, retrain_tim_walk
-     - built; both tests fail on a model comparison after the restore
-       (README)
+     - built; both pass
    * - H2
      - high
      - A slave's restore loads a PI code and integrator that are stale by
@@ -604,7 +603,7 @@ the test runner found the following faults, which the plan did not list.
        frames between save and retrain), retrain_slave_follow,
        retrain_slave_48, retrain_slave_dwell_reset, retrain_slave_late,
        retrain_slave_10g_5g
-     - built; see the README for the rows that pass
+     - built; all pass with zero symbol errors after the retrain
    * - H3
      - high
      - A slave's AGC dwell ends while its loop still pulls in the partner's

@@ -134,7 +134,9 @@ Each figure names the make target that measured it.
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 65 pass and the 27 known failures fail as listed, none unexpected | `make test_top` |
+| Fast retrain on a slave, partner at 100 ppm | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
+| Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 100 pass and the 27 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 86 of 89 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
@@ -163,6 +165,11 @@ message, so any other mismatch, assertion or crash fails CI.
 | CI is over its times | 2,514 s on eight CPUs against about 30 minutes, with the LMS unit test (735 s step) and the mutant step (970 s) the largest parts; on two CPUs the whole pinned run was not made on this tree, and the estimate is 98 to 113 minutes against under 100, with the units step at 1,120 s |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
+| The master's AGC window stays at the start of the equalizer state | the master also acquires its phase there, and whether its gain is then set on mis-sampled symbols was not measured |
+| The quarter-UI slave case does not show its gain error on the clean far end here | with the second window off, the quarter-UI row ends at 2,057 to 2,062 and the half-UI row at 2,134 to 2,149; every agc_slave row fails on the model comparison against the design without the second window |
+| The eight-phase agc_slave rows of `make test_long` were not run | CI runs four phases |
+| No test changes DESKEW while the lag origin is not zero | the specification gives the rule, and no test drives it |
+| The slicer unit test never enables the fold assertions | its data-mode sweep keeps a non-zero deskew from earlier segments; soft_scale_10g and soft_scale_5g check them at the top level |
 | tim_step_frame_100m and tim_step_frame_20m fail on their symbol count | both run with +ERRORS_TO_END, make all 16 TIM_STEP writes bit-exact and end on 44,864 and 28,143 symbol errors in 140,492, which start ahead of the writes at 100 m and in the ramp to 64 codes at 20 m |
 | Some timing tests pass on an eased channel | retrain_loop, tim_step_margin, tim_walk_no_margin, tim_step_5g, tim_reset_master, tim_wrap and window_cold_start use the hybrid at 30 dB and NEXT at 40 dB, which their names do not say |
 | Convergence at 1, 30 and 60 m and the full-size window cold start run outside CI | CI measures each target once; `make targets_long` was not rerun on this tree |
