@@ -322,8 +322,9 @@ class apd_model_ctrl;
       REG_ADDR_OFFSET_CTRL:  offset_shift  = int'(merge(offset_shift, data, strb, 'hF));
       REG_ADDR_CLIP_WINDOW:  clip_window   = int'(merge(clip_window, data, strb, 'hFFFF));
       REG_ADDR_SOFT_SCALE:   soft_scale    = int'(merge(soft_scale, data, strb, 'hFF));
+      // the slave's restore leaves PI_CODE, so a write in the header cycle stands
       REG_ADDR_PI_CODE:
-        if (!store_holds_header()) begin
+        if (!store_holds_header() || !master) begin
           pi_code = int'(merge(pi_code, data, strb, 'h7F));
           on_pi_code_write();
         end
