@@ -292,7 +292,9 @@ restore loads PI_CODE and the timing state on the master only. On the
 slave it leaves PI_CODE, the code, the wrap count and the integrator as
 they are, because the slave's recovered clock follows the partner, so its
 saved timing is stale by the partner's drift since the save (Section 15.8
-of the functional specification). TIM_CTRL,
+of the functional specification). While a restore runs, the slave's loop
+coasts on its integrator without using the detector and the master's loop
+holds (Section 15.2 of the functional specification). TIM_CTRL,
 TIM_WALK and a pending TIM_STEP request are kept by the soft reset.
 TIM_STATUS is cleared by it and held at zero while SOFT_RST is set, as
 STATUS is. A TIM_STEP write with both or neither of UP and DOWN set

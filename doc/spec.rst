@@ -1102,7 +1102,7 @@ for state 7 sets STATUS.CMD_ERR and is dropped. A dropped state-7 request
 uses its boundary, so a dwell move due there waits for the next one.
 The retrain state, its restore and its dwell
 are described in Section 16.4. It adapts nothing until its restore
-completes.
+completes, and on the slave the timing loop coasts meanwhile (Section 15.2).
 
 Readiness
 ---------
@@ -1800,13 +1800,18 @@ Loop Filter and Code Update
 The loop works on S_F in three enabled cycles, 8F + 10, 8F + 11 and
 8F + 12. In cycle 8F + 10 it takes TIM_CTRL (except PAIRS, which the
 detector takes in cycle E), CTRL.FREEZE, CTRL.MASTER, STORE_STATUS.RESTORE_BUSY
-and the sequencer state, and the later two cycles use these values. The loop runs for frame F when TIM_CTRL.ENABLE is set,
-TIM_CTRL.FREEZE and CTRL.FREEZE are clear, the state is equalizer,
-DFE-export or data, no restore runs (RESTORE_BUSY clear), and the block is
-not in reset or flush. The timing unit takes the fast retrain state (state 6)
-as the DFE-export state (Section 16.4). With
-S' = S_F, or -S_F when TIM_CTRL.INVERT is set, the integrator I (24 bits,
-LSB 2^-16 code per frame) and the proportional term are
+and the sequencer state, and the later two cycles use these values. The loop
+is enabled for frame F when TIM_CTRL.ENABLE is set, TIM_CTRL.FREEZE and
+CTRL.FREEZE are clear, the state is equalizer, DFE-export or data, and the
+block is not in reset or flush. The timing unit takes the fast retrain state
+(state 6) as the DFE-export state (Section 16.4). An enabled loop runs for
+frame F when no restore runs (RESTORE_BUSY clear). While a restore runs
+(RESTORE_BUSY set), an enabled loop coasts on the slave (CTRL.MASTER 0) and
+neither runs nor coasts on the master.
+
+With S' = S_F, or -S_F when TIM_CTRL.INVERT is set, the integrator I (24
+bits, LSB 2^-16 code per frame) and the proportional term of a running frame
+are
 
    I  <- sat24( I + ((g S') >>> KI) )     end of 8F + 10, slave only
    Pp  = S' >>> KP
@@ -1815,7 +1820,8 @@ with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
 data state, taken from the state held in cycle 8F + 10. In state 6 the loop
 therefore runs at gear 8 once the restore has completed. The product g S' and
 the sum are exact before the saturation. The integrator holds on the master
-and whenever the loop does not run. In
+and in every frame in which the loop does not run. A coasting frame holds I
+and takes Pp = 0, so it does not use S_F. In
 cycle 8F + 11 the phase accumulator sum
 
    T = A + Pp + I      (I taken as 0 on the master)
@@ -1832,10 +1838,15 @@ T < -2^16          -1    max(T + 2^16, -2^16)
 otherwise          0     T
 =================  ====  ===============================
 
-A frame in which the loop does not run leaves A and I unchanged and gives no
-loop step. A manual step request (TIM_STEP, Section 15.7) that is pending in
-cycle 8F + 12 is taken there instead of the loop step. It moves the code by
-one in its direction, and A becomes T clamped to its range if the loop runs.
+A coasting frame forms T and makes the loop step and the new A as a running
+frame does, so the slave's code keeps moving at the frequency held in I. A
+restore lasts 32 frames at full size, and the slave's partner keeps drifting
+through it, so the slave holds its frequency and follows the partner without
+using the detector while the equalizer is reloaded. A frame in which the loop
+neither runs nor coasts leaves A and I unchanged and gives no loop step. A
+manual step request (TIM_STEP, Section 15.7) that is pending in cycle 8F + 12
+is taken there instead of the loop step. It moves the code by one in its
+direction, and A becomes T clamped to its range if the loop runs or coasts.
 The code C is then (C + step) mod 128, and the wrap count (8 bits, two's
 complement, modulo 2^8) rises by one when a step takes the code from 127 to
 0 and falls by one when it takes it from 0 to 127. The port o_pi_code carries
@@ -2141,8 +2152,9 @@ The split register takes the restored origin with f = 0 and the row
 register rows 0 and 1 with fw = 0, and both are loaded from the restored P
 and P_ref at the end of the next enabled cycle.
 P and P_ref then follow the clearing rule above, so they survive only on the
-master outside the silent, echo-only and crosstalk states. The loop does not
-run while the restore runs, and the walk holds (Sections 15.2 and 15.3).
+master outside the silent, echo-only and crosstalk states. While the restore
+runs the walk holds, the master's loop holds and the slave's loop coasts on
+I (Sections 15.2 and 15.3).
 
 FFE Constraint
 --------------
@@ -2378,7 +2390,8 @@ so the taps that the partner uses for its precoder do not change. The echo,
 NEXT and window classes track and the FFE trains, while gain, offset, DFE
 and FEXT hold. The FEXT lanes neither update nor write zero in state 6, so
 the restored FEXT taps are kept, and the data state that follows counts its
-FEXT_DWELL from its first frame. Nothing adapts while the restore runs.
+FEXT_DWELL from its first frame. Nothing adapts while the restore runs. The
+timing loop then holds on the master and coasts on the slave (Section 15.2).
 The timing unit takes state 6 as state 4 as well, so once the restore has
 completed the timing loop runs at gear 8 and the reference walk uses the
 TIM_WALK.TRAIN dwell. A slave keeps its tracked code, wrap count and

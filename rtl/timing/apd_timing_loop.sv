@@ -73,12 +73,15 @@ module apd_timing_loop
   // ===========================================================================
   logic       training_or_data;
   logic       training;
+  logic       loop_enabled;
   logic       run_nxt;
+  logic       coast_nxt;
   scaled_t    scaled;
   geared_t    geared;
   integ_sum_t integ_sum;
   integ_t     integ_nxt;
   logic       run_r;
+  logic       coast_r;
   logic       master_r;
   scaled_t    prop_r;
   integ_t     integ_r;
@@ -90,13 +93,18 @@ module apd_timing_loop
     endcase
   end
 
-  assign training = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT);
-  // nothing adapts while a restore runs
-  assign run_nxt  = i_run && i_enable && !i_freeze && !i_restore_busy && training_or_data;
-  assign scaled   = i_invert ? i_frame_sum_neg : i_frame_sum;
+  assign training     = (i_state == ST_EQUALIZER) || (i_state == ST_DFE_EXPORT);
+  assign loop_enabled = i_run && i_enable && !i_freeze && training_or_data;
+  assign run_nxt      = loop_enabled && !i_restore_busy;
+  assign scaled       = i_invert ? i_frame_sum_neg : i_frame_sum;
+
+  // A slave coasts on its integrator while a restore runs. Its partner keeps
+  // drifting through the restore, and the detector is not used while the
+  // equalizer is reloaded. The master holds.
+  assign coast_nxt    = loop_enabled && i_restore_busy && !i_master;
 
   // training gear
-  assign geared   = training ? geared_t'(scaled) <<< TRAIN_GEAR : geared_t'(scaled);
+  assign geared       = training ? geared_t'(scaled) <<< TRAIN_GEAR : geared_t'(scaled);
 
   always_comb begin
     integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(geared) >>> i_ki);
@@ -108,12 +116,14 @@ module apd_timing_loop
   always_ff @(posedge i_clk) begin
     if (!i_dp_rst_n) begin
       run_r    <= 1'b0;
+      coast_r  <= 1'b0;
       master_r <= 1'b0;
       prop_r   <= '0;
     end else if (stage_filter) begin
       run_r    <= run_nxt;
+      coast_r  <= coast_nxt;
       master_r <= i_master;
-      prop_r   <= scaled >>> i_kp;
+      prop_r   <= coast_nxt ? scaled_t'(0) : scaled >>> i_kp;
     end
   end
 
@@ -136,6 +146,7 @@ module apd_timing_loop
   logic signed [1:0] loop_step;
   logic signed [1:0] manual_step;
   logic signed [1:0] step;
+  logic              advance;
   logic              manual_pending;
   total_t            residue;
   acc_t              acc_clamped;
@@ -162,6 +173,7 @@ module apd_timing_loop
     else acc_stepped = acc_t'(residue);
   end
 
+  assign advance        = stage_step && (run_r || coast_r);
   assign manual_pending = i_manual_up ^ i_manual_down;
   assign manual_step    = i_manual_up ? 2'sd1 : -2'sd1;
   assign o_manual_taken = stage_step && i_run && manual_pending;
@@ -169,7 +181,7 @@ module apd_timing_loop
   always_comb begin
     step = 2'sd0;
     if (o_manual_taken) step = manual_step;
-    else if (stage_step && run_r) step = loop_step;
+    else if (advance) step = loop_step;
   end
 
   // A restore loads the saved timing on the master only. The slave's recovered
@@ -189,7 +201,7 @@ module apd_timing_loop
       acc_r   <= '0;
       integ_r <= i_restore_integ;
     end else if (!i_restore) begin
-      if (stage_step && run_r) acc_r <= o_manual_taken ? acc_clamped : acc_stepped;
+      if (advance) acc_r <= o_manual_taken ? acc_clamped : acc_stepped;
       if (stage_filter && run_nxt && !i_master) integ_r <= integ_nxt;
     end
   end
@@ -245,13 +257,28 @@ module apd_timing_loop
   ))
   else $error("integrator moved on the master");
 
-  a_restore_busy_hold :
-  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) stage_filter && i_restore_busy |=> !run_r)
-  else $error("loop runs a frame while a restore runs");
+  a_master_restore_busy_hold :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      stage_filter && i_restore_busy && i_master |=> !run_r && !coast_r)
+  else $error("master loop moves while a restore runs");
+
+  a_coast_holds_integrator :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) stage_filter && coast_nxt |=> $stable(
+      integ_r
+  ) && prop_r == '0)
+  else $error("coasting frame moved the integrator or kept a proportional term");
+
+  a_coast_slave_restore :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      stage_filter && (i_master || !i_restore_busy) |=> !coast_r)
+  else $error("loop coasts on the master or without a restore");
+
+  a_run_or_coast :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) !(run_r && coast_r))
+  else $error("loop both runs and coasts");
 
   a_slave_restore_keeps :
-  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
-      i_restore && !i_master |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) i_restore && !i_master |=> $stable(
       acc_r
   ) && $stable(
       integ_r
