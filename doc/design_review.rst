@@ -635,4 +635,54 @@ the test runner found the following faults, which the plan did not list.
        its own +SEED
      - make test_top
      - built
+   * - H7
+     - high
+     - At full size a restore lasts 32 frames. A slave's loop held through
+       it while a partner at 100 ppm moved 6.6 codes away, the refinement
+       dwell ended with TIM_INTEG near 18,600 against 13,422, and the data
+       state lost lock
+     - the slave's loop coasts on its accumulator and integrator while a
+       restore runs, without the detector, and the master's loop holds
+     - retrain_slave_full_48, retrain_slave_full_dwell_reset and
+       retrain_slave_full_10g_5g at full size, and the timing unit test
+     - built; all three fail without the coast and pass with it
 
+Review of the Restore Coast
+---------------------------
+
+The coast of the slave's loop during a restore was given to a reviewer with
+the requirements and the amended specification, who worked cases through it
+by reading and arithmetic. No simulation was part of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - R1
+     - medium
+     - The coast uses the slave's tracked integrator. After a soft reset it
+       is zero, so a retrain commanded from silent drifts 6.55 codes in a
+       full-size restore at 100 ppm, as the hold did, and after a lost lock
+       a wound-up integrator steps the code once in every frame of the
+       restore
+     - none built; loading the saved integrator on the slave's restore and
+       clamping I to a frequency bound were proposed
+     - none
+     - open
+   * - R2
+     - high
+     - A slave's retrain that changes the mode keeps the code of the old
+       mode. Where the AFE derives the new rate's sampling clock so that a
+       code names another fraction of the new UI, the refinement dwell
+       starts up to 64 codes from lock and cannot pull it in
+     - none built; the testbench's AFE keeps the fraction of the UI across
+       a mode change, so no test here can show the case
+     - retrain_slave_10g_5g and retrain_slave_full_10g_5g run on the
+       testbench's AFE only
+     - open

@@ -135,11 +135,12 @@ Each figure names the make target that measured it.
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Fast retrain on a slave, partner at 100 ppm | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
+| Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
+| Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore; TIM_INTEG -13,521 to -13,558 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
 | Top-level tests, reduced size | every test passes or is a listed known failure | 84 pass and the 27 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
-| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 86 of 89 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
+| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 85 of 88 rows killed; M52 and M95 waived, M91 proved equivalent with eqy (the tree before this one, with M44 in the table; M43, the one row in the changed timing loop, is killed on this tree) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
@@ -169,6 +170,8 @@ message, so any other mismatch, assertion or crash fails CI.
 | The master's AGC window stays at the start of the equalizer state | the master also acquires its phase there, and whether its gain is then set on mis-sampled symbols was not measured |
 | The quarter-UI slave case does not show its gain error on the clean far end here | with the second window off, the quarter-UI row ends at 2,057 to 2,062 and the half-UI row at 2,134 to 2,149; every agc_slave row fails on the model comparison against the design without the second window |
 | The eight-phase agc_slave rows of `make test_long` were not run | CI runs four phases |
+| A slave's retrain after a soft reset or a lost lock coasts on a wrong integrator | the coast through the restore uses the tracked I, which the soft reset clears and a lost lock winds up; no test drives either case (design review R1) |
+| A slave's retrain to another mode keeps the old mode's code | whether that code names the partner's symbol centres at the new rate depends on how the AFE derives the new sampling clock; the testbench's AFE keeps the fraction of the UI, so no test can show it (design review R2) |
 | No test changes DESKEW while the lag origin is not zero | the specification gives the rule, and no test drives it |
 | The slicer unit test never enables the fold assertions | its data-mode sweep keeps a non-zero deskew from earlier segments; soft_scale_10g and soft_scale_5g check them at the top level |
 | tim_step_frame_100m and tim_step_frame_20m fail on their symbol count | both run with +ERRORS_TO_END, make all 16 TIM_STEP writes bit-exact and end on 44,864 and 28,143 symbol errors in 140,492, which start ahead of the writes at 100 m and in the ramp to 64 codes at 20 m |
