@@ -84,22 +84,22 @@ and the target runs go beside the others.
 
 | Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 350 s (earlier tree) | 263 s |
-| units | `make units` | 1,120 s (earlier tree) | 984 s |
-| tb | reduced-size top-level build | 473 s (earlier tree) | 313 s |
-| test_top | `make test_top` | 888 s (earlier tree, with 19 fewer rows) | 560 s |
-| tb_full | full-size top-level build | 663 s (earlier tree) | 883 s, beside the steps above |
-| targets | `make targets` | 88 s (earlier tree) | 409 s, beside the steps above |
-| mutants | `scripts/run_mutants.py` | about 40 to 55 minutes (estimate from rows timed on two CPUs) | 1,303 s |
-| total | | about 111 to 126 minutes (estimate) | 3,423 s |
+| checks | `make lint elab formal` | 314 s | 263 s |
+| units | `make units` | 759 s | 984 s |
+| tb | reduced-size top-level build | 376 s | 313 s |
+| test_top | `make test_top` | 822 s | 560 s |
+| tb_full | full-size top-level build | 708 s | 883 s, beside the steps above |
+| targets | `make targets` | 136 s | 409 s, beside the steps above |
+| mutants | `scripts/run_mutants.py` | 1,654 s | 1,303 s |
+| total | | 4,769 s (79.5 minutes) | 3,423 s |
 
-No two-CPU run was made on this tree. The two-CPU times are of earlier
-trees, taken with `.ci/run` pinned to CPUs 0 and 1 by taskset on a clean
-clone with an empty HOME, and the total adds to them the growth of the
-test_top step, which is about three times its eight-CPU growth of 264 s.
-The eight-CPU times are from `.ci/run` on a clean clone of this tree with an
-empty HOME, while a reduced-size build and 17 top-level rows ran at two jobs
-beside it.
+The two-CPU column is of the tree before this one and the eight-CPU column
+of the tree before that, which differs from it in one line of the model,
+each from `.ci/run` on a clean clone with an empty HOME while other builds
+ran on the remaining CPUs.
+The two-CPU run was pinned to CPUs 0 and 1 by taskset. This tree adds three
+full-size target rows of 43 to 74 s each, which run after test_top on two
+CPUs.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
@@ -147,7 +147,7 @@ Each figure names the make target that measured it.
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
 | CI time, 8 CPUs | about 30 minutes | 3,423 s (57 minutes) with other work beside it, missed (known issue) | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | not met (estimate): no pinned run of this tree; the steps timed on earlier trees plus about 13 minutes for the larger test_top step give about 111 to 126 minutes (known issue) | `.ci/run` pinned with taskset |
+| CI time, 2 CPUs | under 100 minutes | 4,769 s (79.5 minutes) on the tree before this one, pinned with taskset; this tree adds about 3 minutes of full-size target rows (not measured on two CPUs) | `.ci/run` pinned with taskset |
 
 ## Known Issues
 
@@ -164,7 +164,7 @@ message, so any other mismatch, assertion or crash fails CI.
 | The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 33 dB, which a level of 2,048 gives with 1.1 dB of margin; with that level and GATE_MSE at 16,384 both ref_start rows at 100 m pass on a branch that was not merged, because it needs the working reset values |
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
-| CI is over its times | 3,423 s on eight CPUs against about 30 minutes, with the units (984 s) and mutant (1,303 s) steps the largest parts; no pinned two-CPU run was made on this tree, and the estimate is 111 to 126 minutes against under 100, after 19 top-level rows were added and the two tim_step_frame rows run to their end |
+| CI on eight CPUs is over its aim of about 30 minutes | 3,423 s on the tree before this one with other work beside it, with the units (984 s) and mutant (1,303 s) steps the largest parts |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | The master's AGC window stays at the start of the equalizer state | the master also acquires its phase there, and whether its gain is then set on mis-sampled symbols was not measured |
