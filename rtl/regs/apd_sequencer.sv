@@ -16,6 +16,7 @@ module apd_sequencer
     input  logic         [AGC_RESTART_W-1:0]   i_agc_restart,
     input  logic                               i_master,
     input  logic                               i_tim_enable,
+    input  logic                               i_code_step,
     input  logic                               i_cmd_go,
     input  logic         [          2:0]       i_cmd_target,
     input  logic                               i_sched_armed,
@@ -54,6 +55,8 @@ module apd_sequencer
   train_state_e                state_nxt;
   logic         [FRAMES_W-1:0] frames_r;
   logic         [FRAMES_W-1:0] frames_nxt;
+  logic         [FRAMES_W-1:0] agc_frames_r;
+  logic         [FRAMES_W-1:0] agc_frames_nxt;
   logic                        boundary;
   logic                        sched_due;
   logic         [FRAMES_W-1:0] dwell_cur;
@@ -162,36 +165,47 @@ module apd_sequencer
                            !ready;
 
   // ===========================================================================
-  // State and frame counter
+  // State and frame counters
   // ===========================================================================
-  // a legal jump re-enters its state even when it is the current one, so the
-  // dwell and AGC windows restart
+  // A legal jump re-enters its state even when it is the current one, so the
+  // dwell and AGC windows restart. The AGC count also restarts after every
+  // code step of the timing unit, and it keeps counting once the frame count
+  // has saturated.
   always_comb begin
-    state_nxt  = state_r;
-    frames_nxt = frames_r;
+    state_nxt      = state_r;
+    frames_nxt     = frames_r;
+    agc_frames_nxt = agc_frames_r;
     if (!i_run) begin
-      state_nxt  = ST_SILENT;
-      frames_nxt = '0;
+      state_nxt      = ST_SILENT;
+      frames_nxt     = '0;
+      agc_frames_nxt = '0;
     end else if (jump && jump_legal) begin
-      state_nxt  = (retrain_jump && !bank_ok) ? ST_SILENT : train_state_e'(jump_target);
-      frames_nxt = '0;
+      state_nxt      = (retrain_jump && !bank_ok) ? ST_SILENT : train_state_e'(jump_target);
+      frames_nxt     = '0;
+      agc_frames_nxt = '0;
     end else if (advance) begin
-      state_nxt  = (state_r == ST_RETRAIN) ? ST_DATA : train_state_e'(state_r + 3'd1);
-      frames_nxt = '0;
+      state_nxt      = (state_r == ST_RETRAIN) ? ST_DATA : train_state_e'(state_r + 3'd1);
+      frames_nxt     = '0;
+      agc_frames_nxt = '0;
     end else if (boundary && (state_r == ST_RETRAIN) && i_restore_busy) begin
-      frames_nxt = '0;
-    end else if (boundary && (frames_r != FRAMES_MAX)) begin
-      frames_nxt = frames_r + FRAMES_W'(1);
+      frames_nxt     = '0;
+      agc_frames_nxt = '0;
+    end else if (boundary) begin
+      if (frames_r != FRAMES_MAX) frames_nxt = frames_r + FRAMES_W'(1);
+      if (agc_frames_r != FRAMES_MAX) agc_frames_nxt = agc_frames_r + FRAMES_W'(1);
     end
+    if (i_code_step) agc_frames_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_SILENT;
-      frames_r <= '0;
+      state_r      <= ST_SILENT;
+      frames_r     <= '0;
+      agc_frames_r <= '0;
     end else begin
-      state_r  <= state_nxt;
-      frames_r <= frames_nxt;
+      state_r      <= state_nxt;
+      frames_r     <= frames_nxt;
+      agc_frames_r <= agc_frames_nxt;
     end
   end
 
@@ -285,6 +299,13 @@ module apd_sequencer
   a_agc_master_first_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_agc_active && i_master |-> frames_r < i_agc_dwell);
+
+  a_agc_count_step_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_code_step |=> agc_frames_r == '0);
+
+  a_agc_count_within_frames :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) agc_frames_r <= frames_r);
 
   a_empty_goes_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);

@@ -38,6 +38,7 @@ module apd_timing
     input  tim_state_t                                                i_restore_state,
     output tim_state_t                                                o_state,
     output logic         [  TIM_CODE_W-1:0]                           o_pi_code,
+    output logic                                                      o_code_step,
     output logic signed  [  TIM_FRAC_W-1:0]                           o_fraction,
     output interp_coef_t [ INTERP_TAPS-1:0]                           o_coef,
     output logic signed  [TIM_ORIGIN_W-1:0]                           o_lms_origin,
@@ -241,6 +242,7 @@ module apd_timing
   assign o_state.lag_origin  = origin;
   assign o_state.integrator  = integrator;
 
+  assign o_code_step         = (step != 2'sd0);
   assign o_fraction          = fraction;
   assign o_coef              = coef_r;
   assign o_lms_origin        = origin_line_r[TIM_ORIGIN_LAG-1];

@@ -76,6 +76,7 @@ module apd_top
   logic                                     tim_step_up;
   logic                                     tim_step_down;
   logic                                     tim_step_taken;
+  logic                                     tim_code_step;
   tim_state_t                               tim_state;
   logic signed   [          TIM_FRAC_W-1:0] tim_fraction;
   logic                                     tim_range_event;
@@ -413,6 +414,7 @@ module apd_top
       .i_agc_restart  (agc_restart),
       .i_master       (master),
       .i_tim_enable   (tim_enable),
+      .i_code_step    (tim_code_step),
       .i_cmd_go       (cmd_go),
       .i_cmd_target   (cmd_target),
       .i_sched_armed  (sched_armed),
@@ -968,6 +970,7 @@ module apd_top
       .i_restore_state  (hdr_tim_state),
       .o_state          (tim_state),
       .o_pi_code        (o_pi_code),
+      .o_code_step      (tim_code_step),
       .o_fraction       (tim_fraction),
       .o_coef           (interp_coef),
       .o_lms_origin     (lms_origin),
