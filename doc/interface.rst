@@ -122,7 +122,7 @@ The soft reset clears STATUS and the clip counters and holds them at zero
 while SOFT_RST is set. It keeps CMD and SCHED_CTRL, so a pending command or
 schedule is taken at the first frame boundary after the flush. A command or
 schedule that names the current state enters it again and restarts its dwell
-count and both AGC windows.
+count and its AGC windows.
 
 The soft reset also clears WIN_STATUS and holds it at zero while SOFT_RST is
 set. The placer registers, WIN_CTRL.LOCK, WIN_CMD and the pending manual

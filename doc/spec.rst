@@ -857,21 +857,37 @@ Digital Gain and AGC
 The gain stage forms z = sat16((s * G + 2^11) >>> 12) on both lanes. G is
 loaded from GAIN_INIT at reset and flush.
 
-The AGC runs only in the equalizer state. With F the sequencer's frame count
-of the state (0 in its first frame, saturating at 16 bits), it is active in
-an enabled cycle when
+The AGC runs only in the equalizer state. It uses two frame counts of the
+sequencer, both 16 bits wide and saturating. F is the frame count of the
+state, 0 in its first frame. Q counts the frames since the later of the
+state's entry and the last code step. Q is cleared wherever F is cleared,
+and also at the end of every enabled cycle in which the timing unit applies
+a loop step or a TIM_STEP step to the code (Section 15.2). Otherwise Q rises
+by one at every frame boundary at which F rises, and it keeps rising once F
+has saturated. A clear wins over a rise in the same cycle. A PI_CODE write is
+not a step, and neither is a step that a PI_CODE write or a restore drops.
 
-   F < AGC_DWELL, or
-   CTRL.MASTER = 0, TIM_CTRL.ENABLE = 1, RESTART != 0 and
-   RESTART <= F < RESTART + AGC_DWELL
+The AGC is active in an enabled cycle of the equalizer state when
+
+   CTRL.MASTER = 1:   Q < AGC_DWELL
+   CTRL.MASTER = 0:   F < AGC_DWELL, or
+                      TIM_CTRL.ENABLE = 1, RESTART != 0 and
+                      RESTART <= F < RESTART + AGC_DWELL
 
 where RESTART is AGC_CTRL.RESTART, the sum is exact, and CTRL.MASTER,
 TIM_CTRL.ENABLE and AGC_CTRL are those held in that cycle. The first window
 sets a roughly right gain before the FFE trains. On a slave the loop still
 pulls in during that window (Section 15.2) and the level it sees is off by
 several percent, more than the FFE takes up at its training step, so the
-slave measures the gain a second time once the loop has locked. The master
-has only the first window.
+slave measures the gain a second time once the loop has locked.
+
+At KP 6 the master's loop is still acquiring the partner's phase through
+much of the equalizer state, and a gain set in the first window is measured
+off the symbol centres (about 10 % high at a quarter UI). The master's window
+therefore restarts at every code step and closes only once the code has been
+still for AGC_DWELL frames, and the last gain of the state is measured on the
+phase that the loop has reached. A master whose code does not move has the
+first window alone.
 
 While the AGC is active it sums the level of each frame. In the enabled
 cycle with phi = 0 the level sum A is
@@ -1075,7 +1091,8 @@ Training Sequencer
 ==================
 
 The sequencer states and what each one adapts are listed below. Train and
-track name the step shift used.
+track name the step shift used, and dwell in the gain column stands for the
+AGC windows of Section 8.3.
 
 ===========  ====  ================  =====  =====  ======  =====  =====  =========
 State        Code  Slicer            Echo   NEXT   Gain    FFE    DFE    Canc. err

@@ -216,17 +216,22 @@ module apd_sequencer
   // ===========================================================================
   // A slave with its loop running measures the gain a second time from frame
   // RESTART, because its first window sees the far-end signal while the loop
-  // still pulls in and the phase swings.
+  // still pulls in and the phase swings. The master's loop acquires the
+  // partner's phase for much of the state, so its window restarts at every
+  // code step and the last gain is measured on the phase the loop reached.
   logic              agc_first;
   logic              agc_second;
+  logic              agc_still;
   logic [FRAMES_W:0] agc_restart_end;
 
   assign agc_restart_end = (FRAMES_W + 1)'(i_agc_restart) + {1'b0, i_agc_dwell};
   assign agc_first       = (frames_r < i_agc_dwell);
-  assign agc_second      = !i_master && i_tim_enable && (i_agc_restart != '0) &&
+  assign agc_second      = i_tim_enable && (i_agc_restart != '0) &&
                            (frames_r >= FRAMES_W'(i_agc_restart)) &&
                            ({1'b0, frames_r} < agc_restart_end);
-  assign o_agc_active    = (state_r == ST_EQUALIZER) && (agc_first || agc_second);
+  assign agc_still       = (agc_frames_r < i_agc_dwell);
+  assign o_agc_active    = (state_r == ST_EQUALIZER) &&
+                           (i_master ? agc_still : (agc_first || agc_second));
 
   // ===========================================================================
   // Assertions
@@ -296,9 +301,19 @@ module apd_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_agc_active |-> state_r == ST_EQUALIZER);
 
-  a_agc_master_first_only :
+  a_agc_master_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
-    o_agc_active && i_master |-> frames_r < i_agc_dwell);
+    o_agc_active && i_master |-> agc_frames_r < i_agc_dwell);
+
+  a_agc_master_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    state_r == ST_EQUALIZER && i_master && agc_frames_r < i_agc_dwell |-> o_agc_active);
+
+  a_agc_slave_windows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_agc_active && !i_master |-> frames_r < i_agc_dwell ||
+    (i_tim_enable && i_agc_restart != '0 && 32'(frames_r) >= 32'(i_agc_restart) &&
+     32'(frames_r) < 32'(i_agc_restart) + 32'(i_agc_dwell)));
 
   a_agc_count_step_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
@@ -306,6 +321,12 @@ module apd_sequencer
 
   a_agc_count_within_frames :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) agc_frames_r <= frames_r);
+
+  a_agc_count_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    i_run && !i_frame_end && !i_code_step |=> $stable(
+      agc_frames_r
+  ));
 
   a_empty_goes_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_empty_err |=> o_state == ST_SILENT);
