@@ -129,6 +129,7 @@ class apd_model_timing;
   longint      proportional;
   longint      total;
   bit          run_held;
+  bit          coast_held;
   bit          master_held;
   int          phase_count;
   int          phase_ref;         // sixteenths of a code
@@ -185,6 +186,7 @@ class apd_model_timing;
     proportional     = 0;
     total            = 0;
     run_held         = 0;
+    coast_held       = 0;
     master_held      = 0;
     phase_count      = 0;
     phase_ref        = 0;
@@ -329,6 +331,7 @@ class apd_model_timing;
     int     difference;
     int     new_accumulator;
     bit     clearing;
+    bit     loop_ok;
     longint next;
     phi           = ctrl.cycle & (FRAME_CYCLES - 1);
     state         = ctrl.unit_state();
@@ -347,18 +350,22 @@ class apd_model_timing;
     step = 0;
     new_accumulator = accumulator;
     if (phi == 2) begin
-      run_held    = enable_bit() && !freeze_bit() && !ctrl.freeze && !ctrl.restore_running() &&
-                    state >= EQUALIZER_STATE && state <= DATA_STATE;
-      master_held = ctrl.master;
-      signed_sum  = invert_bit() ? -frame_sum : frame_sum;
-      proportional = longint'(signed_sum) >>> kp();
+      // While a restore runs the master's loop holds, and the slave's coasts
+      // on A and I without the detector, because its partner drifts on.
+      loop_ok      = enable_bit() && !freeze_bit() && !ctrl.freeze &&
+                     state >= EQUALIZER_STATE && state <= DATA_STATE;
+      run_held     = loop_ok && !ctrl.restore_running();
+      coast_held   = loop_ok && ctrl.restore_running() && !ctrl.master;
+      master_held  = ctrl.master;
+      signed_sum   = invert_bit() ? -frame_sum : frame_sum;
+      proportional = coast_held ? 0 : longint'(signed_sum) >>> kp();
       if (run_held && !master_held)
         integrator = int'(sat_signed(longint'(integrator) + ((longint'(signed_sum) * ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1)) >>> ki()),
                                      TIM_INTEG_W));
     end else if (phi == 3) begin
       total = longint'(accumulator) + proportional + (master_held ? 0 : longint'(integrator));
     end else if (phi == 4) begin
-      if (run_held) begin
+      if (run_held || coast_held) begin
         if (total >= TIM_ACC_LIMIT) begin
           step = 1;
           next = total - TIM_ACC_LIMIT;
@@ -374,7 +381,7 @@ class apd_model_timing;
       if (step_request != 0) begin
         step = step_request;
         step_request = 0;
-        if (run_held)
+        if (run_held || coast_held)
           new_accumulator = int'((total > TIM_ACC_LIMIT - 1) ? TIM_ACC_LIMIT - 1 :
                                  (total < -TIM_ACC_LIMIT) ? -TIM_ACC_LIMIT : total);
       end
@@ -538,6 +545,7 @@ class apd_real_timing;
   real proportional;
   real total;
   bit  run_held;
+  bit  coast_held;
   bit  master_held;
   int  phase_count;
   int  phase_ref;
@@ -575,6 +583,7 @@ class apd_real_timing;
     proportional   = 0.0;
     total          = 0.0;
     run_held       = 0;
+    coast_held     = 0;
     master_held    = 0;
     phase_count    = 0;
     phase_ref      = 0;
@@ -654,6 +663,7 @@ class apd_real_timing;
     real integ_limit;
     real acc_high;
     real acc_low;
+    bit  loop_ok;
     phi         = ctrl.cycle & (FRAME_CYCLES - 1);
     state       = ctrl.unit_state();
     integ_limit = 2.0 ** (TIM_INTEG_W - 1);
@@ -670,11 +680,13 @@ class apd_real_timing;
     // loop filter over three cycles
     step = 0;
     if (phi == 2) begin
-      run_held     = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze && !ctrl.restore_running() &&
+      loop_ok      = regs.enable_bit() && !regs.freeze_bit() && !ctrl.freeze &&
                      state >= EQUALIZER_STATE && state <= DATA_STATE;
+      run_held     = loop_ok && !ctrl.restore_running();
+      coast_held   = loop_ok && ctrl.restore_running() && !ctrl.master;
       master_held  = ctrl.master;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
-      proportional = signed_sum / (2.0 ** regs.kp());
+      proportional = coast_held ? 0.0 : signed_sum / (2.0 ** regs.kp());
       if (run_held && !master_held)
         integrator = clamp(integrator + signed_sum *
                            ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8.0 : 1.0) /
@@ -682,7 +694,7 @@ class apd_real_timing;
     end else if (phi == 3) begin
       total = accumulator + proportional + (master_held ? 0.0 : integrator);
     end else if (phi == 4) begin
-      if (run_held) begin
+      if (run_held || coast_held) begin
         if (total >= real'(TIM_ACC_LIMIT)) begin
           step        = 1;
           accumulator = clamp(total - real'(TIM_ACC_LIMIT), acc_low, acc_high);
@@ -698,7 +710,7 @@ class apd_real_timing;
       if (regs.step_request != 0) begin
         step              = regs.step_request;
         regs.step_request = 0;
-        if (run_held) accumulator = clamp(total, acc_low, acc_high);
+        if (run_held || coast_held) accumulator = clamp(total, acc_low, acc_high);
       end
     end
     if (follow != null) step = follow.step_taken;

@@ -219,7 +219,9 @@ module tb;
   int integrator_active = 0;
   int restores = 0;
   int slave_restores = 0;
-  int busy_frames = 0;
+  int held_frames = 0;
+  int coast_frames = 0;
+  int coast_steps = 0;
   longint previous_origin = 0;
   longint previous_ref = 0;
   longint previous_wrap = 0;
@@ -233,6 +235,7 @@ module tb;
   longint m_frame_acc;
   longint m_frame_sum;
   bit     m_run1;
+  bit     m_coast1;
   bit     m_master1;
   longint m_prop;
   longint m_integ;
@@ -276,6 +279,7 @@ module tb;
     m_frame_acc  = 0;
     m_frame_sum  = 0;
     m_run1       = 0;
+    m_coast1     = 0;
     m_master1    = 0;
     m_prop       = 0;
     m_integ      = 0;
@@ -310,6 +314,7 @@ module tb;
     bit     stage_sum;
     bit     stage_step;
     bit     in_training;
+    bit     loop_ok;
     longint phase_hold;
     longint ref_hold;
 
@@ -343,21 +348,26 @@ module tb;
       if (run && (manual_up ^ manual_down)) begin
         m_taken = 1;
         step    = manual_up ? 1 : -1;
-        if (m_run1) m_acc = clamp(m_total, -ONE_CODE, ONE_CODE - 1);
-      end else if (m_run1) begin
+        if (m_run1 || m_coast1) m_acc = clamp(m_total, -ONE_CODE, ONE_CODE - 1);
+      end else if (m_run1 || m_coast1) begin
         step  = loop_step;
         if (step != 0) loop_steps++;
+        if (step != 0 && m_coast1) coast_steps++;
         m_acc = clamp(residue, -ONE_CODE, ONE_CODE - 1);
       end
     end
     if (stage_sum) m_total = m_acc + m_prop + (m_master1 ? 0 : m_integ);
     if (stage_filter) begin
       scaled    = invert ? -m_frame_sum : m_frame_sum;
-      // the loop holds while a restore runs
-      m_run1    = run && enable && !(loop_freeze || freeze) && !restore_busy && in_training;
-      if (run && enable && !(loop_freeze || freeze) && restore_busy && in_training) busy_frames++;
+      // While a restore runs the master's loop holds. The slave's coasts on A
+      // and I with no proportional term, because its partner drifts on.
+      loop_ok   = run && enable && !(loop_freeze || freeze) && in_training;
+      m_run1    = loop_ok && !restore_busy;
+      m_coast1  = loop_ok && restore_busy && !master;
+      if (loop_ok && restore_busy && master) held_frames++;
+      if (m_coast1) coast_frames++;
       m_master1 = master;
-      m_prop    = scaled >>> kp;
+      m_prop    = m_coast1 ? 0 : scaled >>> kp;
       gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
@@ -603,6 +613,16 @@ module tb;
     walk_data   = 16'(pick(0, 6));
     sweep       = 0;
 
+    // a slave tracking through a running restore, so that its loop coasts
+    if (pick(0, 7) == 0) begin
+      state        = (pick(0, 1) == 0) ? ST_EQUALIZER : ST_DATA;
+      master       = 1'b0;
+      restore_busy = 1'b1;
+      enable       = 1'b1;
+      freeze       = 1'b0;
+      loop_freeze  = 1'b0;
+    end
+
     // a sweep steps one way every frame with the walk stopped, so the
     // origin reaches its limits
     if (pick(0, 4) == 0) begin
@@ -767,13 +787,14 @@ module tb;
              manual_steps, wraps, origin_moves);
     $display("activity: %0d walk moves, %0d range cycles, %0d integrator cycles, %0d restores",
              walk_moves, range_hits, integrator_active, restores);
-    $display("activity: %0d slave restores, %0d frames held by a running restore", slave_restores,
-             busy_frames);
+    $display("activity: %0d slave restores, %0d master frames held and %0d slave frames coasting on a running restore",
+             slave_restores, held_frames, coast_frames);
+    $display("activity: %0d loop steps while coasting", coast_steps);
     $display("activity: %0d held walk cycles, %0d cycles with a nonzero weight", held_walks,
              weighted_rows);
     if (loop_steps < 100 || manual_steps < 10 || wraps < 2 || origin_moves < 10 || walk_moves < 100 ||
         range_hits == 0 || integrator_active < 1000 || restores < 10 || held_walks < 100 ||
-        slave_restores < 3 || busy_frames < 50 ||
+        slave_restores < 3 || held_frames < 50 || coast_frames < 50 || coast_steps < 10 ||
         weighted_rows < 1000) begin
       errors++;
       $display("FAIL timing: the run did not reach every case above");
