@@ -43,6 +43,7 @@ module tb;
   logic                                                  manual_up;
   logic                                                  manual_down;
   logic                                                  manual_taken;
+  logic                                                  code_step;
   logic                                                  code_load;
   logic         [TIM_CODE_W-1:0]                         code_value;
   tim_state_t                                            dut_state;
@@ -83,6 +84,7 @@ module tb;
       .i_manual_up      (manual_up),
       .i_manual_down    (manual_down),
       .o_manual_taken   (manual_taken),
+      .o_code_step      (code_step),
       .i_code_load      (code_load),
       .i_code_value     (code_value),
       .i_restore        (restore),
@@ -222,6 +224,8 @@ module tb;
   int held_frames = 0;
   int coast_frames = 0;
   int coast_steps = 0;
+  int code_steps = 0;
+  bit reset_clocked = 0;
   longint previous_origin = 0;
   longint previous_ref = 0;
   longint previous_wrap = 0;
@@ -254,6 +258,7 @@ module tb;
   longint m_coef[8];
   longint m_origin_line[$];
   bit     m_taken;
+  bit     m_code_step;
 
   function automatic longint decision(input logic [TIM_DEC_W-1:0] level, input bit pam16);
     longint value = longint'($signed(level));
@@ -318,7 +323,8 @@ module tb;
     longint phase_hold;
     longint ref_hold;
 
-    m_taken = 0;
+    m_taken     = 0;
+    m_code_step = 0;
     if (!rst_n) begin
       m_code = 0;
       m_wrap = 0;
@@ -388,6 +394,7 @@ module tb;
       m_code = code_value;
       step   = 0;
     end else if (step != 0) begin
+      m_code_step = 1;
       if (step > 0 && m_code == 127) m_wrap = wrap_signed(m_wrap + 1, TIM_WRAP_W);
       if (step < 0 && m_code == 0) m_wrap = wrap_signed(m_wrap - 1, TIM_WRAP_W);
       m_code = (m_code + step + 128) % 128;
@@ -706,8 +713,15 @@ module tb;
     previous_wrap   = m_wrap;
   endtask
 
+  // o_code_step of the ending cycle against the step the model applies at
+  // this edge, from the first clock of the hard reset on
   always @(posedge clk) begin
+    logic step_seen;
+    step_seen = code_step;
     model_clock();
+    if (reset_clocked) check("code_step", longint'(step_seen), longint'(m_code_step));
+    reset_clocked = 1'b1;
+    if (m_code_step) code_steps++;
     if (en) model_interp();
     if (!dp_rst_n) begin
       for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -789,12 +803,12 @@ module tb;
              walk_moves, range_hits, integrator_active, restores);
     $display("activity: %0d slave restores, %0d master frames held and %0d slave frames coasting on a running restore",
              slave_restores, held_frames, coast_frames);
-    $display("activity: %0d loop steps while coasting", coast_steps);
+    $display("activity: %0d loop steps while coasting, %0d code steps", coast_steps, code_steps);
     $display("activity: %0d held walk cycles, %0d cycles with a nonzero weight", held_walks,
              weighted_rows);
     if (loop_steps < 100 || manual_steps < 10 || wraps < 2 || origin_moves < 10 || walk_moves < 100 ||
         range_hits == 0 || integrator_active < 1000 || restores < 10 || held_walks < 100 ||
-        slave_restores < 3 || held_frames < 50 || coast_frames < 50 || coast_steps < 10 ||
+        slave_restores < 3 || held_frames < 50 || coast_frames < 50 || coast_steps < 10 || code_steps < 100 ||
         weighted_rows < 1000) begin
       errors++;
       $display("FAIL timing: the run did not reach every case above");
