@@ -798,6 +798,27 @@ window_cold_start_full  the window_cold_start test at full size with 30,000 data
                         the reflections placed by the sweep pass in the echo-only state      symbols per pair
 ======================  ===================================================================  ================
 
+dv/tb/targets.txt also runs the slave's fast retrain at full size, where the
+restore lasts 32 frames and a partner 100 ppm fast moves 6.6 codes meanwhile
+(15 frames at the reduced size). These rows give no target figure. Each fails
+on a symbol error after the guard of 512 symbols or on a TIM_INTEG outside
+-13,422 +- 1,406, and they are listed below.
+
+==============================  ===========================================================  ======
+Row                             Method                                                       Seed
+==============================  ===========================================================  ======
+retrain_slave_full_48           slave at 100 ppm with the reset loop gains on the            147
+                                raised-cosine far end, cold start to data, a save, 100
+                                frames of data, state 6 at DWELL 48 with the partner on
+                                its PRBS, then 4,000 data cycles
+retrain_slave_full_dwell_reset  the same at the reset DWELL of 64 frames                     154
+retrain_slave_full_10g_5g       slave at 100 ppm on the 20 m channel with pair skews of 0    157
+                                to 6 symbols, a 5G link saved into bank 1, 10G data on the
+                                same coefficients, DESKEW and LANE_MAP written wrong, then
+                                state 6 into 5G at DWELL 48 and 12,000 data cycles, with
+                                DESKEW, LANE_MAP and PI_CODE read back
+==============================  ===========================================================  ======
+
 A convergence run takes its figure over the whole data interval of its row.
 A rule that stopped the run once the figure looked decided was tried on the
 reduced build and gave an earlier figure than the whole interval (127,430
