@@ -76,6 +76,7 @@ class apd_test;
       "tim_reset":         test_tim_reset();
       "tim_reset_master":  test_tim_reset_master();
       "agc_slave":         test_agc_slave();
+      "agc_master":        test_agc_master();
       "retrain":           test_retrain();
       "save_window":       test_save_window();
       "save_soft_reset":   test_save_soft_reset();

@@ -1,5 +1,5 @@
 // =============================================================================
-// apd_test_agc.svh : slave AGC windows on a clean far end
+// apd_test_agc.svh : AGC windows on a clean far end
 // =============================================================================
 
   // ===========================================================================
@@ -141,4 +141,127 @@
              env.afe.far_offset, env.afe.code_moves, env.far_slip, env.meter.total_symbols(),
              env.meter.total_errors());
     report_symbols(1'b1);
+  endtask
+
+  // ===========================================================================
+  // Master cold start by commands at a given partner phase
+  // ===========================================================================
+  localparam int  AGC_MASTER_KP          = 6;
+  localparam int  AGC_MASTER_EQUALIZER   = 20000;
+  localparam int  AGC_MASTER_DATA_SKIP   = 2000;
+  localparam int  AGC_MASTER_DATA_COUNT  = 3000;
+  // STEP0 for the first 8,000 cycles of state 1, then the slower shift
+  localparam int  AGC_MASTER_ECHO_FAST   = 8000;
+  localparam int unsigned AGC_STEP_FAST  = 32'h0000_0C02;
+  localparam int unsigned AGC_STEP_SLOW  = 32'h0000_0C04;
+
+  // sampling phase less the partner's symbol centre, codes in [-64, 64)
+  function int agc_phase_error();
+    int codes;
+    codes = env.afe.phase_codes + int'($floor(env.afe.far_offset * real'(apd_afe::PI_CODES) + 0.5));
+    codes = ((codes % apd_afe::PI_CODES) + apd_afe::PI_CODES) % apd_afe::PI_CODES;
+    return (codes >= apd_afe::PI_CODES / 2) ? codes - apd_afe::PI_CODES : codes;
+  endfunction
+
+  task agc_master_report(string label, int last_move_frame);
+    string window;
+    window = env.sb.model.agc_active() ? "active" : "idle";
+    $display("AGC %s frame %0d: phase %0d codes from the partner's centre, %0d code moves, last at frame %0d, AGC %s",
+             label, env.sb.model.frames_in_state, agc_phase_error(), env.afe.code_moves, last_move_frame, window);
+  endtask
+
+  task test_agc_master();
+    int          gain  [NUM_PAIRS];
+    int          level;
+    int          last_move_frame;
+    longint      moves;
+    longint      start;
+    longint      entry;
+    bit          window_seen;
+    int unsigned tim_word;
+    env.afe.partner_ppm   = plusarg_real("PPM", 0.0);
+    env.channel.clean_far = 1'b1;
+    env.afe.far_offset    = 0.25;
+    setup_channel(plusarg_real("LENGTH", 30.0));
+    $display("AGC partner phase %0.4f UI at %0.1f ppm", env.afe.far_offset, env.afe.partner_ppm);
+
+    // master, loop enabled at KP 6, offset shift 12, fast echo step
+    wait_live();
+    write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+    tim_word = (TIM_CTRL_RESET_VALUE & ~(32'h1F << TIM_KP_LSB)) | TIM_ENABLE | (AGC_MASTER_KP << TIM_KP_LSB);
+    write_reg(REG_TIM_CTRL, tim_word, 4'hF, 0);
+    write_reg(REG_OFFSET_CTRL, AGC_OFFSET_SHIFT, 4'hF, 0);
+    write_reg(REG_STEP + 4 * CLASS_ECHO, AGC_STEP_FAST, 4'hF, 0);
+    if (!env.sb.model.master || !env.sb.model.tim_enable_held())
+      env.sb.fail(env.cycle, "role and loop", "master with TIM_CTRL.ENABLE", "other");
+
+    agc_command(ST_ECHO);
+    start = env.cycle;
+    agc_run_state(AGC_MASTER_ECHO_FAST);
+    write_reg(REG_STEP + 4 * CLASS_ECHO, AGC_STEP_SLOW, 4'hF, 0);
+    agc_run_state(AGC_SILENT_CYCLES - (env.cycle - start));
+    agc_command(ST_XTALK);
+    agc_run_state(AGC_XTALK_CYCLES);
+
+    // The master's code stays at zero until the loop runs, so the phase at
+    // the entry is the far-end offset.
+    agc_command(ST_EQUALIZER);
+    entry = env.cycle;
+    if (env.model_state != ST_EQUALIZER)
+      env.sb.fail(env.cycle, "training state after the command", $sformatf("%0d", ST_EQUALIZER),
+                  $sformatf("%0d", env.model_state));
+    if (env.afe.phase_codes != 0)
+      env.sb.fail(env.cycle, "PI phase count at the equalizer entry", "0",
+                  $sformatf("%0d", env.afe.phase_codes));
+
+    // code moves counted by the AFE, the frame of the last one kept here
+    last_move_frame = -1;
+    moves           = env.afe.code_moves;
+    window_seen     = 1'b0;
+    while (env.cycle - entry < AGC_MASTER_EQUALIZER) begin
+      tick();
+      if (env.afe.code_moves != moves) begin
+        moves           = env.afe.code_moves;
+        last_move_frame = env.sb.model.frames_in_state;
+      end
+      if (!window_seen && env.sb.model.frames_in_state >= env.sb.model.agc_dwell) begin
+        window_seen = 1'b1;
+        agc_master_report("first dwell", last_move_frame);
+        agc_read_gains("first dwell", gain);
+        tim_report("first dwell");
+      end
+    end
+    agc_master_report("equalizer end", last_move_frame);
+    tim_report("equalizer end");
+
+    // The AGC holds from the DFE-export state on, so the gain read there is
+    // the one the data state uses. It is checked after the data state, so
+    // that a run outside the band still reports its symbol errors.
+    agc_command(ST_DFE_EXPORT);
+    agc_read_gains("equalizer end", gain);
+    agc_run_state(AGC_EXPORT_CYCLES);
+    export_dfe();
+
+    // The schedule, not a command, starts the data state, so that the
+    // partner's first precoded symbol meets the first data-state decision.
+    env.update_far_slip();
+    go_data();
+    start = env.cycle;
+    tim_report("data mode");
+    agc_run_state(AGC_MASTER_DATA_SKIP - (env.cycle - start));
+    env.meter.clear();
+    run(plusarg_int("DATA_CYCLES", AGC_MASTER_DATA_COUNT));
+    $display("FIGURE agc_master phase %0.4f: code moves %0d, phase %0d codes, gains %0d %0d %0d %0d, %0d symbols, %0d errors",
+             env.afe.far_offset, env.afe.code_moves, agc_phase_error(), gain[0], gain[1], gain[2], gain[3],
+             env.meter.total_symbols(), env.meter.total_errors());
+
+    // gain against the far-end level, then the symbols
+    level = agc_level_gain();
+    for (int p = 0; p < NUM_PAIRS; p++)
+      if (gain[p] < level - AGC_GAIN_BELOW || gain[p] > level + AGC_GAIN_ABOVE)
+        env.sb.fail(env.cycle, $sformatf("GAIN%0d after the equalizer state", p),
+                    $sformatf("%0d to %0d", level - AGC_GAIN_BELOW, level + AGC_GAIN_ABOVE),
+                    $sformatf("%0d", gain[p]));
+    report_symbols(1'b1);
+    tim_report("end");
   endtask
