@@ -459,6 +459,19 @@ agc_slave_*              slave cold start by commands on the clean far end (+CLE
                          16 LSB that the rounding of the AGC update leaves, and the data state
                          must carry zero symbol errors. CI runs the phases 0, 1/4, 1/2 and
                          3/4, dv/tb/tests_long.txt the eight phases 0 to 7/8
+agc_master_*             master cold start by commands on the clean far end, the partner locked
+                         to the master's clock with its symbol centres +FAR_PHASE UI ahead of
+                         the sampling phase at the equalizer entry, TIM_CTRL.ENABLE with KP 6,
+                         OFFSET_CTRL.SHIFT 12, STEP0 0x0C02 for the first 8,000 cycles of
+                         state 1 and 0x0C04 after, and every other register at reset: 10,000
+                         cycles in state 1, 1,000 in state 2, 20,000 (2,500 frames) in state 3
+                         and 1,000 in state 4, then the data state by schedule for 5,000
+                         cycles, of which the last 3,000 are counted. GAIN0 to GAIN3 at the end
+                         of state 3 must lie within 2,028 to 2,083 (20 LSB below and 35 above
+                         the far-end level's gain of 2,048), and the counted symbols must carry
+                         zero errors. The rows start at the phases 0, 1/8, 1/4, 3/8 and 3/4.
+                         +GAIN_INIT with +AGC_DWELL=0 fixes the gain, which tells a gain loss
+                         from a phase loss
 tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
                          cycles, so they hold half the symbols of the 10G run
 tim_half_2g5             tim_half at 2.5G, with a quarter of the symbols of the 10G run

@@ -188,6 +188,13 @@
     // master, loop enabled at KP 6, offset shift 12, fast echo step
     wait_live();
     write_reg(REG_CTRL, CTRL_MASTER, 4'hF, 0);
+
+    // The rows keep GAIN_INIT and AGC_CTRL at reset. +GAIN_INIT with
+    // +AGC_DWELL=0 fixes the gain, so that a run can tell a gain loss from
+    // a phase loss.
+    if (plusarg_int("GAIN_INIT", -1) >= 0) load_gain_init(plusarg_int("GAIN_INIT", 0), CTRL_MASTER);
+    if (plusarg_int("AGC_DWELL", -1) >= 0)
+      write_reg(REG_AGC_CTRL, agc_ctrl_word(plusarg_int("AGC_DWELL", 0), AGC_SHIFT_RESET), 4'hF, 0);
     tim_word = (TIM_CTRL_RESET_VALUE & ~(32'h1F << TIM_KP_LSB)) | TIM_ENABLE | (AGC_MASTER_KP << TIM_KP_LSB);
     write_reg(REG_TIM_CTRL, tim_word, 4'hF, 0);
     write_reg(REG_OFFSET_CTRL, AGC_OFFSET_SHIFT, 4'hF, 0);

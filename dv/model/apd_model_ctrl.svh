@@ -3,6 +3,7 @@
 // =============================================================================
 
 class apd_model_ctrl;
+  localparam int FRAME_COUNT_MAX = 'hFFFF;
 
   // ===========================================================================
   // Configuration registers
@@ -64,6 +65,10 @@ class apd_model_ctrl;
   int unsigned     symbol_count;
   int              train_state;
   int              frames_in_state;
+  // frames since the later of the state's entry and the last code step
+  int              frames_since_step;
+  int              frames_before_step;
+  bit              code_step_now;
   int              mode_active;
   int              deskew_active [NUM_PAIRS];
   int              deskew_seen   [NUM_PAIRS][DESKEW_SEEN];
@@ -141,6 +146,9 @@ class apd_model_ctrl;
     symbol_count    = 0;
     train_state     = SILENT_STATE;
     frames_in_state = 0;
+    frames_since_step  = 0;
+    frames_before_step = 0;
+    code_step_now      = 0;
     ready_count     = 0;
     state_changed_now = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
@@ -327,6 +335,10 @@ class apd_model_ctrl;
         if (!store_holds_header() || !master) begin
           pi_code = int'(merge(pi_code, data, strb, 'h7F));
           on_pi_code_write();
+          if (code_step_now) begin
+            frames_since_step = frames_before_step;
+            code_step_now     = 0;
+          end
         end
       REG_ADDR_DESKEW:
         if (!monitor_holds_lanes() && !store_holds_header())
@@ -655,13 +667,15 @@ class apd_model_ctrl;
     return {agc_dwell[15:0], agc_restart[10:0], agc_shift[4:0]};
   endfunction
 
-  // AGC dwell, held through every cycle of its frames. A slave whose timing
-  // loop runs takes a second window from frame AGC_CTRL.RESTART, after the
-  // loop has pulled in.
+  // AGC dwell, held through every cycle of its frames. The master's window
+  // restarts at each code step, so it closes only once the loop has held
+  // the code for AGC_DWELL frames. A slave whose timing loop runs takes a
+  // second window from frame AGC_CTRL.RESTART, after the loop has pulled in.
   function bit agc_active();
     if (unit_state() != EQUALIZER_STATE) return 0;
+    if (master) return frames_since_step < agc_dwell;
     if (frames_in_state < agc_dwell) return 1;
-    return !master && tim_enable_held() && agc_restart != 0 &&
+    return tim_enable_held() && agc_restart != 0 &&
            frames_in_state >= agc_restart && frames_in_state < agc_restart + agc_dwell;
   endfunction
 
@@ -765,7 +779,19 @@ class apd_model_ctrl;
       end
       if (train_state != state_before || !below) ready_count = 0;
       else if (ready_count < READY_COUNT_MAX) ready_count++;
+
+      // frames since the step, cleared with the state's count, else rising
+      // with it, also past the 16-bit limit of the state's count
+      if ((taken && target <= RETRAIN_STATE) || count_held)
+        frames_since_step = 0;
+      else if (frames_in_state != count_before && frames_since_step < FRAME_COUNT_MAX)
+        frames_since_step++;
     end
+
+    // A code step of this cycle clears the count after the boundary. The
+    // count before it is kept for a PI_CODE write that drops the step.
+    frames_before_step = frames_since_step;
+    if (code_step_now) frames_since_step = 0;
 
     cycle++;
     symbol_count += LANES;
@@ -773,6 +799,7 @@ class apd_model_ctrl;
 
   // end of every clock, after the writes of that clock
   function void clear_status_set_now();
+    code_step_now         = 0;
     clip_set_now          = '0;
     sat_set_now           = '0;
     cmd_err_set_now       = 0;

@@ -386,6 +386,7 @@ class apd_model_timing;
     wrap_before  = wrap_count;
     phase_added  = 0;
     stepped_now  = step != 0;
+    ctrl.code_step_now = stepped_now;
     if (step == 1 && code == TIM_CODES - 1) wrap_count = (wrap_count + 1) & 'hFF;
     if (step == -1 && code == 0) wrap_count = (wrap_count - 1) & 'hFF;
     code = (code + step) & (TIM_CODES - 1);
@@ -702,6 +703,7 @@ class apd_real_timing;
       end
     end
     if (follow != null) step = follow.step_taken;
+    ctrl.code_step_now = step != 0;
 
     // phase count and the reference walk
     if (!ctrl.master || regs.sweep_state(state)) begin

@@ -58,6 +58,8 @@ package apd_regs_model_pkg;
     // training reference
     bit [3:0]             ref_lock;
     bit [3:0]             ref_loss;
+    // code step of the timing unit, only in enabled cycles
+    bit                   code_step;
   } model_in_t;
 
   typedef struct {
@@ -208,6 +210,8 @@ package apd_regs_model_pkg;
     // sequencer
     int            state;
     int            frames;
+    // frames since the later of the state's entry and the last code step
+    int            step_frames;
     int            ready_count;
     bit     [ 3:0] mse_loaded;
 
@@ -216,6 +220,7 @@ package apd_regs_model_pkg;
       reset_cadence();
       state       = 0;
       frames      = 0;
+      step_frames = 0;
       ready_count = 0;
       mse_loaded  = 0;
       cycle       = 0;
@@ -561,10 +566,13 @@ package apd_regs_model_pkg;
       out.sched_taken = run && frame_end && !cmd_go && schedule_due();
       out.cmd_err     = (out.cmd_taken && cmd_target > RETRAIN_STATE) ||
                         (out.sched_taken && sched_target > RETRAIN_STATE);
-      out.agc_active = (state == 3) &&
-                       (frames < int'(agc_dwell) ||
-                        (!master && tim_ctrl[0] && agc_restart != 0 &&
-                         frames >= int'(agc_restart) && frames < int'(agc_restart) + int'(agc_dwell)));
+      if (master)
+        out.agc_active = (state == 3) && step_frames < int'(agc_dwell);
+      else
+        out.agc_active = (state == 3) &&
+                         (frames < int'(agc_dwell) ||
+                          (tim_ctrl[0] && agc_restart != 0 &&
+                           frames >= int'(agc_restart) && frames < int'(agc_restart) + int'(agc_dwell)));
       // the timeout counts frames from the entry, whatever the boundary takes
       out.ready_timeout = run && frame_end && state == 3 && ready_limit != 0 &&
                           frames + 1 == int'(ready_limit) && !ready();
@@ -578,6 +586,7 @@ package apd_regs_model_pkg;
       model_out_t        out;
       int                next_state;
       int                next_frames;
+      int                next_step_frames;
       int                next_ready_count;
       bit         [ 3:0] next_loaded;
       bit                mse_above;
@@ -617,33 +626,44 @@ package apd_regs_model_pkg;
               !read_only && !coef_data;
 
       // sequencer, reset through the datapath reset
-      next_state = state;
-      next_frames = frames;
+      // The step count is cleared with the frame count and rises with it,
+      // also once the frame count has saturated.
+      next_state       = state;
+      next_frames      = frames;
+      next_step_frames = step_frames;
       if (!run) begin
-        next_state  = 0;
-        next_frames = 0;
+        next_state       = 0;
+        next_frames      = 0;
+        next_step_frames = 0;
       end else if (frame_end) begin
         if (out.cmd_taken || out.sched_taken) begin
           int target;
           target = out.cmd_taken ? int'(cmd_target) : int'(sched_target);
           if (target <= LAST_STATE) begin
-            next_state  = target;
-            next_frames = 0;
+            next_state       = target;
+            next_frames      = 0;
+            next_step_frames = 0;
           end else if (target == RETRAIN_STATE) begin
             // the retrain state names an empty bank here, so the state is silent
-            next_state  = 0;
-            next_frames = 0;
-          end else if (frames < 65535) begin
-            next_frames = frames + 1;
+            next_state       = 0;
+            next_frames      = 0;
+            next_step_frames = 0;
+          end else begin
+            if (frames < 65535) next_frames = frames + 1;
+            if (step_frames < 65535) next_step_frames = step_frames + 1;
           end
         end else if (dwell[state] != 0 && frames + 1 >= int'(dwell[state]) &&
                      state != LAST_STATE && !(ready_enable && state == 3 && !ready())) begin
-          next_state  = state + 1;
-          next_frames = 0;
-        end else if (frames < 65535) begin
-          next_frames = frames + 1;
+          next_state       = state + 1;
+          next_frames      = 0;
+          next_step_frames = 0;
+        end else begin
+          if (frames < 65535) next_frames = frames + 1;
+          if (step_frames < 65535) next_step_frames = step_frames + 1;
         end
       end
+      // a code step clears the count, over a rise in the same cycle
+      if (in.code_step) next_step_frames = 0;
 
       // readiness count R, cleared by a change of state and held at zero until
       // every MSEp has been loaded in the state
@@ -660,6 +680,7 @@ package apd_regs_model_pkg;
         reset_cadence();
         state       = next_state;
         frames      = next_frames;
+        step_frames = next_step_frames;
         ready_count = next_ready_count;
         mse_loaded  = next_loaded;
         cycle++;
@@ -686,6 +707,7 @@ package apd_regs_model_pkg;
 
       state        = next_state;
       frames       = next_frames;
+      step_frames  = next_step_frames;
       ready_count  = next_ready_count;
       mse_loaded   = next_loaded;
 

@@ -225,6 +225,7 @@ module tb;
   logic                                               tim_step_up;
   logic                                               tim_step_down;
   logic                                               tim_step_taken;
+  logic                                               code_step;
   tim_state_t                                         tim_state;
   logic signed  [     TIM_FRAC_W-1:0]                 tim_fraction;
 
@@ -284,6 +285,7 @@ module tb;
       .i_agc_restart (agc_restart),
       .i_master      (master),
       .i_tim_enable  (tim_enable),
+      .i_code_step   (code_step),
       .i_cmd_go      (cmd_go),
       .i_cmd_target  (cmd_target),
       .i_sched_armed (sched_armed),
@@ -509,6 +511,7 @@ module tb;
     in.hdr_pi_code        = hdr_pi_code;
     in.hdr_deskew         = hdr_deskew;
     in.hdr_lane_map       = hdr_lane_map;
+    in.code_step          = code_step;
     return in;
   endfunction
 
@@ -827,6 +830,58 @@ module tb;
     if (offset[2]) return 32'(signed'(mon_margin[p]));
     return 32'(mon_mse[p]);
   endfunction
+
+  // ===========================================================================
+  // Timing unit stand-in: code steps in enabled cycles
+  // ===========================================================================
+  // The steps draw from a generator of their own, so the stream of the other
+  // stimuli stays as it was. A planned run steps at one phase of the frames
+  // set in step_plan.
+  int        step_rate;
+  bit [31:0] step_draw;
+  bit        step_planned;
+  bit [15:0] step_plan;
+  int        step_phase;
+  int        plan_frame;
+  int        cov_step_master;
+  int        cov_step_slave;
+  int        cov_window_kept;
+
+  function automatic bit [31:0] step_next();
+    step_draw ^= step_draw << 13;
+    step_draw ^= step_draw >> 17;
+    step_draw ^= step_draw << 5;
+    return step_draw;
+  endfunction
+
+  initial begin
+    code_step    = 0;
+    step_rate    = 0;
+    step_draw    = 32'h2545_F491;
+    step_planned = 0;
+    step_plan    = '0;
+    step_phase   = 4;
+    plan_frame   = -1;
+    forever begin
+      @(posedge clk);
+      #1;
+      // rates of 4 to 256 cycles a step, twice as often in the equalizer state
+      if (step_rate > 0 && step_next() % 512 == 0) step_rate = 4 << (2 * (step_next() % 4));
+      if (step_planned)
+        code_step = en && int'(phi) == step_phase && plan_frame >= 0 && step_plan[plan_frame];
+      else
+        code_step = en && step_rate > 0 &&
+                    step_next() % ((state == ST_EQUALIZER) ? step_rate / 2 : step_rate) == 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (check_en && rst_n && run && state == ST_EQUALIZER) begin
+      if (code_step && master) cov_step_master++;
+      if (code_step && !master) cov_step_slave++;
+      if (master && agc_active && model.frames >= int'(agc_dwell)) cov_window_kept++;
+    end
+  end
 
   // ===========================================================================
   // Coefficient channel stand-in
@@ -1658,6 +1713,71 @@ module tb;
     wr(A_AGC_CTRL, 32'h0100_6008);
   endtask
 
+  // AGC frames of the equalizer state with code steps at phase step_phase of
+  // the frames set in steps, from an entry by command or from the next boundary
+  task automatic agc_step_frames(input bit [15:0] steps, input bit enter, output bit [15:0] active);
+    active       = '0;
+    step_plan    = steps;
+    step_planned = 1;
+    if (enter) begin
+      wr(A_CMD, GO | 32'd3);
+      do @(negedge clk); while (!cmd_taken);
+    end else begin
+      do @(negedge clk); while (!frame_end);
+    end
+    for (int f = 0; f < 16; f++) begin
+      plan_frame = f;
+      do begin
+        @(negedge clk);
+        if (agc_active) active[f] = 1'b1;
+      end while (!frame_end);
+    end
+    plan_frame   = -1;
+    step_planned = 0;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic expect_step_frames(input bit [15:0] steps, input bit [15:0] expected,
+                                    input string what, input bit enter = 1);
+    bit [15:0] active;
+    agc_step_frames(steps, enter, active);
+    if (active != expected)
+      fail($sformatf("AGC frames %016b expected %016b, %s", active, expected, what));
+  endtask
+
+  // The master's window counts from the last code step. A step in the
+  // boundary cycle clears the count over the rise of that boundary.
+  task automatic test_agc_master();
+    wr(A_DWELL + 12'd12, 32'd0);
+    wr(A_TIM_CTRL, 32'h000A_02F1);
+    wr(A_AGC_CTRL, {16'd3, 11'd9, 5'd8});
+    wr(A_CTRL, 32'h10);
+    step_phase = 4;
+    expect_step_frames(16'h0000, 16'h0007, "master without steps");
+    expect_step_frames(16'h0042, 16'h01CF, "master, steps in frames 1 and 6");
+    expect_step_frames(16'h0004, 16'h001F, "master, step in frame 2");
+    wr(A_AGC_CTRL, {16'd0, 11'd9, 5'd8});
+    expect_step_frames(16'h0042, 16'h0000, "master, AGC_DWELL zero");
+    wr(A_AGC_CTRL, {16'd3, 11'd9, 5'd8});
+    step_phase = 7;
+    expect_step_frames(16'h0004, 16'h003F, "master, step in the boundary cycle of frame 2");
+    wr(A_CTRL, 32'h0);
+    step_phase = 4;
+    expect_step_frames(16'h0042, 16'h0E07, "slave, steps in frames 1 and 6");
+
+    // the step count past the saturation of the state's frame count
+    wr(A_CTRL, 32'h10);
+    wr(A_AGC_CTRL, {16'd2, 11'd0, 5'd8});
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    while (model.frames < 65535) @(negedge clk);
+    expect_step_frames(16'h0102, 16'h0306, "master, steps in frames 1 and 8 of a saturated count", 0);
+    wr(A_CTRL, 32'h0);
+    wr(A_TIM_CTRL, 32'h000A_02F0);
+    wr(A_AGC_CTRL, 32'h0100_6008);
+  endtask
+
   // readiness count, the dwell wait and the timeout, against the model and
   // the rules of the state table
   task automatic test_readiness();
@@ -2227,6 +2347,7 @@ module tb;
     bit [31:0] value;
     int        pick;
     event_rate = 16;
+    step_rate  = 16;
     for (int op = 0; op < SOAK_OPS; op++) begin
       pick = $urandom % 112;
       if (pick < 3 && run) begin
@@ -2297,6 +2418,7 @@ module tb;
       end
     end
     event_rate = 0;
+    step_rate  = 0;
   endtask
 
   // ===========================================================================
@@ -2398,6 +2520,7 @@ module tb;
     test_cadence();
     test_dwell();
     test_agc_restart();
+    test_agc_master();
     test_commands();
     test_windows();
     test_monitor();
@@ -2416,6 +2539,10 @@ module tb;
     $display("coverage: WIN_LAG write at take %0d, WIN_CMD write at take %0d, WIN_STATUS %s",
              cov_lag_write_take, cov_win_cmd_write_take, $sformatf("W1C with set %0d",
                                                                    cov_win_w1c_set));
+    $display("coverage: code steps in the equalizer state %0d master, %0d slave, master window kept %0d",
+             cov_step_master, cov_step_slave, cov_window_kept);
+    if (cov_step_master == 0 || cov_step_slave == 0 || cov_window_kept == 0)
+      fail("no code step in the equalizer state on one role, or no master window kept by a step");
     if (cov_cmd_write_take == 0 || cov_sched_write_take == 0 || cov_w1c_set == 0 ||
         cov_all_due == 0 || stand_aborts < 2 || cov_lag_write_take == 0 ||
         cov_win_cmd_write_take == 0 || cov_win_w1c_set == 0 || cov_apply_write == 0)
