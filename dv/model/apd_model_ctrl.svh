@@ -4,6 +4,8 @@
 
 class apd_model_ctrl;
   localparam int FRAME_COUNT_MAX = 'hFFFF;
+  localparam int GAIN_FRAC_BITS  = 4;
+  localparam int FINE_GAIN_MAX   = ((GAIN_MAX + 1) << GAIN_FRAC_BITS) - 1;
 
   // ===========================================================================
   // Configuration registers
@@ -677,6 +679,12 @@ class apd_model_ctrl;
     if (frames_in_state < agc_dwell) return 1;
     return tim_enable_held() && agc_restart != 0 &&
            frames_in_state >= agc_restart && frames_in_state < agc_restart + agc_dwell;
+  endfunction
+
+  // A master window reopened by a code step, past the first AGC_DWELL frames
+  // of the state, updates the gain in steps of 1/16.
+  function bit agc_fine();
+    return master && frames_in_state >= agc_dwell;
   endfunction
 
   // ===========================================================================

@@ -53,6 +53,7 @@ class apd_model extends apd_model_ctrl;
   int          replica      [NUM_PAIRS][LANES][CYC_RING];
   int          offset       [NUM_PAIRS];
   int          gain         [NUM_PAIRS];
+  int          gain_frac    [NUM_PAIRS];
   int          agc_sum      [NUM_PAIRS];
   bit          agc_full     [NUM_PAIRS];
 
@@ -237,7 +238,7 @@ class apd_model extends apd_model_ctrl;
         replica_exact[p][l][t] = 0;
       end
     offset[p] = 0;
-    gain[p]     = gain_init;
+    load_gain(p, gain_init);
     agc_sum[p]  = 0;
     agc_full[p] = 0;
     lfsr[p]     = LFSR_SEED[p];
@@ -537,6 +538,12 @@ class apd_model extends apd_model_ctrl;
 
   function int decision(input int p, input int n);
     return tent_data[p][n & SYM_MASK] ? tent_level[p][n & SYM_MASK] : 8 * tent_t[p][n & SYM_MASK];
+  endfunction
+
+  // every load clears the fraction below the gain's LSB
+  function void load_gain(input int p, input int value);
+    gain[p]      = value;
+    gain_frac[p] = 0;
   endfunction
 
   function void stage_gain(input int p);
@@ -1025,6 +1032,8 @@ class apd_model extends apd_model_ctrl;
     int z1;
     int level;
     bit agc_run;
+    longint step_size;
+    longint fine_gain;
     if (offset_on() && !freeze && !clip_open(p)) begin
       n   = 2 * (cycle - 2);
       sum = residual[p][n & SYM_MASK] + residual[p][(n + 1) & SYM_MASK];
@@ -1047,9 +1056,13 @@ class apd_model extends apd_model_ctrl;
       agc_full[p] &= agc_run;
     end
     if (frame_phase() == FRAME_CYCLES - 1 && agc_full[p]) begin
-      gain[p] = gain[p] - ((agc_sum[p] - AGC_TARGET) >>> agc_shift);
-      if (gain[p] < 0) gain[p] = 0;
-      if (gain[p] > GAIN_MAX) gain[p] = GAIN_MAX;
+      step_size = longint'(agc_sum[p] - AGC_TARGET) >>> agc_shift;
+      if (!agc_fine()) step_size = step_size <<< GAIN_FRAC_BITS;
+      fine_gain = (longint'(gain[p]) <<< GAIN_FRAC_BITS) + longint'(gain_frac[p]) - step_size;
+      if (fine_gain < 0) fine_gain = 0;
+      if (fine_gain > FINE_GAIN_MAX) fine_gain = FINE_GAIN_MAX;
+      gain[p]      = int'(fine_gain >>> GAIN_FRAC_BITS);
+      gain_frac[p] = int'(fine_gain) & ((1 << GAIN_FRAC_BITS) - 1);
     end
 
     n = 2 * (cycle - 1);
@@ -1077,7 +1090,7 @@ class apd_model extends apd_model_ctrl;
 
     // flush: histories already hold the response to zero input
     if (flushing()) begin
-      for (int p = 0; p < NUM_PAIRS; p++) gain[p] = gain_init;
+      for (int p = 0; p < NUM_PAIRS; p++) load_gain(p, gain_init);
       valid_out = 0;
       end_of_cycle();
       return;

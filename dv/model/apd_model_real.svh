@@ -1006,7 +1006,8 @@ class apd_real_model extends apd_model_ctrl;
         agc_full[p] &= agc_run;
       end
       if (frame_phase() == FRAME_CYCLES - 1 && agc_full[p])
-        gain[p] -= (agc_sum[p] - AGC_TARGET) / (2.0 ** agc_shift);
+        gain[p] -= (agc_sum[p] - AGC_TARGET) /
+                   (2.0 ** (agc_fine() ? agc_shift + GAIN_FRAC_BITS : agc_shift));
 
       n = 2 * (cycle - 1);
       clip_update(p, adc_code[p][n & SYM_MASK], adc_code[p][(n + 1) & SYM_MASK]);

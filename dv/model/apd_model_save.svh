@@ -350,7 +350,7 @@ class apd_model_store;
     model.deskew_word   = deskew[restore_bank];
     model.lane_map_word = lane_map[restore_bank];
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      model.gain[p]   = gain[restore_bank][p];
+      model.load_gain(p, gain[restore_bank][p]);
       model.offset[p] = offset[restore_bank][p];
       model.window.cancel_move(p);
       for (int r = 0; r < WIN_ENGINES; r++) begin

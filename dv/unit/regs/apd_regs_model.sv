@@ -72,6 +72,7 @@ package apd_regs_model_pkg;
     bit        sched_taken;
     bit        cmd_err;
     bit        agc_active;
+    bit        agc_fine;
     bit        ready_timeout;
   } model_out_t;
 
@@ -573,6 +574,8 @@ package apd_regs_model_pkg;
                          (frames < int'(agc_dwell) ||
                           (tim_ctrl[0] && agc_restart != 0 &&
                            frames >= int'(agc_restart) && frames < int'(agc_restart) + int'(agc_dwell)));
+      // fine AGC steps on the master past the first AGC_DWELL frames, in any state
+      out.agc_fine = master && frames >= int'(agc_dwell);
       // the timeout counts frames from the entry, whatever the boundary takes
       out.ready_timeout = run && frame_end && state == 3 && ready_limit != 0 &&
                           frames + 1 == int'(ready_limit) && !ready();

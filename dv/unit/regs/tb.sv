@@ -147,6 +147,7 @@ module tb;
   logic                                               retrain_leave;
   train_state_e                                       state;
   logic                                               agc_active;
+  logic                                               agc_fine;
   logic                                               en;
   logic         [    PHASE_W-1:0]                     phi;
   logic                                               frame_end;
@@ -293,6 +294,7 @@ module tb;
       .i_sched_symbol(sched_symbol),
       .o_state       (state),
       .o_agc_active  (agc_active),
+      .o_agc_fine    (agc_fine),
       .o_cmd_taken   (cmd_taken),
       .o_sched_taken (sched_taken),
       .o_cmd_err     (cmd_err),
@@ -544,6 +546,7 @@ module tb;
     check_value("o_symbol_count", symbol_count, model.symbol_count);
     check_value("o_state", state, model.state);
     check_value("o_agc_active", agc_active, mo.agc_active);
+    check_value("o_agc_fine", agc_fine, mo.agc_fine);
     check_value("o_cmd_taken", cmd_taken, mo.cmd_taken);
     check_value("o_sched_taken", sched_taken, mo.sched_taken);
     check_value("o_cmd_err", cmd_err, mo.cmd_err);
@@ -846,6 +849,11 @@ module tb;
   int        cov_step_master;
   int        cov_step_slave;
   int        cov_window_kept;
+  int        cov_fine_window;
+  int        cov_fine_first;
+  int        cov_fine_slave;
+  int        cov_fine_saturated;
+  int        cov_fine_dwell_zero;
 
   function automatic bit [31:0] step_next();
     step_draw ^= step_draw << 13;
@@ -880,6 +888,11 @@ module tb;
       if (code_step && master) cov_step_master++;
       if (code_step && !master) cov_step_slave++;
       if (master && agc_active && model.frames >= int'(agc_dwell)) cov_window_kept++;
+      if (master && agc_active && agc_fine) cov_fine_window++;
+      if (master && agc_active && !agc_fine) cov_fine_first++;
+      if (!master && model.frames >= int'(agc_dwell)) cov_fine_slave++;
+      if (agc_fine && model.frames == 65535 && agc_dwell == 16'hFFFF) cov_fine_saturated++;
+      if (agc_fine && agc_dwell == 16'd0) cov_fine_dwell_zero++;
     end
   end
 
@@ -1773,6 +1786,18 @@ module tb;
     wait_state(3);
     while (model.frames < 65535) @(negedge clk);
     expect_step_frames(16'h0102, 16'h0306, "master, steps in frames 1 and 8 of a saturated count", 0);
+    wr(A_AGC_CTRL, {16'hFFFF, 11'd0, 5'd8});
+    wait_boundaries(2);
+
+    // fine updates against F, CTRL.MASTER and AGC_DWELL written in the state
+    wr(A_CMD, GO | 32'd3);
+    wait_state(3);
+    for (int i = 0; i < 40; i++) begin
+      if (i == 20) wr(A_CTRL, 32'h0);
+      if (i == 30) wr(A_CTRL, 32'h10);
+      wr(A_AGC_CTRL, {16'((i % 8 == 0) ? 0 : $urandom % 24), 11'd0, 5'd8});
+      wait_boundaries(1);
+    end
     wr(A_CTRL, 32'h0);
     wr(A_TIM_CTRL, 32'h000A_02F0);
     wr(A_AGC_CTRL, 32'h0100_6008);
@@ -2541,8 +2566,13 @@ module tb;
                                                                    cov_win_w1c_set));
     $display("coverage: code steps in the equalizer state %0d master, %0d slave, master window kept %0d",
              cov_step_master, cov_step_slave, cov_window_kept);
+    $display("coverage: fine master window %0d, first window %0d, slave past AGC_DWELL %0d, saturated %0d, AGC_DWELL zero %0d",
+             cov_fine_window, cov_fine_first, cov_fine_slave, cov_fine_saturated, cov_fine_dwell_zero);
     if (cov_step_master == 0 || cov_step_slave == 0 || cov_window_kept == 0)
       fail("no code step in the equalizer state on one role, or no master window kept by a step");
+    if (cov_fine_window == 0 || cov_fine_first == 0 || cov_fine_slave == 0 ||
+        cov_fine_saturated == 0 || cov_fine_dwell_zero == 0)
+      fail("a case of the fine AGC flag was never reached");
     if (cov_cmd_write_take == 0 || cov_sched_write_take == 0 || cov_w1c_set == 0 ||
         cov_all_due == 0 || stand_aborts < 2 || cov_lag_write_take == 0 ||
         cov_win_cmd_write_take == 0 || cov_win_w1c_set == 0 || cov_apply_write == 0)

@@ -11,6 +11,8 @@ package rx_model_pkg;
   localparam int PRE = 4;
   localparam int MAIN_TAP_INIT = 1 << 18;
   localparam int GAIN_LIMIT = 16383;
+  localparam int FRAC_BITS = 4;
+  localparam int FINE_LIMIT = 262143;
   localparam int AGC_TARGET = 32768;
   localparam int FRAME_CYCLES = 8;
   localparam int ADC_RAIL_LO = -512;
@@ -62,6 +64,7 @@ package rx_model_pkg;
     bit freeze;
     bit offset_on;
     bit agc_active;
+    bit agc_fine;
     int offset_shift;
     int clip_window;
     int agc_shift;
@@ -88,6 +91,7 @@ package rx_model_pkg;
 
     int offset;
     int gain;
+    int gain_frac;
     int agc_sum;
     bit agc_full;
     int clip_count;
@@ -98,6 +102,7 @@ package rx_model_pkg;
     int cov_gain_hi, cov_gain_lo, cov_gain_edge_hi, cov_gain_edge_lo, cov_offset_hi, cov_offset_lo;
     int cov_offset_steps, cov_offset_holds, cov_agc_steps, cov_clip_events, cov_clip_close, cov_clip_reload;
     int cov_writes, cov_writes_dropped;
+    int cov_fine_steps, cov_fine_lo, cov_fine_hi, cov_frac_carry, cov_frac_kept;
 
     function new(input int cycles);
       max_cycles = cycles;
@@ -116,6 +121,7 @@ package rx_model_pkg;
       record_coef();
       offset = 0;
       gain = gain_init;
+      gain_frac = 0;
       agc_sum = 0;
       agc_full = 0;
       clip_count = 0;
@@ -204,6 +210,8 @@ package rx_model_pkg;
       bit clip_event;
       int next_offset;
       int next_gain;
+      int next_frac;
+      longint step_size;
       int next_count;
       int mag;
       bit agc_run;
@@ -256,6 +264,7 @@ package rx_model_pkg;
 
       // AGC level sum over the frame, applied in its last cycle
       next_gain = gain;
+      next_frac = gain_frac;
       mag = abs_value(z_reg(0)) + abs_value(z_reg(1));
       agc_run = in.agc_active && in.run && !in.freeze && clip_active() == 0;
       if (cycle % FRAME_CYCLES == 0) begin
@@ -265,19 +274,34 @@ package rx_model_pkg;
         agc_sum += mag;
         agc_full &= agc_run;
       end
+      // Gx = 16 G + f, moved by 16 steps of the shifted error, or by one
+      // step when the update is fine
       if (cycle % FRAME_CYCLES == FRAME_CYCLES - 1 && agc_full) begin
-        value = longint'(gain) - ((longint'(agc_sum) - AGC_TARGET) >>> in.agc_shift);
-        if (value == -1) cov_gain_edge_lo++;
-        if (value == longint'(GAIN_LIMIT) + 1) cov_gain_edge_hi++;
+        step_size = (longint'(agc_sum) - AGC_TARGET) >>> in.agc_shift;
+        if (!in.agc_fine) step_size = step_size <<< FRAC_BITS;
+        value = (longint'(gain) <<< FRAC_BITS) + longint'(gain_frac) - step_size;
+        if (value >>> FRAC_BITS == -1) cov_gain_edge_lo++;
+        if (value >>> FRAC_BITS == longint'(GAIN_LIMIT) + 1) cov_gain_edge_hi++;
         if (value < 0) begin
           value = 0;
           cov_gain_lo++;
+          if (in.agc_fine) cov_fine_lo++;
         end
-        if (value > longint'(GAIN_LIMIT)) begin
-          value = longint'(GAIN_LIMIT);
+        if (value > longint'(FINE_LIMIT)) begin
+          value = longint'(FINE_LIMIT);
           cov_gain_hi++;
+          if (in.agc_fine) cov_fine_hi++;
         end
-        next_gain = int'(value);
+        next_gain = int'(value >>> FRAC_BITS);
+        next_frac = int'(value) & ((1 << FRAC_BITS) - 1);
+        if (in.agc_fine) begin
+          cov_fine_steps++;
+          // a step below one LSB of G that still moves G
+          if (step_size > -(1 << FRAC_BITS) && step_size < (1 << FRAC_BITS) && next_gain != gain)
+            cov_frac_carry++;
+        end else if (gain_frac != 0 && next_frac == gain_frac) begin
+          cov_frac_kept++;
+        end
         cov_agc_steps++;
       end
 
@@ -310,6 +334,7 @@ package rx_model_pkg;
 
       offset = next_offset;
       gain = next_gain;
+      gain_frac = next_frac;
       clip_count = next_count;
       cycle++;
       record_coef();

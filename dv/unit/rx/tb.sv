@@ -26,6 +26,7 @@ module tb;
   logic                         freeze;
   logic                         offset_on;
   logic                         agc_active;
+  logic                         agc_fine;
   adc_t      [        1:0]      adc;
   res_t      [        1:0]      replica;
   logic      [        3:0]      offset_shift;
@@ -55,6 +56,7 @@ module tb;
       .i_freeze      (freeze),
       .i_offset_on   (offset_on),
       .i_agc_active  (agc_active),
+      .i_agc_fine    (agc_fine),
       .i_adc         (adc),
       .i_replica     (replica),
       .i_offset_shift(offset_shift),
@@ -94,6 +96,9 @@ module tb;
     int coef_class;
     int freeze_percent;
     int offset_off_percent;
+    int fine_percent;
+    bit fine_wander;
+    bit frame_fine;
     bit run_off;
     int burst_left;
     int burst_lane;
@@ -116,6 +121,19 @@ module tb;
       offset_off_percent = ($urandom_range(0, 2) == 0) ? $urandom_range(0, 1) * 100 :
           $urandom_range(5, 50);
       run_off = ($urandom_range(0, 11) == 0);
+      case ($urandom_range(0, 3))
+        0: fine_percent = 0;
+        1: fine_percent = 100;
+        default: fine_percent = $urandom_range(20, 80);
+      endcase
+      fine_wander = $urandom_range(0, 1);
+    endfunction
+
+    // i_agc_fine counts only in the update cycle, so it may wander before it
+    function bit fine_word(input int phase);
+      if (phase == 0) frame_fine = $urandom_range(0, 99) < fine_percent;
+      if (fine_wander && phase != FRAME_CYCLES - 1) return 1'($urandom());
+      return frame_fine;
     endfunction
 
     // near-silent input, so the AGC raises the gain
@@ -233,6 +251,7 @@ module tb;
   // ===========================================================================
   task automatic drive_idle();
     offset_on    = 1'($urandom());
+    agc_fine     = 1'($urandom());
     adc          = '0;
     replica      = '0;
     lms_wr_en    = '0;
@@ -307,6 +326,7 @@ module tb;
       if (en) begin
         segment_left--;
         phi = PHASE_W'(model.cycle % FRAME_CYCLES);
+        agc_fine = cfg.fine_word(model.cycle % FRAME_CYCLES);
         for (int lane = 0; lane < 2; lane++) begin
           in.adc[lane] = cfg.adc_word(lane);
           // the replica of cycle 0 belongs to the flushed symbols
@@ -328,6 +348,7 @@ module tb;
       end else begin
         // words outside enabled cycles must be ignored
         phi = PHASE_W'($urandom());
+        agc_fine = 1'($urandom());
         adc = {2{adc_t'($urandom())}};
         replica = {res_t'($urandom()), res_t'($urandom())};
         lms_wr_en = '0;
@@ -343,6 +364,7 @@ module tb;
       in.freeze = freeze;
       in.offset_on = offset_on;
       in.agc_active = agc_active;
+      in.agc_fine = agc_fine;
       in.offset_shift = int'(offset_shift);
       in.clip_window = int'(clip_window);
       in.agc_shift = int'(agc_shift);
@@ -356,7 +378,7 @@ module tb;
   // constant words with the offset loop at rest, so the AGC lands on a chosen
   // value one step past either clamp
   task automatic run_constant(input int cycles, input int adc_code, input int replica_value,
-                              input int agc_start);
+                              input int agc_start, input int shift = 0, input int fine_start = -1);
     cycle_in_t in;
     in = '{default: 0};
     while (model.cycle < cycles) begin
@@ -368,8 +390,9 @@ module tb;
       offset_on = 1'b1;
       offset_shift = 4'd15;
       clip_window = 16'd5;
-      agc_shift = 5'd0;
+      agc_shift = 5'(shift);
       agc_active = model.cycle >= agc_start;
+      agc_fine = fine_start >= 0 && model.cycle >= fine_start;
       phi = PHASE_W'(model.cycle % FRAME_CYCLES);
       lms_rd_phase = PHASE_W'($urandom());
       lms_wr_en = '0;
@@ -383,6 +406,7 @@ module tb;
       in.freeze = freeze;
       in.offset_on = offset_on;
       in.agc_active = agc_active;
+      in.agc_fine = agc_fine;
       in.offset_shift = int'(offset_shift);
       in.clip_window = int'(clip_window);
       in.agc_shift = int'(agc_shift);
@@ -408,6 +432,7 @@ module tb;
     freeze = 1'b0;
     offset_on = 1'b0;
     agc_active = 1'b0;
+    agc_fine = 1'b0;
     offset_shift = 4'd10;
     clip_window = 16'd64;
     agc_shift = 5'd8;
@@ -439,6 +464,16 @@ module tb;
     run_constant(8, 0, -32768, 64);
     reset_and_flush(4096);
     run_constant(8, 0, 32769, 64);
+    // s = 1281 at G = 4096 gives a frame sum of 20496, so the fine update of
+    // frame 2 at AGC_SHIFT 3 takes Gx from 65536 to 67070 (G = 4191, f = 14),
+    // and the normal updates after it keep f
+    reset_and_flush(4096);
+    run_constant(24, 0, -1281, 16, 3, 16);
+    run_constant(80, 0, -1281, 16, 3, 1 << 30);
+    if (model.gain_frac != 14) begin
+      errors++;
+      $display("FAIL directed fine update: f is %0d, expected 14", model.gain_frac);
+    end
     $display("directed edges: %0d checks, %0d errors", checks, errors);
 
     // coverage goals
@@ -451,6 +486,9 @@ module tb;
              model.cov_clip_close, model.cov_clip_reload);
     $display("coverage: writes %0d dropped writes %0d unsaturated y %0d", model.cov_writes,
              model.cov_writes_dropped, model.cov_y_inside);
+    $display("coverage: fine steps %0d clamped %0d/%0d carried by f %0d, normal steps keeping f %0d",
+             model.cov_fine_steps, model.cov_fine_hi, model.cov_fine_lo, model.cov_frac_carry,
+             model.cov_frac_kept);
     if (model.cov_s_hi == 0 || model.cov_s_lo == 0 || model.cov_z_hi == 0 ||
         model.cov_z_lo == 0 || model.cov_y_hi == 0 || model.cov_y_lo == 0 ||
         model.cov_gain_hi == 0 || model.cov_gain_lo == 0 ||
@@ -458,7 +496,9 @@ module tb;
         model.cov_s_edge_hi == 0 || model.cov_s_edge_lo == 0 ||
         model.cov_z_edge_hi == 0 || model.cov_z_edge_lo == 0 || model.cov_offset_hi == 0 ||
         model.cov_offset_lo == 0 || model.cov_offset_holds == 0 || model.cov_clip_close == 0 || model.cov_clip_reload == 0 ||
-        model.cov_writes_dropped == 0 || model.cov_y_inside == 0) begin
+        model.cov_writes_dropped == 0 || model.cov_y_inside == 0 ||
+        model.cov_fine_steps == 0 || model.cov_fine_hi == 0 || model.cov_fine_lo == 0 ||
+        model.cov_frac_carry == 0 || model.cov_frac_kept == 0) begin
       $display("FAIL coverage goal missed");
       $fatal(1, "coverage");
     end
