@@ -854,8 +854,12 @@ not zero.
 Digital Gain and AGC
 --------------------
 
-The gain stage forms z = sat16((s * G + 2^11) >>> 12) on both lanes. G is
-loaded from GAIN_INIT at reset and flush.
+The gain stage forms z = sat16((s * G + 2^11) >>> 12) on both lanes. The
+gain is held in an 18-bit unsigned register Gx = 16 G + f, in which the four
+fraction bits f (0 to 15) lie below the LSB of G. The multiplier, GAINn and
+the save store use the integer part G = Gx >> 4. Every load of the gain sets
+Gx to 16 times the loaded value, so f = 0. G is loaded from GAIN_INIT at
+reset and flush, and from the saved gain at a restore.
 
 The AGC runs only in the equalizer state. It uses two frame counts of the
 sequencer, both 16 bits wide and saturating. F is the frame count of the
@@ -897,14 +901,28 @@ cycle, and the two magnitudes of each later enabled cycle of the frame
 enabled cycle with phi = 7 the frame's sum, which includes the magnitudes of
 that cycle, updates the gain at the end of that same cycle:
 
-   G <- clamp(G - ((A - 32768) >>> AGC_SHIFT), 0, 16383)
+   normal update:  Gx <- clamp(Gx - 16 ((A - 32768) >>> AGC_SHIFT), 0, 262143)
+   fine update:    Gx <- clamp(Gx - ((A - 32768) >>> AGC_SHIFT), 0, 262143)
 
 The target 32768 is 16 magnitudes of 2048. The update is made only if the AGC
 ran in all eight enabled cycles of the frame. In each of them the AGC must
 have been active and the pair running, and neither FREEZE nor the pair's clip
-window may have stopped it. G is held in every other cycle.
+window may have stopped it. Gx is held in every other cycle.
 
-With the default AGC_SHIFT of 8 the gain error falls by about 1/16 per frame.
+The fine update is made when CTRL.MASTER = 1 and F >= AGC_DWELL, which is a
+master's window that a code step has reopened after the first window.
+CTRL.MASTER and F are those held in the update cycle. Every other update is
+a normal update (the first window of either role and the slave's second
+window). The integer part of a normal update is
+clamp(G - ((A - 32768) >>> AGC_SHIFT), 0, 16383) for any f. A reopened window
+averages the level over about 16 times as many frames, so it follows the
+phase that the master's loop reaches (at most about one code in 60 frames)
+without the frame-to-frame noise of the level sum on a long cable. The
+fraction bits keep the slow update as fine as that of the first window, so
+the gain comes to rest within about 16 LSB above the level.
+
+With the default AGC_SHIFT of 8 the gain error falls by about 1/16 per frame
+in a normal update and by about 1/256 in a fine update.
 The gain settles within about 50 frames of a 256-frame window, and its noise
 is that of a 256-sample mean. The reset RESTART of 768 frames opens the
 second window as the training loop finishes settling, and the gain reaches

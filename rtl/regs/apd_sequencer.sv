@@ -34,6 +34,7 @@ module apd_sequencer
     output logic                               o_retrain_leave,
     output train_state_e                       o_state,
     output logic                               o_agc_active,
+    output logic                               o_agc_fine,
     output logic                               o_cmd_taken,
     output logic                               o_sched_taken,
     output logic                               o_cmd_err,
@@ -233,6 +234,11 @@ module apd_sequencer
   assign o_agc_active    = (state_r == ST_EQUALIZER) &&
                            (i_master ? agc_still : (agc_first || agc_second));
 
+  // A master window that a code step reopens after the first one tracks the
+  // slow phase drift of the loop. The gain stage takes steps sixteen times
+  // smaller in it to average out the noise of the level sum.
+  assign o_agc_fine      = i_master && !agc_first;
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -314,6 +320,14 @@ module apd_sequencer
     o_agc_active && !i_master |-> frames_r < i_agc_dwell ||
     (i_tim_enable && i_agc_restart != '0 && 32'(frames_r) >= 32'(i_agc_restart) &&
      32'(frames_r) < 32'(i_agc_restart) + 32'(i_agc_dwell)));
+
+  a_agc_fine_reopened :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    o_agc_active && o_agc_fine |-> i_master && agc_frames_r < frames_r);
+
+  a_agc_fine_first_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
+    !i_master || 32'(frames_r) < 32'(i_agc_dwell) |-> !o_agc_fine);
 
   a_agc_count_step_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)

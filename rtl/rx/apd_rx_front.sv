@@ -12,6 +12,7 @@ module apd_rx_front (
     input  logic                                    i_freeze,
     input  logic                                    i_offset_on,
     input  logic                                    i_agc_active,
+    input  logic                                    i_agc_fine,
     input  apd_pkg::adc_t    [                 1:0] i_adc,
     input  apd_pkg::res_t    [                 1:0] i_replica,
     input  logic             [                 3:0] i_offset_shift,
@@ -41,7 +42,9 @@ module apd_rx_front (
   localparam int GAIN_PROD_W = RES_W + GAIN_W + 1;
   localparam int GAIN_OUT_W = GAIN_PROD_W - GAIN_SHIFT;
   localparam int LEVEL_W = EQ_W + $clog2(LANES * FRAME_CYCLES) + 1;
-  localparam int GAIN_SUM_W = LEVEL_W + 1;
+  localparam int GAIN_FRAC_W = 4;
+  localparam int GAIN_FINE_W = GAIN_W + GAIN_FRAC_W;
+  localparam int GAIN_SUM_W = LEVEL_W + GAIN_FRAC_W + 1;
   localparam int ERR_SUM_W = RES_W + 1;
   localparam int ERR_SHIFT = 4;
 
@@ -63,6 +66,7 @@ module apd_rx_front (
   localparam logic signed [ERRQ_W-1:0] ERRQ_MAX = {1'b0, {(ERRQ_W - 1) {1'b1}}};
   localparam logic signed [ERRQ_W-1:0] ERRQ_MIN = {1'b1, {(ERRQ_W - 1) {1'b0}}};
   localparam gain_t GAIN_MAX = '1;
+  localparam logic [GAIN_FINE_W-1:0] GAIN_FINE_MAX = '1;
 
   // ===========================================================================
   // ADC input register
@@ -165,10 +169,11 @@ module apd_rx_front (
   // ===========================================================================
   // Digital gain
   // ===========================================================================
-  gain_t                        gain_r;
-  eq_t         [     LANES-1:0] z_r;
-  eq_t         [     LANES-1:0] z_nxt;
-  logic signed [GAIN_OUT_W-1:0] gain_out[LANES];
+  gain_t                         gain_r;
+  logic        [GAIN_FRAC_W-1:0] gain_frac_r;
+  eq_t         [      LANES-1:0] z_r;
+  eq_t         [      LANES-1:0] z_nxt;
+  logic signed [ GAIN_OUT_W-1:0] gain_out    [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -188,21 +193,22 @@ module apd_rx_front (
   // ===========================================================================
   // AGC
   // ===========================================================================
-  logic                         agc_cycle;
-  logic                         frame_first;
-  logic                         frame_last;
-  logic                         agc_update;
-  logic        [     LANES-1:0] z_negative;
-  logic signed [   LEVEL_W-1:0] level_term    [LANES];
-  logic        [   LEVEL_W-1:0] level_round;
-  logic signed [   LEVEL_W-1:0] level_base;
-  logic signed [   LEVEL_W-1:0] level_sum;
-  logic signed [   LEVEL_W-1:0] level_r;
-  logic                         level_ran_r;
-  logic                         level_ran_nxt;
-  logic signed [   LEVEL_W-1:0] agc_step;
-  logic signed [GAIN_SUM_W-1:0] gain_sum;
-  gain_t                        gain_nxt;
+  logic                          agc_cycle;
+  logic                          frame_first;
+  logic                          frame_last;
+  logic                          agc_update;
+  logic        [      LANES-1:0] z_negative;
+  logic signed [    LEVEL_W-1:0] level_term    [LANES];
+  logic        [    LEVEL_W-1:0] level_round;
+  logic signed [    LEVEL_W-1:0] level_base;
+  logic signed [    LEVEL_W-1:0] level_sum;
+  logic signed [    LEVEL_W-1:0] level_r;
+  logic                          level_ran_r;
+  logic                          level_ran_nxt;
+  logic signed [    LEVEL_W-1:0] agc_step;
+  logic signed [ GAIN_SUM_W-1:0] gain_delta;
+  logic signed [ GAIN_SUM_W-1:0] gain_sum;
+  logic        [GAIN_FINE_W-1:0] gain_nxt;
 
   assign agc_cycle   = i_en && i_agc_active && i_run && !i_freeze && !clip_active;
   assign frame_first = (i_phi == '0);
@@ -236,18 +242,22 @@ module apd_rx_front (
     end
   end
 
+  // The gain carries four fraction bits below the multiplier's LSB. A normal
+  // update subtracts the step at the integer LSB and a fine update at the
+  // fraction LSB, sixteen times more slowly.
   always_comb begin
-    agc_step = level_sum >>> i_agc_shift;
-    gain_sum = $signed({{(GAIN_SUM_W - GAIN_W) {1'b0}}, gain_r}) - GAIN_SUM_W'(agc_step);
+    agc_step   = level_sum >>> i_agc_shift;
+    gain_delta = i_agc_fine ? GAIN_SUM_W'(agc_step) : GAIN_SUM_W'(agc_step) <<< GAIN_FRAC_W;
+    gain_sum   = $signed(GAIN_SUM_W'({gain_r, gain_frac_r})) - gain_delta;
     if (gain_sum < 0) gain_nxt = '0;
-    else if (gain_sum > $signed({{(GAIN_SUM_W - GAIN_W) {1'b0}}, GAIN_MAX})) gain_nxt = GAIN_MAX;
-    else gain_nxt = gain_sum[GAIN_W-1:0];
+    else if (gain_sum > $signed(GAIN_SUM_W'(GAIN_FINE_MAX))) gain_nxt = GAIN_FINE_MAX;
+    else gain_nxt = gain_sum[GAIN_FINE_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) gain_r <= i_gain_init;
-    else if (i_load) gain_r <= i_load_gain;
-    else if (agc_update) gain_r <= gain_nxt;
+    if (!i_rst_n || i_flush) {gain_r, gain_frac_r} <= {i_gain_init, GAIN_FRAC_W'(0)};
+    else if (i_load) {gain_r, gain_frac_r} <= {i_load_gain, GAIN_FRAC_W'(0)};
+    else if (agc_update) {gain_r, gain_frac_r} <= gain_nxt;
   end
 
   // ===========================================================================
@@ -308,9 +318,42 @@ module apd_rx_front (
 
   a_gain_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !agc_update && !i_flush && !i_load |=> $stable(
-      gain_r
+      {gain_r, gain_frac_r}
   ))
   else $error("gain moved outside an AGC update");
+
+  // update references in 32 bits
+  logic signed [31:0] gain_fine_ref;
+  logic signed [31:0] gain_whole_ref;
+
+  always_comb begin
+    gain_fine_ref = $signed(32'({gain_r, gain_frac_r})) - 32'(agc_step);
+    if (gain_fine_ref < 0) gain_fine_ref = 0;
+    else if (gain_fine_ref > $signed(32'(GAIN_FINE_MAX))) gain_fine_ref = 32'(GAIN_FINE_MAX);
+    gain_whole_ref = $signed(32'(gain_r)) - 32'(agc_step);
+    if (gain_whole_ref < 0) gain_whole_ref = 0;
+    else if (gain_whole_ref > $signed(32'(GAIN_MAX))) gain_whole_ref = 32'(GAIN_MAX);
+  end
+
+  a_gain_fine_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    agc_update && i_agc_fine && !i_flush && !i_load |=> {gain_r, gain_frac_r} == GAIN_FINE_W'($past(
+      gain_fine_ref
+  )))
+  else $error("fine AGC update off its rule");
+
+  a_gain_whole_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    agc_update && !i_agc_fine && !i_flush && !i_load |=> gain_r == GAIN_W'($past(
+      gain_whole_ref
+  )))
+  else $error("integer gain off the AGC update rule");
+
+  a_gain_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load && !i_flush |=> gain_r == $past(
+      i_load_gain
+  ) && gain_frac_r == '0)
+  else $error("gain not loaded by a restore");
 
   a_gain_update_frame_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) agc_update |-> i_en && i_phi == '1 && level_ran_r)
@@ -335,7 +378,7 @@ module apd_rx_front (
   else $error("level sum out of range");
 
   a_gain_init :
-  assert property (@(posedge i_clk) i_flush |=> gain_r == $past(i_gain_init))
+  assert property (@(posedge i_clk) i_flush |=> gain_r == $past(i_gain_init) && gain_frac_r == '0)
   else $error("gain not loaded during the flush");
 
   property p_data_hold;

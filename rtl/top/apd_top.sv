@@ -95,6 +95,7 @@ module apd_top
   train_state_e                             state;
   train_state_e                             state_dp;
   logic                                     agc_active;
+  logic                                     agc_fine;
   logic                                     offset_on;
   logic                                     cmd_taken;
   logic                                     sched_taken;
@@ -431,6 +432,7 @@ module apd_top
       .o_retrain_leave(retrain_leave),
       .o_state        (state),
       .o_agc_active   (agc_active),
+      .o_agc_fine     (agc_fine),
       .o_cmd_taken    (cmd_taken),
       .o_sched_taken  (sched_taken),
       .o_cmd_err      (cmd_err),
@@ -745,6 +747,7 @@ module apd_top
         .i_freeze       (freeze),
         .i_offset_on    (offset_on),
         .i_agc_active   (agc_active),
+        .i_agc_fine     (agc_fine),
         .i_adc          (adc_gated[pair]),
         .i_replica      (replica[pair]),
         .i_offset_shift (offset_shift),
