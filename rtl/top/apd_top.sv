@@ -76,6 +76,7 @@ module apd_top
   logic                                     tim_step_up;
   logic                                     tim_step_down;
   logic                                     tim_step_taken;
+  logic                                     tim_code_step;
   tim_state_t                               tim_state;
   logic signed   [          TIM_FRAC_W-1:0] tim_fraction;
   logic                                     tim_range_event;
@@ -94,6 +95,7 @@ module apd_top
   train_state_e                             state;
   train_state_e                             state_dp;
   logic                                     agc_active;
+  logic                                     agc_fine;
   logic                                     offset_on;
   logic                                     cmd_taken;
   logic                                     sched_taken;
@@ -413,6 +415,7 @@ module apd_top
       .i_agc_restart  (agc_restart),
       .i_master       (master),
       .i_tim_enable   (tim_enable),
+      .i_code_step    (tim_code_step),
       .i_cmd_go       (cmd_go),
       .i_cmd_target   (cmd_target),
       .i_sched_armed  (sched_armed),
@@ -429,6 +432,7 @@ module apd_top
       .o_retrain_leave(retrain_leave),
       .o_state        (state),
       .o_agc_active   (agc_active),
+      .o_agc_fine     (agc_fine),
       .o_cmd_taken    (cmd_taken),
       .o_sched_taken  (sched_taken),
       .o_cmd_err      (cmd_err),
@@ -743,6 +747,7 @@ module apd_top
         .i_freeze       (freeze),
         .i_offset_on    (offset_on),
         .i_agc_active   (agc_active),
+        .i_agc_fine     (agc_fine),
         .i_adc          (adc_gated[pair]),
         .i_replica      (replica[pair]),
         .i_offset_shift (offset_shift),
@@ -968,6 +973,7 @@ module apd_top
       .i_restore_state  (hdr_tim_state),
       .o_state          (tim_state),
       .o_pi_code        (o_pi_code),
+      .o_code_step      (tim_code_step),
       .o_fraction       (tim_fraction),
       .o_coef           (interp_coef),
       .o_lms_origin     (lms_origin),
