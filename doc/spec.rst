@@ -2429,8 +2429,8 @@ FEXT_DWELL from its first frame. Nothing adapts while the restore runs. The
 timing loop then holds on the master and coasts on the slave (Section 15.2).
 The timing unit takes state 6 as state 4 as well, so once the restore has
 completed the timing loop runs at gear 8 and the reference walk uses the
-TIM_WALK.TRAIN dwell. A slave keeps its tracked code, wrap count and
-integrator through the restore (Section 15.8).
+TIM_WALK.TRAIN dwell. The restore leaves a slave's tracked code, wrap count
+and integrator as they are (Section 15.8).
 
 The frame count of state 6 stays at zero at every boundary at which the
 restore is running and counts from the boundary that completes it. The
