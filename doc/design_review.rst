@@ -646,13 +646,26 @@ the test runner found the following faults, which the plan did not list.
      - retrain_slave_full_48, retrain_slave_full_dwell_reset and
        retrain_slave_full_10g_5g at full size, and the timing unit test
      - built; all three fail without the coast and pass with it
+   * - H8
+     - high
+     - A master at KP 6 still acquiring the partner's phase set its gain in
+       the first AGC window about 10 % high a quarter UI off, kept it, and
+       made a third of its PAM16 symbols wrong
+     - the master's AGC window restarts at every code step, and a window
+       reopened after the first one makes fine updates on a gain with four
+       fraction bits
+     - agc_master rows at 0, 1/8, 1/4, 3/8 and 3/4 UI, and the regs and rx
+       unit tests
+     - built; every gain is measured on the phase reached, and the rows at
+       1/4, 3/8 and 3/4 UI still fail on the phase (known failures)
 
-Review of the Restore Coast
----------------------------
+Review of the Restore Coast and the Master's AGC Window
+------------------------------------------------------
 
-The coast of the slave's loop during a restore was given to a reviewer with
-the requirements and the amended specification, who worked cases through it
-by reading and arithmetic. No simulation was part of that review.
+The coast of the slave's loop during a restore and the restart of the
+master's AGC window at every code step were given to a reviewer with the
+requirements and the specification, who worked cases through them by
+reading and arithmetic. No simulation was part of that review.
 
 .. list-table::
    :header-rows: 1
@@ -686,3 +699,29 @@ by reading and arithmetic. No simulation was part of that review.
      - retrain_slave_10g_5g and retrain_slave_full_10g_5g run on the
        testbench's AFE only
      - open
+   * - R3
+     - medium
+     - Q rose only where F rose, so a master held in the equalizer state
+       past 65,535 frames that stepped once more kept its AGC window open
+       for good
+     - Q rises at every frame boundary of the state at which it is not
+       cleared, and saturates on its own
+     - regs unit test, with F held at its limit and a step after it
+     - built; passes
+   * - R4
+     - medium
+     - On a 100 m master that steps through the equalizer state, windows
+       reopened at the full AGC step let the gain wander by several percent
+       until late in the state (tim_half_5g made one symbol error)
+     - a reopened window makes fine updates, sixteen times slower, on a
+       gain with four fraction bits
+     - tim_half_5g and tim_half pass; the MSE and the time to readiness at
+       100 m were not compared with a first-window-only run
+     - built; comparison not run
+   * - R5
+     - low
+     - Five sentences of the specification still stated the old rules
+     - rewritten in Loop Filter and Code Update, Reset and Restore, Fast
+       Retrain State, the sequencer text and Digital Gain and AGC
+     - reading of the specification
+     - built

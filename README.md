@@ -138,7 +138,8 @@ Each figure names the make target that measured it.
 | Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
 | Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore; TIM_INTEG -13,521 to -13,558 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 84 pass and the 27 known failures end on their recorded failure line alone | `make test_top` |
+| Master cold start at KP 6 on the clean far end | error-free data at every phase | gains 2,049 to 2,072 against a level of 2,048 with the partner at 0, 1/8, 1/4 and 3/4 UI, and 0 errors at 0 and 1/8 UI; at 1/4 and 3/4 UI the loop ends the equalizer state 6 to 7 codes from the partner and makes 22 and 34 errors in 24,000, and at 3/8 UI it ends 13 codes away with gains of 2,115 to 2,118; missed at 1/4, 3/8 and 3/4 UI (known issue) | `make test_top` (agc_master_*) |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 87 pass and the 29 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 85 of 88 rows killed; M52 and M95 waived, M91 proved equivalent with eqy (the tree before this one, with M44 in the table; M43, the one row in the changed timing loop, is killed on this tree) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
@@ -167,7 +168,8 @@ message, so any other mismatch, assertion or crash fails CI.
 | CI on eight CPUs is over its aim of about 30 minutes | 3,423 s on the tree before this one with other work beside it, with the units (984 s) and mutant (1,303 s) steps the largest parts |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
-| The master's AGC window stays at the start of the equalizer state | the master also acquires its phase there, and whether its gain is then set on mis-sampled symbols was not measured |
+| A master at KP 6 acquires a partner a quarter UI or more away too slowly | agc_master_quarter, agc_master_minus_q and agc_master_3eighth fail: the loop ends the 2,500-frame equalizer state 6, 7 and 13 codes from the partner's centre, and with the gain fixed at the far-end level the same seeds make 31, 95 and 7,440 errors, so the errors come from the phase and not the gain |
+| The master's reopened AGC windows were not compared against the first window alone at 100 m | their fine updates average the level over about 256 frames, and tim_half_5g and tim_half now pass, but the equalizer-state MSE and the time to readiness were not measured against a first-window-only run (design review R4) |
 | The quarter-UI slave case does not show its gain error on the clean far end here | with the second window off, the quarter-UI row ends at 2,057 to 2,062 and the half-UI row at 2,134 to 2,149; every agc_slave row fails on the model comparison against the design without the second window |
 | The eight-phase agc_slave rows of `make test_long` were not run | CI runs four phases |
 | A slave's retrain after a soft reset or a lost lock coasts on a wrong integrator | the coast through the restore uses the tracked I, which the soft reset clears and a lost lock winds up; no test drives either case (design review R1) |
