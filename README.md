@@ -141,7 +141,7 @@ Each figure names the make target that measured it.
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | gains 2,049 to 2,072 against a level of 2,048 with the partner at 0, 1/8, 1/4 and 3/4 UI, and 0 errors at 0 and 1/8 UI; at 1/4 and 3/4 UI the loop ends the equalizer state 6 to 7 codes from the partner and makes 22 and 34 errors in 24,000, and at 3/8 UI it ends 13 codes away with gains of 2,115 to 2,118; missed at 1/4, 3/8 and 3/4 UI (known issue) | `make test_top` (agc_master_*) |
 | Top-level tests, reduced size | every test passes or is a listed known failure | 87 pass and the 29 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
-| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy (the whole table was run on an earlier tree; the 13 rows in files changed since, M73 among them, were rerun and killed, and M12 and M44 left the table because their lines are gone) | `make mutants` |
+| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy (the whole table was run on an earlier tree; the 12 rows in files changed since, M73 among them, were rerun and killed, and M12 and M44 left the table because their lines are gone) | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
