@@ -124,6 +124,13 @@ schedule is taken at the first frame boundary after the flush. A command or
 schedule that names the current state enters it again and restarts its dwell
 count and its AGC windows.
 
+The AGC moves GAINn in the equalizer state only, in windows of AGC_DWELL
+frames (Section 8.3 of the functional specification). A slave has the first
+window of the state and, with TIM_CTRL.ENABLE set, a second one from frame
+RESTART. On the master the window restarts at every step of the PI code, and
+an update made after the first AGC_DWELL frames of the state moves the gain
+sixteen times more slowly, in sixteenths of an LSB that GAINn does not show.
+
 The soft reset also clears WIN_STATUS and holds it at zero while SOFT_RST is
 set. The placer registers, WIN_CTRL.LOCK, WIN_CMD and the pending manual
 placements are kept, and a pending command or placement is taken after the
