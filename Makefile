@@ -59,10 +59,11 @@ elab:
 # Verilator reports an elaboration $error or $fatal of the design as a warning
 # and builds on, so the test fails on it after the run.
 unit_%: COPT := -O0
+unit_%: VOPT :=
 
 unit_%:
 	@mkdir -p $(BUILD)/unit_$*
-	$(VERILATOR) $(VFLAGS) $(UNIT_FLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
+	$(VERILATOR) $(VFLAGS) $(VOPT) $(UNIT_FLAGS) --top-module tb -Mdir $(BUILD)/unit_$* -f dv/unit/$*/files.f \
 	  -o Vtb > $(BUILD)/unit_$*/build.log 2>&1 || (tail -40 $(BUILD)/unit_$*/build.log; exit 1)
 	$(BUILD)/unit_$*/Vtb $(RUNFLAGS) | tee $(BUILD)/unit_$*/run.log
 	@grep -q '^PASS' $(BUILD)/unit_$*/run.log
@@ -74,9 +75,16 @@ unit_%:
 # test runs over four times as long at -O0, so it builds at -O1.
 unit_lms: COPT := -O1
 
-# The LMS test, the longest, comes first, so that make -j runs the others
-# beside it.
-units: $(addprefix unit_,$(filter lms,$(UNITS)) $(filter-out lms,$(UNITS)))
+# The window testbench calls its clock task from many places, and Verilator
+# inlines the task with its loops unrolled at every call, which gives about
+# 160 MB of C++. The window test builds with loops left rolled and modules not
+# inlined, about 22 MB, which builds six times as fast and runs about 15 %
+# longer.
+unit_win: VOPT := -fno-inline --unroll-count 1
+
+# The longest tests come first, so that make -j runs the short ones beside them.
+UNITS_LONG   := lms ffir fext mon canc model
+units: $(addprefix unit_,$(filter $(UNITS),$(UNITS_LONG)) $(filter-out $(UNITS_LONG),$(UNITS)))
 
 # Mutant runs first build the reduced environment of dv/unit/<unit>/mutant_flags
 # (scripts/run_mutants.py, which runs its baseline before the rows). Its files
@@ -84,12 +92,6 @@ units: $(addprefix unit_,$(filter lms,$(UNITS)) $(filter-out lms,$(UNITS)))
 # model, is off, so a mutant copy recompiles only the files that hold the
 # changed module and the compiler cache serves the others.
 MUTANT_VFLAGS := --output-groups 0 -fno-dfg
-
-# The window testbench calls its clock task from many places, and Verilator
-# inlines the task with its loops unrolled at every call, giving about 160 MB
-# of C++. Its reduced environment runs the same test with loops left rolled
-# and modules not inlined (dv/unit/win/mutant_flags), about 22 MB, so a
-# mutated window module compiles in files of its own.
 
 unit_%_mutant:
 	$(MAKE) unit_$* BUILD=$(BUILD)/mutant UNIT_FLAGS="$(MUTANT_VFLAGS) $$(cat dv/unit/$*/mutant_flags)"
