@@ -79,27 +79,28 @@ and, outside CI, the OpenROAD flow with ASAP7 and Icarus Verilog.
 | `make widths` | coefficient widths against the channel class |
 
 CI runs `.ci/run`, which installs ccache if it is missing and runs the steps
-below, each printing its time. With four CPUs or more the full-size build
-and the target runs go beside the others.
+below, each printing its time. The full-size build and the target runs go
+beside the others on any number of CPUs, so the steps that overlap them take
+longer than they would alone.
 
 | Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 350 s (earlier tree) | 263 s |
-| units | `make units` | 1,120 s (earlier tree) | 984 s |
-| tb | reduced-size top-level build | 473 s (earlier tree) | 313 s |
-| test_top | `make test_top` | 888 s (earlier tree, with 19 fewer rows) | 560 s |
-| tb_full | full-size top-level build | 663 s (earlier tree) | 883 s, beside the steps above |
-| targets | `make targets` | 88 s (earlier tree) | 409 s, beside the steps above |
-| mutants | `scripts/run_mutants.py` | about 40 to 55 minutes (estimate from rows timed on two CPUs) | 1,303 s |
-| total | | about 111 to 126 minutes (estimate) | 3,423 s |
+| checks | `make lint elab formal` | 357 s, beside tb_full | 263 s |
+| units | `make units` | 1,265 s, beside tb_full and targets | 984 s |
+| tb | reduced-size top-level build | 367 s, partly beside targets | 313 s |
+| test_top | `make test_top` | 690 s | 560 s |
+| tb_full | full-size top-level build | 1,510 s, beside the steps above | 883 s, beside the steps above |
+| targets | `make targets` | 169 s, beside the steps above | 409 s, beside the steps above |
+| mutants | `scripts/run_mutants.py` | 1,262 s | 1,303 s |
+| total | | 3,941 s | 3,423 s |
 
-No two-CPU run was made on this tree. The two-CPU times are of earlier
-trees, taken with `.ci/run` pinned to CPUs 0 and 1 by taskset on a clean
-clone with an empty HOME, and the total adds to them the growth of the
-test_top step, which is about three times its eight-CPU growth of 264 s.
-The eight-CPU times are from `.ci/run` on a clean clone of this tree with an
-empty HOME, while a reduced-size build and 17 top-level rows ran at two jobs
-beside it.
+The two-CPU times are from `.ci/run` on a clean clone of this tree with an
+empty HOME, pinned by taskset to two CPUs that other jobs on the machine
+could also use, so they are approximate. The eight-CPU times are from
+`.ci/run` on a clean clone with an empty HOME, while a reduced-size build and
+17 top-level rows ran at two jobs beside it, and were taken before the window
+unit test was built with loops left rolled, which shortens the units and
+mutants steps.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
