@@ -79,8 +79,8 @@ and, outside CI, the OpenROAD flow with ASAP7 and Icarus Verilog.
 | `make widths` | coefficient widths against the channel class |
 
 CI runs `.ci/run`, which installs ccache if it is missing and runs the steps
-below, each printing its time. With four CPUs or more the full-size build
-and the target runs go beside the others.
+below, each printing its time. The full-size build and the target runs go
+beside the other steps on any number of CPUs.
 
 | Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
 |---|---|---|---|
@@ -106,15 +106,11 @@ and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
 the first mismatch (`+stop_first`). Only a row that this environment leaves
 alive runs the whole LMS test. The CI run of the whole test is unchanged.
 
-A mutant row of the window test first runs the same test in a build with
-loops left rolled and modules not inlined (`dv/unit/win/mutant_flags`,
-`make unit_win_mutant`). The whole build inlines the testbench's clock task
-with its loops unrolled at every call, which gives about 160 MB of C++. On
-two CPUs of a busy machine that build took 22 minutes at 2.8 GB per
-compiler, and the reduced one (about 22 MB) took about a minute at 0.3 GB.
-A mutated window module then recompiles only its own files. The reduced run
-takes about 70 s against 42 s for the whole test. The placer test stops at
-its first mismatch under `+stop_first`.
+The window test builds with loops left rolled and modules not inlined,
+because inlining its clock task with the loops unrolled at every call gives
+about 160 MB of C++ against about 22 MB. That build takes about a sixth of
+the time, and the test runs about 15 % longer. The placer test stops at its
+first mismatch under `+stop_first`.
 
 ## Measured Results
 
