@@ -131,6 +131,10 @@ def cost(row):
 def run_row(row):
     start = time.monotonic()
     identifier, verdict = judge_row(row)
+    # A copy with its builds takes about 250 MB, so the copy of a killed row
+    # is removed and only the others are kept to be looked at.
+    if verdict == "killed":
+        shutil.rmtree(WORK / row["id"], ignore_errors=True)
     return identifier, verdict, round(time.monotonic() - start)
 
 
