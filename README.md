@@ -82,24 +82,20 @@ CI runs `.ci/run`, which installs ccache if it is missing and runs the steps
 below, each printing its time. The full-size build and the target runs go
 beside the other steps on any number of CPUs.
 
-| Step | What it runs | Time on 2 CPUs | Time on 8 CPUs |
+| Step | What it runs | Time on 2 CPUs | Time on 6 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 314 s | 263 s |
-| units | `make units` | 759 s | 984 s |
-| tb | reduced-size top-level build | 376 s | 313 s |
-| test_top | `make test_top` | 822 s | 560 s |
-| tb_full | full-size top-level build | 708 s | 883 s, beside the steps above |
-| targets | `make targets` | 136 s | 409 s, beside the steps above |
-| mutants | `scripts/run_mutants.py` | 1,654 s | 1,303 s |
-| total | | 4,769 s (79.5 minutes) | 3,423 s |
+| checks | `make lint elab formal` | 372 s | 210 s |
+| tb_full | full-size top-level build | 1,269 s, beside checks and units | 466 s, beside checks and units |
+| targets | `make targets` | 319 s, beside units and tb | 87 s, beside units |
+| units | `make units` | 1,075 s | 378 s |
+| tb | reduced-size top-level build | 355 s | 153 s |
+| test_top | `make test_top` | 682 s | 229 s |
+| mutants | `scripts/run_mutants.py` | 1,422 s | 612 s |
+| total | | 3,906 s (65.1 minutes) | 1,582 s (26.4 minutes) |
 
-The two-CPU column is of the tree before this one and the eight-CPU column
-of the tree before that, which differs from it in one line of the model,
-each from `.ci/run` on a clean clone with an empty HOME while other builds
-ran on the remaining CPUs.
-The two-CPU run was pinned to CPUs 0 and 1 by taskset. This tree adds three
-full-size target rows of 43 to 74 s each, which run after test_top on two
-CPUs.
+Both columns are of this tree, each from `.ci/run` on a clean clone with an
+empty HOME, pinned by taskset to CPUs 0 and 1 and to CPUs 2 to 7, with the
+two runs side by side.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
@@ -137,14 +133,14 @@ Each figure names the make target that measured it.
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | gains 2,049 to 2,072 against a level of 2,048 with the partner at 0, 1/8, 1/4 and 3/4 UI, and 0 errors at 0 and 1/8 UI; at 1/4 and 3/4 UI the loop ends the equalizer state 6 to 7 codes from the partner and makes 22 and 34 errors in 24,000, and at 3/8 UI it ends 13 codes away with gains of 2,115 to 2,118; missed at 1/4, 3/8 and 3/4 UI (known issue) | `make test_top` (agc_master_*) |
 | Top-level tests, reduced size | every test passes or is a listed known failure | 87 pass and the 29 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
-| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy (the whole table was run on an earlier tree; the 12 rows in files changed since, M73 among them, were rerun and killed, and M12 and M44 left the table because their lines are gone) | `make mutants` |
+| Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
-| CI time, 8 CPUs | about 30 minutes | 3,423 s (57 minutes) with other work beside it, missed (known issue) | `.ci/run` |
-| CI time, 2 CPUs | under 100 minutes | 4,769 s (79.5 minutes) on the tree before this one, pinned with taskset; this tree adds about 3 minutes of full-size target rows (not measured on two CPUs) | `.ci/run` pinned with taskset |
+| CI time | about 30 minutes | 1,582 s (26.4 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
+| CI time, 2 CPUs | under 100 minutes | 3,906 s (65.1 minutes) | `.ci/run` pinned to two CPUs with taskset |
 
 ## Known Issues
 
@@ -161,7 +157,6 @@ message, so any other mismatch, assertion or crash fails CI.
 | The readiness level READY_MSE resets to 16,384, a PAM16 SNR of 25.3 dB | zero symbol errors over the tests' data intervals needs about 33 dB, which a level of 2,048 gives with 1.1 dB of margin; with that level and GATE_MSE at 16,384 both ref_start rows at 100 m pass on a branch that was not merged, because it needs the working reset values |
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
-| CI on eight CPUs is over its aim of about 30 minutes | 3,423 s on the tree before this one with other work beside it, with the units (984 s) and mutant (1,303 s) steps the largest parts |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | A master at KP 6 acquires a partner a quarter UI or more away too slowly | agc_master_quarter, agc_master_minus_q and agc_master_3eighth fail: the loop ends the 2,500-frame equalizer state 6, 7 and 13 codes from the partner's centre, and with the gain fixed at the far-end level the same seeds make 31, 95 and 7,440 errors, so the errors come from the phase and not the gain |
