@@ -119,7 +119,7 @@ Each figure names the make target that measured it.
 | Convergence at 1, 30 and 60 m, full size | under 400,000 symbols per pair | 304,518, 226,694 and 218,502 symbols (earlier tree, not rerun) | `make targets_long` |
 | Accuracy against the real-valued model, 100 m, full size | within 0.5 dB | worst loss 0.39 dB over the four pairs (seed 1) | `make targets` (accuracy) |
 | Cold start with placer windows, 100 m, full size | none | 252,166 symbols, 0 errors in 63,527 per pair (earlier tree, not rerun) | `make targets_long` |
-| Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on the tree before this one (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
+| Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on an earlier tree (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
 | Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), and on this tree the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps, timing unit 509.5 ps and top 1,884.2 ps | `make synth` (SYN_UNITS="rx_pair sequencer timing top") |
@@ -136,9 +136,9 @@ Each figure names the make target that measured it.
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
-| Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (tree before this one, not rerun) | `make gatesim` |
+| Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (earlier tree, not rerun) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
-| Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (tree before this one, not rerun) | `make coverage` |
+| Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (earlier tree, not rerun) | `make coverage` |
 | CI time | about 30 minutes | 1,582 s (26.4 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
 | CI time, 2 CPUs | under 100 minutes | 3,906 s (65.1 minutes) | `.ci/run` pinned to two CPUs with taskset |
 
