@@ -1877,7 +1877,10 @@ A coasting frame forms T and makes the loop step and the new A as a running
 frame does, so the slave's code keeps moving at the frequency held in I. A
 restore lasts 32 frames at full size, and the slave's partner keeps drifting
 through it, so the slave holds its frequency and follows the partner without
-using the detector while the equalizer is reloaded. A frame in which the loop
+using the detector while the equalizer is reloaded. The restore loads the
+saved I at the end of its first frame (Sections 15.8 and 16.3), so from
+there the coast runs at the frequency found before the save, also after a
+soft reset. A frame in which the loop
 neither runs nor coasts leaves A and I unchanged and gives no loop step. A
 manual step request (TIM_STEP, Section 15.7) that is pending in cycle 8F + 12
 is taken there instead of the loop step. It moves the code by one in its
@@ -2173,15 +2176,19 @@ end of that cycle according to CTRL.MASTER as held in that cycle, and wins
 over every other change of the values it loads in that cycle:
 
 * On the master it loads every field and clears A and the walk counter.
-* On the slave it loads P, P_ref and the lag origin and clears the walk
-  counter, and it leaves the code, the wrap count, I and A unchanged (and
-  with them the PI_CODE register, Section 16.3), so a PI_CODE write in that
+* On the slave it loads P, P_ref, the lag origin and I and clears the walk
+  counter, and it leaves the code, the wrap count and A unchanged (and with
+  them the PI_CODE register, Section 16.3), so a PI_CODE write in that
   cycle loads the code as in any other cycle. The slave's recovered clock
-  follows the partner, so its saved code, wrap count and integrator are
-  stale by the partner's drift since the save, while the tracked ones are
-  current. The partner's offset in ppm gives the same phase drift per
-  symbol at every rate, so I (codes per frame of 16 symbols) and the code
-  keep their meaning when a retrain changes the mode.
+  follows the partner, so its saved code and wrap count are stale by the
+  partner's drift since the save, while the tracked ones are current. The
+  saved I holds the partner's frequency offset, which does not change with
+  the time since the save. The tracked I does not always hold it, because
+  the soft reset clears it and a loop that has lost lock winds it up, so
+  the coast through the restore runs on the saved I. The partner's offset
+  in ppm gives the same phase drift per symbol at every rate, so I (codes
+  per frame of 16 symbols) and the code keep their meaning when a retrain
+  changes the mode.
 
 The split register takes the restored origin with f = 0 and the row
 register rows 0 and 1 with fw = 0, and both are loaded from the restored P
@@ -2429,8 +2436,8 @@ FEXT_DWELL from its first frame. Nothing adapts while the restore runs. The
 timing loop then holds on the master and coasts on the slave (Section 15.2).
 The timing unit takes state 6 as state 4 as well, so once the restore has
 completed the timing loop runs at gear 8 and the reference walk uses the
-TIM_WALK.TRAIN dwell. The restore leaves a slave's tracked code, wrap count
-and integrator as they are (Section 15.8).
+TIM_WALK.TRAIN dwell. The restore leaves a slave's tracked code and wrap
+count as they are and loads its saved integrator (Section 15.8).
 
 The frame count of state 6 stays at zero at every boundary at which the
 restore is running and counts from the boundary that completes it. The

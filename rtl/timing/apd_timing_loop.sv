@@ -184,10 +184,10 @@ module apd_timing_loop
     else if (advance) step = loop_step;
   end
 
-  // A restore loads the saved timing on the master only. The slave's recovered
-  // clock follows the partner, so its saved code, wrap count and integrator
-  // are stale by the partner's drift since the save, and the restore leaves
-  // its code, wrap count, A and I as they are.
+  // The slave's recovered clock follows the partner, so its saved code and
+  // wrap count are stale by the partner's drift since the save and only the
+  // master loads them. Both roles load the saved integrator, which still
+  // holds the partner's offset after a soft reset has cleared the tracked one.
   logic restore_load;
 
   assign restore_load = i_restore && i_master;
@@ -197,10 +197,10 @@ module apd_timing_loop
     if (!i_dp_rst_n) begin
       acc_r   <= '0;
       integ_r <= '0;
-    end else if (restore_load) begin
-      acc_r   <= '0;
+    end else if (i_restore) begin
+      if (i_master) acc_r <= '0;
       integ_r <= i_restore_integ;
-    end else if (!i_restore) begin
+    end else begin
       if (advance) acc_r <= o_manual_taken ? acc_clamped : acc_stepped;
       if (stage_filter && run_nxt && !i_master) integ_r <= integ_nxt;
     end
@@ -281,11 +281,11 @@ module apd_timing_loop
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n) i_restore && !i_master |=> $stable(
       acc_r
   ) && $stable(
-      integ_r
-  ) && $stable(
       wrap_r
+  ) && integ_r == $past(
+      i_restore_integ
   ))
-  else $error("restore changed the slave's accumulator, integrator or wrap count");
+  else $error("slave restore changed the accumulator or wrap count, or missed the integrator");
 
   a_master_restore_loads :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
