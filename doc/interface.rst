@@ -296,13 +296,15 @@ functional specification. o_pi_code carries the code C, which PI_CODE loads
 when written and the loop and TIM_STEP move by one code per frame at most.
 PI_CODE reads back the written value and TIM_CODE the code in use. A
 restore loads PI_CODE and the timing state on the master. On the slave it
-loads the integrator and leaves PI_CODE, the code and the wrap count as
-they are, because the slave's recovered clock follows the partner, so its
-saved code is stale by the partner's drift since the save, while the saved
-integrator still holds the partner's frequency offset after a soft reset
-(Section 15.8 of the functional specification). While a restore runs, the
-slave's loop coasts on the restored integrator without using the detector
-and the master's loop holds (Section 15.2 of the functional specification). TIM_CTRL,
+loads the phase count, the reference phase, the lag origin and the
+integrator, and leaves PI_CODE, the code and the wrap count as they are,
+because the slave's recovered clock follows the partner, so its saved code
+is stale by the partner's drift since the save, while the saved integrator
+still holds the partner's frequency offset after a soft reset (Section 15.8
+of the functional specification). While a restore runs, the slave's loop
+coasts on its integrator without using the detector, and the integrator
+takes the saved value at the end of the restore's first frame. The master's
+loop holds (Section 15.2 of the functional specification). TIM_CTRL,
 TIM_WALK and a pending TIM_STEP request are kept by the soft reset.
 TIM_STATUS is cleared by it and held at zero while SOFT_RST is set, as
 STATUS is. A TIM_STEP write with both or neither of UP and DOWN set

@@ -1855,8 +1855,9 @@ with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
 data state, taken from the state held in cycle 8F + 10. In state 6 the loop
 therefore runs at gear 8 once the restore has completed. The product g S' and
 the sum are exact before the saturation. The integrator holds on the master
-and in every frame in which the loop does not run. A coasting frame holds I
-and takes Pp = 0, so it does not use S_F. In
+and in every frame in which the loop does not run, and only a restore loads
+it there (Section 15.8). A coasting frame holds I and takes Pp = 0, so it
+does not use S_F. In
 cycle 8F + 11 the phase accumulator sum
 
    T = A + Pp + I      (I taken as 0 on the master)
@@ -1881,7 +1882,8 @@ using the detector while the equalizer is reloaded. The restore loads the
 saved I at the end of its first frame (Sections 15.8 and 16.3), so from
 there the coast runs at the frequency found before the save, also after a
 soft reset. A frame in which the loop
-neither runs nor coasts leaves A and I unchanged and gives no loop step. A
+neither runs nor coasts gives no loop step and leaves A and I unchanged
+apart from that load. A
 manual step request (TIM_STEP, Section 15.7) that is pending in cycle 8F + 12
 is taken there instead of the loop step. It moves the code by one in its
 direction, and A becomes T clamped to its range if the loop runs or coasts.
@@ -2187,8 +2189,18 @@ over every other change of the values it loads in that cycle:
   the soft reset clears it and a loop that has lost lock winds it up, so
   the coast through the restore runs on the saved I. The partner's offset
   in ppm gives the same phase drift per symbol at every rate, so I (codes
-  per frame of 16 symbols) and the code keep their meaning when a retrain
-  changes the mode.
+  per frame of 16 symbols) keeps its meaning when a retrain changes the
+  mode.
+
+The saved I is the partner's offset when the set was saved in the data
+state by a slave whose loop ran, on the same link, which is the use of the
+fast retrain (Section 16.4). A set saved in the other role, before lock or
+with another partner brings a wrong I, as it brings wrong equalizer taps.
+After a soft reset the slave's code stands from its last loop step before
+the reset until the restore takes the saved I, while the partner drifts on
+(0.205 codes per frame at 100 ppm). The flush alone lasts 16 frames, so the
+refinement of state 6 starts at least 3.3 codes from lock and must pull that
+phase in within RETRAIN_CTRL.DWELL frames.
 
 The split register takes the restored origin with f = 0 and the row
 register rows 0 and 1 with fw = 0, and both are loaded from the restored P
@@ -2498,7 +2510,9 @@ STORE_CMD, and stops any transfer. The SRAM contents are not cleared, and
 the cleared valid bits make them unreachable. The soft reset and the
 datapath reset that follows stop a running save or restore in the clock
 cycle in which the datapath reset is asserted, and SAVE_ABORT or
-RESTORE_ABORT is then set. The bank of a stopped save stays invalid, and
+RESTORE_ABORT is then set. The block does not run in that cycle, so a
+restore whose header is due there applies no header, the reset's clear of
+the timing state stands and the master's PI code is not loaded. The bank of a stopped save stays invalid, and
 the other banks keep their contents and valid bits. The soft reset keeps
 STORE_CMD, STORE_STATUS, STORE_COUNT and STORE_CYCLES, so a pending save
 is taken after the flush. No transfer starts and the SRAM is not accessed
