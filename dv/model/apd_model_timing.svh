@@ -498,14 +498,15 @@ class apd_model_timing;
   endfunction
 
   // restore at the end of a boundary cycle, after every other change of it
-  // The slave keeps its code, wrap count, integrator and accumulator, because
-  // its partner has drifted since the save and the running loop still tracks it.
+  // The slave keeps its code, wrap count and accumulator, because its partner
+  // has drifted since the save. It takes the saved integrator, which still
+  // holds the partner's frequency offset after a soft reset has cleared its own.
   function void restore(input int saved_code, input int saved_wrap, input int saved_phase,
                         input int saved_ref, input int saved_origin, input int saved_integ);
+    integrator = saved_integ;
     if (ctrl.master) begin
       code        = saved_code & (TIM_CODES - 1);
       wrap_count  = saved_wrap & 'hFF;
-      integrator  = saved_integ;
       accumulator = 0;
     end
     phase_count    = saved_phase;

@@ -378,16 +378,17 @@ module tb;
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
-    // A restore on the master wins over every other change of the timing
-    // state. On the slave it leaves the code, wrap count, A and I as they are
-    // (its saved timing is stale by the partner's drift since the save), so a
-    // PI_CODE write in its clock loads the code as in any other clock. A
-    // restore comes in a phi = 7 cycle, where no step is due.
+    // A restore loads I in both roles. On the master it also loads the code
+    // and the wrap count and clears A, winning over every other change. On the
+    // slave it leaves the code, wrap count and A as they are (its saved code is
+    // stale by the partner's drift since the save), so a PI_CODE write in its
+    // clock loads the code as in any other clock. A restore comes in a phi = 7
+    // cycle, where no step is due and I does not move.
+    if (restore) m_integ = longint'(restore_state.integrator);
     if (restore && !master) slave_restores++;
     if (restore && master) begin
       m_code  = longint'(restore_state.pi_code);
       m_wrap  = longint'(restore_state.wrap_count);
-      m_integ = longint'(restore_state.integrator);
       m_acc   = 0;
       step    = 0;
     end else if (code_load) begin
