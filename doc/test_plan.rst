@@ -817,20 +817,35 @@ restore lasts 32 frames and a partner 100 ppm fast moves 6.6 codes meanwhile
 on a symbol error after the guard of 512 symbols or on a TIM_INTEG outside
 -13,422 +- 1,406, and they are listed below.
 
-==============================  ===========================================================  ======
-Row                             Method                                                       Seed
-==============================  ===========================================================  ======
-retrain_slave_full_48           slave at 100 ppm with the reset loop gains on the            147
-                                raised-cosine far end, cold start to data, a save, 100
-                                frames of data, state 6 at DWELL 48 with the partner on
-                                its PRBS, then 4,000 data cycles
-retrain_slave_full_dwell_reset  the same at the reset DWELL of 64 frames                     154
-retrain_slave_full_10g_5g       slave at 100 ppm on the 20 m channel with pair skews of 0    157
-                                to 6 symbols, a 5G link saved into bank 1, 10G data on the
-                                same coefficients, DESKEW and LANE_MAP written wrong, then
-                                state 6 into 5G at DWELL 48 and 12,000 data cycles, with
-                                DESKEW, LANE_MAP and PI_CODE read back
-==============================  ===========================================================  ======
+===================================  ===========================================================  ======
+Row                                  Method                                                       Seed
+===================================  ===========================================================  ======
+retrain_slave_full_48                slave at 100 ppm with the reset loop gains on the            147
+                                     raised-cosine far end, cold start to data, a save, 100
+                                     frames of data, state 6 at DWELL 48 with the partner on
+                                     its PRBS, then 4,000 data cycles
+retrain_slave_full_dwell_reset       the same at the reset DWELL of 64 frames                     154
+retrain_slave_full_10g_5g            slave at 100 ppm on the 20 m channel with pair skews of 0    157
+                                     to 6 symbols, a 5G link saved into bank 1, 10G data on the
+                                     same coefficients, DESKEW and LANE_MAP written wrong, then
+                                     state 6 into 5G at DWELL 48 and 12,000 data cycles, with
+                                     DESKEW, LANE_MAP and PI_CODE read back
+retrain_slave_full_soft_48           retrain_slave_full_48 with CTRL.SOFT_RST set for 4 clock     172
+                                     cycles after the 100 frames of data (+SOFT_RESET=1) and
+                                     the partner on its PRBS from there. State 6 is commanded
+                                     after the flush and must be entered at its first frame
+                                     boundary, and TIM_INTEG is also checked after the restore
+retrain_slave_full_soft_dwell_reset  retrain_slave_full_soft_48 at the reset DWELL of 64 frames   173
+===================================  ===========================================================  ======
+
+The soft reset clears the integrator, and the code stands through the flush
+while the partner drifts on, so the soft-reset rows fail when the coast
+through the restore does not run on the saved integrator. Each prints the
+phase of its sampling instant against the partner's phase before the soft
+reset, in codes, after the restore and at the end, and its symbol errors in
+a ``FIGURE retrain_slave_soft`` line. dv/tb/tests.txt runs both soft-reset
+rows at the reduced size as retrain_slave_soft_48 and
+retrain_slave_soft_dwell_reset.
 
 A convergence run takes its figure over the whole data interval of its row.
 A rule that stopped the run once the figure looked decided was tried on the
@@ -1484,6 +1499,8 @@ Plusarg             Meaning
 +REF_WALK           walk dwell of retrain_loop in the data state, frames per sixteenth of a
                     code (0, walk stopped)
 +REF_TRAIN          1 takes the steps of retrain_loop in the equalizer state
++SOFT_RESET         1 puts a soft reset and its flush in front of the state-6 command of
+                    retrain_slave (0)
 +GAIN_INIT          GAIN_INIT of window_move, loaded by a soft reset before training
 +ORIGIN_STEPS       TIM_STEP ups of window_move as a master before the reflection (0, slave)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)

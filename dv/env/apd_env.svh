@@ -33,6 +33,9 @@ class apd_env;
   bit             follow_lanes;
   bit             check_pi_on;
   bit             check_cadence_on;
+  // partner kept on its PRBS through the silent state, as after a soft reset
+  // that leads to a retrain
+  bit             partner_training;
 
   // ===========================================================================
   // Pins: inputs for the coming cycle, outputs sampled in the ending cycle
@@ -107,6 +110,7 @@ class apd_env;
     follow_lanes     = 1'b0;
     check_pi_on      = 1'b0;
     check_cadence_on = 1'b0;
+    partner_training = 1'b0;
     pi_checks        = 0;
     strobe_gap       = 0;
 
@@ -403,7 +407,7 @@ class apd_env;
   function void follow_state();
     if (model_state == ST_SILENT) begin
       near_tx.mode = TX_OFF;
-      partner.mode = TX_OFF;
+      if (!partner_training) partner.mode = TX_OFF;
       return;
     end
 

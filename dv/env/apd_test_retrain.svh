@@ -12,6 +12,7 @@
   localparam int RETRAIN_SLAVE_GAP     = 100;
   localparam int RETRAIN_SLAVE_DATA    = 4000;
   localparam int RETRAIN_CODE_READ_LEAD = 24;
+  localparam int RETRAIN_SOFT_CYCLES   = 4;
   // Integrator that cancels a partner offset of one ppm, LSB 2^-16 code per
   // frame. A partner ahead in frequency steps the code down, so the sign is negative.
   localparam real TIM_INTEG_PER_PPM    = -1.0e-6 * 16.0 * 128.0 * 65536.0;
@@ -65,6 +66,38 @@
     if (integ < expected - limit || integ > expected + limit)
       env.sb.fail(env.cycle, {"TIM_INTEG ", label}, $sformatf("%0d to %0d", expected - limit, expected + limit),
                   $sformatf("%0d", integ));
+  endtask
+
+  // sampling phase against the partner's symbols, in codes
+  function real partner_phase_codes();
+    real drift;
+    drift = env.afe.partner_ppm * 1.0e-6 * real'(env.word_time - env.afe.ppm_origin);
+    return real'(env.afe.phase_codes) + real'(apd_afe::PI_CODES) * (env.afe.far_offset + drift);
+  endfunction
+
+  // CTRL.SOFT_RST for RETRAIN_SOFT_CYCLES clock cycles, then the flush. The
+  // partner goes back to its PRBS as the reset is set, as for a retrain, and
+  // stays on it through the silent state until the test releases it.
+  task retrain_soft_reset();
+    int unsigned ctrl;
+    apd_apb_txn  set_txn;
+    apd_apb_txn  release_txn;
+    read_reg(REG_CTRL, ctrl, 0);
+    ctrl &= ~CTRL_SOFT_RST;
+    set_txn     = new(1'b1, REG_CTRL, ctrl | CTRL_SOFT_RST, 4'hF, 3'b000, 0);
+    release_txn = new(1'b1, REG_CTRL, ctrl, 4'hF, 3'b000, 0);
+    env.partner_training = 1'b1;
+    apb_access(set_txn);
+    env.partner.mode      = TX_PAM2;
+    env.partner_data_time = -1;
+
+    // the release access adds its setup and access cycles to the wait
+    run(RETRAIN_SOFT_CYCLES - 3);
+    apb_access(release_txn);
+    if (release_txn.end_cycle - set_txn.end_cycle != RETRAIN_SOFT_CYCLES)
+      env.sb.fail(env.cycle, "clock cycles with CTRL.SOFT_RST set", $sformatf("%0d", RETRAIN_SOFT_CYCLES),
+                  $sformatf("%0d", release_txn.end_cycle - set_txn.end_cycle));
+    wait_live();
   endtask
 
   // ===========================================================================
@@ -173,18 +206,23 @@
   // ===========================================================================
   // +GAP_FRAMES gives the frames of data between the save and the retrain,
   // +DWELL the dwell of state 6 (the reset RETRAIN_CTRL.DWELL without it).
+  // +SOFT_RESET=1 puts a soft reset and its flush in front of the command for
+  // state 6, so the restore meets a cleared integrator.
   task test_retrain_slave();
     int          gap;
     int          dwell;
+    bit          soft_reset;
     int unsigned data;
     int unsigned code_restored;
     int unsigned code_late;
     longint      completion;
     longint      boundary;
+    real         phase_locked;
     env.afe.partner_ppm = plusarg_real("PPM", 100.0);
     env.check_pi_on     = 1'b1;
     env.follow_lanes    = 1'b1;
-    gap = plusarg_int("GAP_FRAMES", RETRAIN_SLAVE_GAP);
+    gap        = plusarg_int("GAP_FRAMES", RETRAIN_SLAVE_GAP);
+    soft_reset = plusarg_int("SOFT_RESET", 0) != 0;
     setup_clean_far_channel();
     tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA, TIM_KP_RESET, TIM_KI_RESET);
     tim_train(30.0);
@@ -202,10 +240,25 @@
     read_reg(REG_RETRAIN_CTRL, data, 0);
     dwell = plusarg_int("DWELL", int'(data >> RETRAIN_DWELL_LSB));
     write_reg(REG_RETRAIN_CTRL, (dwell << RETRAIN_DWELL_LSB) | MODE_10G, 4'hF, 0);
+    if (soft_reset) begin
+      phase_locked = partner_phase_codes();
+      retrain_soft_reset();
+    end
     write_reg(REG_CMD, CMD_GO | ST_RETRAIN, 4'hF, 0);
     retrain_restored(completion);
     read_reg(REG_TIM_CODE, code_restored, 0);
     tim_report("after the restore");
+
+    // the restore starts at the first frame boundary after the flush
+    if (soft_reset) begin
+      env.partner_training = 1'b0;
+      if (completion - FRAME_CYCLES * transfer_frames() != FRAME_CYCLES - 1)
+        env.sb.fail(env.cycle, "state 6 after the flush taken at enabled cycle", $sformatf("%0d", FRAME_CYCLES - 1),
+                    $sformatf("%0d", completion - FRAME_CYCLES * transfer_frames()));
+      expect_integ_locked("after the restore");
+      $display("FIGURE retrain_slave_soft after the restore: phase %0.1f codes from the partner's locked phase",
+               partner_phase_codes() - phase_locked);
+    end
 
     // the partner's first THP symbol meets the first data-state cycle
     boundary = completion + FRAME_CYCLES * dwell;
@@ -227,6 +280,9 @@
     env.meter.clear();
     run(RETRAIN_SLAVE_DATA);
     tim_report("end");
+    if (soft_reset)
+      $display("FIGURE retrain_slave_soft end: phase %0.1f codes from the partner's locked phase, %0d symbol errors in %0d",
+               partner_phase_codes() - phase_locked, env.meter.total_errors(), env.meter.total_symbols());
     report_symbols(1'b1);
     expect_integ_locked("after the retrain");
   endtask
