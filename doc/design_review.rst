@@ -594,11 +594,10 @@ the test runner found the following faults, which the plan did not list.
      - built; both pass
    * - H2
      - high
-     - A slave's restore loads a PI code and integrator that are stale by
-       the partner's drift since the save, and the link loses lock in data
-       mode
-     - a restore on the slave leaves the code, wrap count, integrator,
-       accumulator and PI_CODE as they are
+     - A slave's restore loads a PI code that is stale by the partner's
+       drift since the save, and the link loses lock in data mode
+     - a restore on the slave leaves the code, wrap count, accumulator and
+       PI_CODE as they are and loads the saved integrator (K1)
      - retrain_slave_train_fast and retrain_slave_train_slow (100 and 300
        frames between save and retrain), retrain_slave_follow,
        retrain_slave_48, retrain_slave_dwell_reset, retrain_slave_late,
@@ -660,7 +659,7 @@ the test runner found the following faults, which the plan did not list.
        1/4, 3/8 and 3/4 UI still fail on the phase (known failures)
 
 Review of the Restore Coast and the Master's AGC Window
-------------------------------------------------------
+-------------------------------------------------------
 
 The coast of the slave's loop during a restore and the restart of the
 master's AGC window at every code step were given to a reviewer with the
@@ -684,10 +683,14 @@ reading and arithmetic. No simulation was part of that review.
        full-size restore at 100 ppm, as the hold did, and after a lost lock
        a wound-up integrator steps the code once in every frame of the
        restore
-     - none built; loading the saved integrator on the slave's restore and
-       clamping I to a frequency bound were proposed
-     - none
-     - open
+     - the slave's restore loads the saved integrator, so the coast runs
+       at the partner's offset found before the save; no clamp of I is
+       built
+     - retrain_slave_soft_48 and retrain_slave_soft_dwell_reset, and
+       retrain_slave_full_soft_48 and retrain_slave_full_soft_dwell_reset
+       at full size, after a soft reset; no test drives a lost lock
+     - built; the four rows fail without the load (TIM_INTEG -481 to -839
+       after the restore) and pass with it
    * - R2
      - high
      - A slave's retrain that changes the mode keeps the code of the old
@@ -725,3 +728,84 @@ reading and arithmetic. No simulation was part of that review.
        Retrain State, the sequencer text and Digital Gain and AGC
      - reading of the specification
      - built
+
+Review of the Slave's Restored Integrator
+-----------------------------------------
+
+The load of the saved integrator on the slave's restore was given to a
+reviewer with the requirements and the specification. The reviewer worked
+cases through the loop equations with a frame-level model of its own, so
+the figures below are estimates until a test gives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - K1
+     - serious
+     - After a soft reset the slave's code stands from its last loop step
+       until the restore while a partner at 100 ppm drifts 0.205 codes per
+       frame, so a command for state 6 that waits in the silent state after
+       the flush starts the refinement further from lock. At the reset
+       DWELL the estimate fails once the wait exceeds the shortest by about
+       15 frames
+     - the specification states the lost phase and that the refinement
+       must pull it in within DWELL frames; nothing in the loop recovers it
+     - retrain_slave_soft rows with state 6 commanded at the end of the
+       flush
+     - built; the longest wait is not measured
+   * - K2
+     - moderate
+     - The saved integrator is wrong for a set saved in the other role,
+       before lock, after a lost lock or with another partner, and the load
+       then replaces a tracked integrator that was right
+     - the specification states that the saved integrator holds the
+       partner's offset only for a set saved in the data state by a slave
+       in lock on the same link, as the equalizer taps require anyway; no
+       role bit or validity flag is built
+     - none
+     - open
+   * - K3
+     - low
+     - A soft reset asserted in the cycle that applies the restore's header
+       had no stated outcome for the integrator and the master's PI code
+     - the block does not run in that cycle, so no header is applied and
+       the reset's clear stands
+     - none
+     - specification only
+   * - K4
+     - low
+     - The interface datasheet said the slave coasts on the restored
+       integrator from the start and left out the phase fields that the
+       slave's restore loads
+     - rewritten
+     - reading of the datasheet
+     - built
+   * - K5
+     - low
+     - Loop Filter and Code Update said the integrator holds in every frame
+       in which the loop does not run, which the load contradicts
+     - the load of a restore is named as the exception
+     - reading of the specification
+     - built
+   * - K6
+     - low
+     - The specification said the code keeps its meaning across a mode
+       change, which holds for the integrator only
+     - the sentence names the integrator alone, and the code across a mode
+       change stays with R2 above
+     - none
+     - built
+   * - K7
+     - low
+     - A set saved as master and restored on a slave loads a non-zero phase
+       count for one cycle and FFE taps 0 to 3 that the slave then holds
+     - none; the case is outside the use stated in K2
+     - none
+     - open

@@ -871,7 +871,7 @@ by one at every frame boundary at which F rises, and it keeps rising once F
 has saturated. A clear wins over a rise in the same cycle. A PI_CODE write is
 not a step, and neither is a step that a PI_CODE write or a restore drops.
 
-The AGC is active in an enabled cycle of the equalizer state when
+The AGC is active in an enabled cycle of the equalizer state when::
 
    CTRL.MASTER = 1:   Q < AGC_DWELL
    CTRL.MASTER = 0:   F < AGC_DWELL, or
