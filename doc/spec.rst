@@ -885,9 +885,10 @@ pulls in during that window (Section 15.2) and the level it sees is off by
 several percent, more than the FFE takes up at its training step, so the
 slave measures the gain a second time once the loop has locked.
 
-At KP 6 the master's loop is still acquiring the partner's phase through
-much of the equalizer state, and a gain set in the first window is measured
-off the symbol centres (about 10 % high at a quarter UI). The master's window
+The master's loop acquires the partner's phase during the equalizer state,
+for up to about 2,000 frames from near half a UI (Section 15.2), and a gain
+set in the first window is measured off the symbol centres (about 10 % high
+at a quarter UI). The master's window
 therefore restarts at every code step and closes only once the code has been
 still for AGC_DWELL frames, and the last gain of the state is measured on the
 phase that the loop has reached. A master whose code does not move has the
@@ -1849,12 +1850,15 @@ bits, LSB 2^-16 code per frame) and the proportional term of a running frame
 are
 
    I  <- sat24( I + ((g S') >>> KI) )     end of 8F + 10, slave only
-   Pp  = S' >>> KP
+   Pp  = S' >>> KP                         slave, and master with g = 1
+   Pp  = (L + g (S' - L)) >>> KP           master with g = 8
+   L   = min(max(S', -K), K)               knee K = 24,576
 
 with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
-data state, taken from the state held in cycle 8F + 10. In state 6 the loop
-therefore runs at gear 8 once the restore has completed. The product g S' and
-the sum are exact before the saturation. The integrator holds on the master
+data state, taken from the state held in cycle 8F + 10, and CTRL.MASTER held
+in that cycle. In state 6 the loop therefore runs at gear 8 once the restore
+has completed. The products and sums are exact before the shift and the
+saturation. The integrator holds on the master
 and in every frame in which the loop does not run, and only a restore loads
 it there (Section 15.8). A coasting frame holds I and takes Pp = 0, so it
 does not use S_F. In
@@ -1923,6 +1927,28 @@ The training loop is underdamped so that it settles within about 800 frames
 (4 / (damping x natural frequency)), well inside an equalizer dwell of 2,500
 frames.
 
+The master holds I, so its loop is proportional only, and in training the
+gear acts on the part of S' beyond the knee K. Far from the partner's phase
+the frame sum on the clean far end is 51,000 to 65,000 (1/8 to 3/8 UI), and
+the geared excess moves the code by 0.06 to 0.08 codes per frame, about the
+rate of the training walk at its reset dwell. Near lock S' stays inside the knee and the
+loop keeps the small-signal gain of KP 6. That gain sets how far a master
+drifts in training at long reach. On the master every FFE tap adapts, so
+the precursor taps null the same precursor that the detector nulls, the
+detector sees only a small biased sum, and the loop and the FFE drift
+together at a rate that grows with the loop gain. On the 100 m channel of
+tim_half the code moved 5 codes in training at KP 6, 13 to 15 with the whole
+sum geared by 4 and 20 to 25 geared by 8, and the cancellers then trailed
+the walk far enough to make data errors. There 4.5 to 17 % of the training
+frames exceed the knee, and the code of tim_half, tim_half_5g and
+tim_half_2g5 still moves 5 to 6 codes. On the clean
+far end the master comes within 4 codes of the partner's symbol centres 773
+to 1,976 frames after the equalizer entry from 1/8 to 0.49 UI away, and ends
+the 2,500-frame state 1 to 3 codes from them (agc_master rows, make
+test_top). At exactly half a UI the detector sum averages near zero (17 over
+the first 100 frames), so the loop stays at that null with the gain of KP 6,
+and a partner there is not acquired.
+
 The loop gains are set per role, as the following table gives. The reset
 value of TIM_CTRL serves the slave. For the master, firmware writes
 CTRL.MASTER = 1 and then TIM_CTRL with ENABLE set and KP = 6, both before it
@@ -1937,8 +1963,8 @@ Master   1            6   not used (held path)   adapt
 =======  ===========  ==  =====================  ========================
 
 At KP 2 a master on a 100 m channel moved its code by 30 codes during
-training (4 codes at KP 6) and then made symbol errors in the data state.
-The cause of that was not analysed. The hold of Section 15.9 does not make
+training (4 codes at KP 6) and then made symbol errors in the data state,
+which is the drift described above. The hold of Section 15.9 does not make
 KP 2 usable on the master (see there), so no single set of reset gains was
 found for both roles.
 

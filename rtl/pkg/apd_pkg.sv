@@ -88,6 +88,8 @@ package apd_pkg;
   // phase accumulator: one code is 2^TIM_ACC_FRAC
   localparam int TIM_ACC_FRAC    = 16;
   localparam int TIM_ACC_W       = TIM_ACC_FRAC + 1;
+  // master training: frame sum beyond which the proportional path is geared
+  localparam int TIM_PROP_KNEE   = 24576;
   // detector: term, cycle sum of 8 terms, frame sum of 8 cycles
   localparam int TIM_DEC_W       = 8;
   localparam int TIM_TERM_W      = 16;

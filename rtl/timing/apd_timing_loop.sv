@@ -44,7 +44,7 @@ module apd_timing_loop
   localparam int SCALED_W = TIM_FRAME_W + 1;
   localparam int GEARED_W = SCALED_W + TRAIN_GEAR;
   localparam int INTEG_SUM_W = GEARED_W + 1;
-  localparam int TOTAL_W = TIM_INTEG_W + 2;
+  localparam int TOTAL_W = GEARED_W + 1;
 
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [GEARED_W-1:0] geared_t;
@@ -53,6 +53,7 @@ module apd_timing_loop
   typedef logic signed [TIM_ACC_W-1:0] acc_t;
   typedef logic signed [TIM_INTEG_W-1:0] integ_t;
 
+  localparam scaled_t PROP_KNEE = scaled_t'(TIM_PROP_KNEE);
   localparam integ_sum_t INTEG_HI = integ_sum_t'(2 ** (TIM_INTEG_W - 1) - 1);
   localparam integ_sum_t INTEG_LO = -integ_sum_t'(2 ** (TIM_INTEG_W - 1));
   localparam total_t ONE_CODE = total_t'(2 ** TIM_ACC_FRAC);
@@ -77,13 +78,17 @@ module apd_timing_loop
   logic       run_nxt;
   logic       coast_nxt;
   scaled_t    scaled;
+  scaled_t    limited;
+  scaled_t    excess;
+  geared_t    boosted;
+  geared_t    prop_source;
   geared_t    geared;
   integ_sum_t integ_sum;
   integ_t     integ_nxt;
   logic       run_r;
   logic       coast_r;
   logic       master_r;
-  scaled_t    prop_r;
+  geared_t    prop_r;
   integ_t     integ_r;
 
   always_comb begin
@@ -106,6 +111,20 @@ module apd_timing_loop
   // training gear
   assign geared       = training ? geared_t'(scaled) <<< TRAIN_GEAR : geared_t'(scaled);
 
+  // The master holds its integrator, so in training its proportional term
+  // takes the gear on the part of the sum beyond the knee. Near lock the sum
+  // stays inside the knee and the gain is the plain one, because at long reach
+  // the FFE precursors and a faster loop drift together.
+  always_comb begin
+    if (scaled > PROP_KNEE) limited = PROP_KNEE;
+    else if (scaled < -PROP_KNEE) limited = -PROP_KNEE;
+    else limited = scaled;
+  end
+
+  assign excess      = scaled - limited;
+  assign boosted     = geared_t'(limited) + (geared_t'(excess) <<< TRAIN_GEAR);
+  assign prop_source = i_master && training ? boosted : geared_t'(scaled);
+
   always_comb begin
     integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(geared) >>> i_ki);
     if (integ_sum > INTEG_HI) integ_nxt = integ_t'(INTEG_HI);
@@ -123,7 +142,7 @@ module apd_timing_loop
       run_r    <= run_nxt;
       coast_r  <= coast_nxt;
       master_r <= i_master;
-      prop_r   <= coast_nxt ? scaled_t'(0) : scaled >>> i_kp;
+      prop_r   <= coast_nxt ? geared_t'(0) : prop_source >>> i_kp;
     end
   end
 
@@ -286,6 +305,16 @@ module apd_timing_loop
       i_restore_integ
   ))
   else $error("slave restore changed the accumulator or wrap count, or missed the integrator");
+
+  a_prop_plain_near_lock :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      stage_filter && !coast_nxt && (!(i_master && training) || excess == '0) |=>
+      prop_r == (geared_t'($past(
+      scaled
+  )) >>> $past(
+      i_kp
+  )))
+  else $error("proportional term differs from the plain gain near lock or off training");
 
   a_master_restore_loads :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
