@@ -917,8 +917,8 @@ a normal update (the first window of either role and the slave's second
 window). The integer part of a normal update is
 clamp(G - ((A - 32768) >>> AGC_SHIFT), 0, 16383) for any f. A reopened window
 averages the level over about 16 times as many frames, so it follows the
-phase that the master's loop reaches (at most about one code in 60 frames)
-without the frame-to-frame noise of the level sum on a long cable. The
+phase that the master's loop reaches (near lock at most about one code in
+170 frames, Section 15.2) without the frame-to-frame noise of the level sum on a long cable. The
 fraction bits keep the slow update as fine as that of the first window, so
 the gain comes to rest within about 16 LSB above the level.
 
@@ -1947,7 +1947,22 @@ to 1,976 frames after the equalizer entry from 1/8 to 0.49 UI away, and ends
 the 2,500-frame state 1 to 3 codes from them (agc_master rows, make
 test_top). At exactly half a UI the detector sum averages near zero (17 over
 the first 100 frames), so the loop stays at that null with the gain of KP 6,
-and a partner there is not acquired.
+and a partner there is not acquired. A frame-level estimate puts the band
+that the state leaves unacquired at about 1 to 3 codes either side of half a
+UI. The block has no rule that leaves the null, and a retrain in the same
+mode meets the same partner phase.
+
+The knee is set for the sum of four pairs, which is 4 times the sum of one
+pair. With fewer bits set in TIM_CTRL.PAIRS the sum far from lock stays
+inside the knee and the master acquires as with the plain KP 6, so the
+master runs its training with all four bits set (the reset value).
+
+The figures above were taken on the clean far end, which has no echo or
+crosstalk. On a channel with echo the walk hands every code of the
+acquisition to the cancellers, which track it with the time constant of
+Section 15.3, so a master that acquires far from its echo-training phase
+enters the data state with the echo residual of that lag (Section 15.3
+gives it).
 
 The loop gains are set per role, as the following table gives. The reset
 value of TIM_CTRL serves the slave. For the master, firmware writes
