@@ -29,6 +29,7 @@ localparam int TIM_TAP_FIRST    = -3;
 localparam int TIM_COEF_FRAC    = 14;
 localparam int TIM_COEF_W       = 16;
 localparam int TIM_ACC_LIMIT    = 1 << 16;
+localparam int TIM_KNEE         = 24576;
 localparam int TIM_HIST         = 64;
 localparam int TIM_HIST_MASK    = TIM_HIST - 1;
 // residual stage of model cycle e: split register of e - 3, coefficients of e - 2
@@ -96,6 +97,19 @@ endfunction
 
 function automatic int tim_row_weight(input int fraction);
   return fraction & TIM_SUB_MASK;
+endfunction
+
+// proportional sum with the gear on the part beyond the knee
+function automatic longint tim_geared_sum(input longint sum, input int gear);
+  longint limited;
+  limited = (sum > TIM_KNEE) ? TIM_KNEE : (sum < -TIM_KNEE) ? -TIM_KNEE : sum;
+  return limited + gear * (sum - limited);
+endfunction
+
+function automatic real tim_geared_real(input real sum, input int gear);
+  real limited;
+  limited = (sum > TIM_KNEE) ? TIM_KNEE : (sum < -TIM_KNEE) ? -TIM_KNEE : sum;
+  return limited + gear * (sum - limited);
 endfunction
 
 // one walk move of the reference towards 16 P
@@ -327,6 +341,7 @@ class apd_model_timing;
     int     state;
     int     step;
     int     signed_sum;
+    int     gear;
     int     dwell;
     int     difference;
     int     new_accumulator;
@@ -357,10 +372,12 @@ class apd_model_timing;
       run_held     = loop_ok && !ctrl.restore_running();
       coast_held   = loop_ok && ctrl.restore_running() && !ctrl.master;
       master_held  = ctrl.master;
+      gear         = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1;
       signed_sum   = invert_bit() ? -frame_sum : frame_sum;
-      proportional = coast_held ? 0 : longint'(signed_sum) >>> kp();
+      proportional = coast_held ? 0 :
+                     tim_geared_sum(longint'(signed_sum), master_held ? gear : 1) >>> kp();
       if (run_held && !master_held)
-        integrator = int'(sat_signed(longint'(integrator) + ((longint'(signed_sum) * ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1)) >>> ki()),
+        integrator = int'(sat_signed(longint'(integrator) + ((longint'(signed_sum) * gear) >>> ki()),
                                      TIM_INTEG_W));
     end else if (phi == 3) begin
       total = longint'(accumulator) + proportional + (master_held ? 0 : longint'(integrator));
@@ -660,6 +677,7 @@ class apd_real_timing;
     int  phi;
     int  state;
     int  step;
+    int  gear;
     int  dwell;
     real signed_sum;
     real integ_limit;
@@ -687,12 +705,13 @@ class apd_real_timing;
       run_held     = loop_ok && !ctrl.restore_running();
       coast_held   = loop_ok && ctrl.restore_running() && !ctrl.master;
       master_held  = ctrl.master;
+      gear         = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
-      proportional = coast_held ? 0.0 : signed_sum / (2.0 ** regs.kp());
+      proportional = coast_held ? 0.0 :
+                     tim_geared_real(signed_sum, master_held ? gear : 1) / (2.0 ** regs.kp());
       if (run_held && !master_held)
-        integrator = clamp(integrator + signed_sum *
-                           ((state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8.0 : 1.0) /
-                           (2.0 ** regs.ki()), -integ_limit, integ_limit - 1.0);
+        integrator = clamp(integrator + signed_sum * real'(gear) / (2.0 ** regs.ki()),
+                           -integ_limit, integ_limit - 1.0);
     end else if (phi == 3) begin
       total = accumulator + proportional + (master_held ? 0.0 : integrator);
     end else if (phi == 4) begin

@@ -10,6 +10,7 @@ module tb;
   localparam int RUN_CLOCKS = 120000;
   localparam int REGR_BLOCKS = 8;
   localparam longint ONE_CODE = 65536;
+  localparam longint PROP_KNEE = 24576;
 
   // ===========================================================================
   // Clock and stimulus signals
@@ -158,6 +159,12 @@ module tb;
     if (value > hi) return hi;
     if (value < lo) return lo;
     return value;
+  endfunction
+
+  // master's proportional sum, geared on the part beyond the knee
+  function automatic longint geared_sum(input longint sum, input longint gear);
+    longint limited = clamp(sum, -PROP_KNEE, PROP_KNEE);
+    return limited + gear * (sum - limited);
   endfunction
 
   function automatic longint wrap_signed(input longint value, input int width);
@@ -373,8 +380,8 @@ module tb;
       if (loop_ok && restore_busy && master) held_frames++;
       if (m_coast1) coast_frames++;
       m_master1 = master;
-      m_prop    = m_coast1 ? 0 : scaled >>> kp;
       gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
+      m_prop    = m_coast1 ? 0 : geared_sum(scaled, master ? gear : 1) >>> kp;
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
