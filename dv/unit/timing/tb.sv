@@ -232,6 +232,11 @@ module tb;
   int coast_frames = 0;
   int coast_steps = 0;
   int code_steps = 0;
+  int master_train_above[2] = '{0, 0};
+  int master_train_below[2] = '{0, 0};
+  int master_train_inside[2] = '{0, 0};
+  int master_data_beyond = 0;
+  int slave_train_beyond = 0;
   bit reset_clocked = 0;
   longint previous_origin = 0;
   longint previous_ref = 0;
@@ -382,6 +387,7 @@ module tb;
       m_master1 = master;
       gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
       m_prop    = m_coast1 ? 0 : geared_sum(scaled, master ? gear : 1) >>> kp;
+      if (m_run1) count_knee(scaled, gear);
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
@@ -488,6 +494,19 @@ module tb;
         end else m_walk = m_walk + 1;
       end
     end
+  endtask
+
+  // running frames on either side of the knee, per role and gear
+  task automatic count_knee(input longint scaled, input longint gear);
+    int export_state = int'(state == ST_DFE_EXPORT);
+    bit beyond = scaled > PROP_KNEE || scaled < -PROP_KNEE;
+    if (master && gear == 8) begin
+      if (scaled > PROP_KNEE) master_train_above[export_state]++;
+      else if (scaled < -PROP_KNEE) master_train_below[export_state]++;
+      else master_train_inside[export_state]++;
+    end
+    if (master && gear == 1 && beyond) master_data_beyond++;
+    if (!master && gear == 8 && beyond) slave_train_beyond++;
   endtask
 
   task automatic compare_loop();
@@ -602,9 +621,17 @@ module tb;
   int en_count;
   int segment_left;
   int sweep;
+  int error_bias;
+  logic [TIM_DEC_W-1:0] last_level[NUM_PAIRS];
 
   function automatic int pick(input int lo, input int hi);
     return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // error that leans with the sign of the symbol before, so frame sums build up
+  function automatic errq_t biased_error(input logic [TIM_DEC_W-1:0] previous_level);
+    int value = (previous_level[TIM_DEC_W-1] ? -error_bias : error_bias) + pick(-16, 16);
+    return errq_t'(clamp(longint'(value), -128, 127));
   endfunction
 
   task automatic new_segment();
@@ -622,11 +649,30 @@ module tb;
     enable      = pick(0, 7) != 0;
     invert      = pick(0, 1) == 1;
     pairs       = 4'($urandom);
-    kp          = 5'(pick(0, 4));
+    kp          = 5'(pick(0, 6));
     ki          = 5'(pick(2, 10));
     walk_train  = 16'(pick(0, 3));
     walk_data   = 16'(pick(0, 6));
     sweep       = 0;
+    error_bias  = 0;
+
+    // a leaning error takes training frame sums to either side of the knee
+    if (pick(0, 1) == 0) begin
+      error_bias = pick(16, 127) * ((pick(0, 1) == 0) ? 1 : -1);
+      pairs      = (pick(0, 3) == 0) ? 4'($urandom) : 4'hF;
+    end
+
+    // a running loop in training with leaning errors, mostly on the master
+    if (pick(0, 1) == 0) begin
+      state        = (pick(0, 1) == 0) ? ST_EQUALIZER : ST_DFE_EXPORT;
+      master       = pick(0, 2) != 0;
+      restore_busy = 1'b0;
+      enable       = 1'b1;
+      freeze       = 1'b0;
+      loop_freeze  = 1'b0;
+      pairs        = 4'hF;
+      error_bias   = pick(16, 127) * ((pick(0, 1) == 0) ? 1 : -1);
+    end
 
     // a slave tracking through a running restore, so that its loop coasts
     if (pick(0, 7) == 0) begin
@@ -667,6 +713,10 @@ module tb;
       manual_down = (sweep < 0);
     end
 
+    // a leaning error changes its lean every few frames
+    if (error_bias != 0 && pick(0, 63) == 0)
+      error_bias = pick(16, 127) * ((pick(0, 1) == 0) ? 1 : -1);
+
     en_count = (en_count + 1) % en_period;
     en = (en_count == 0);
     if (segment_left > 0) segment_left--;
@@ -680,6 +730,11 @@ module tb;
         tent_valid[p][l] = run && state != ST_ECHO && pick(0, 19) != 0;
         tent_level[p][l] = {7'($urandom), 1'b1};
       end
+      if (error_bias != 0) begin
+        tent_err[p][0] = biased_error(last_level[p]);
+        tent_err[p][1] = biased_error(tent_level[p][0]);
+      end
+      if (en) last_level[p] = tent_level[p][1];
     end
 
     origin_err   = 64'({$urandom, $urandom});
@@ -763,6 +818,8 @@ module tb;
     restore       = 1'b0;
     restore_state = '0;
     walk_hold     = 1'b0;
+    error_bias    = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) last_level[p] = '0;
     origin_err    = '0;
     origin_valid  = '0;
     origin_res    = '0;
@@ -814,6 +871,18 @@ module tb;
     $display("activity: %0d loop steps while coasting, %0d code steps", coast_steps, code_steps);
     $display("activity: %0d held walk cycles, %0d cycles with a nonzero weight", held_walks,
              weighted_rows);
+    $display("knee: master equalizer frames %0d above, %0d below, %0d inside",
+             master_train_above[0], master_train_below[0], master_train_inside[0]);
+    $display("knee: master DFE-export frames %0d above, %0d below, %0d inside",
+             master_train_above[1], master_train_below[1], master_train_inside[1]);
+    $display("knee: %0d master data frames and %0d slave training frames beyond",
+             master_data_beyond, slave_train_beyond);
+    if (master_train_above[0] == 0 || master_train_below[0] == 0 || master_train_inside[0] == 0 ||
+        master_train_above[1] == 0 || master_train_below[1] == 0 || master_train_inside[1] == 0 ||
+        master_data_beyond == 0 || slave_train_beyond == 0) begin
+      errors++;
+      $display("FAIL timing: the run did not reach every side of the knee");
+    end
     if (loop_steps < 100 || manual_steps < 10 || wraps < 2 || origin_moves < 10 || walk_moves < 100 ||
         range_hits == 0 || integrator_active < 1000 || restores < 10 || held_walks < 100 ||
         slave_restores < 3 || held_frames < 50 || coast_frames < 50 || coast_steps < 10 || code_steps < 100 ||
