@@ -466,10 +466,12 @@ agc_master_*             master cold start by commands on the clean far end, the
                          state 1 and 0x0C04 after, and every other register at reset: 10,000
                          cycles in state 1, 1,000 in state 2, 20,000 (2,500 frames) in state 3
                          and 1,000 in state 4, then the data state by schedule for 5,000
-                         cycles, of which the last 3,000 are counted. GAIN0 to GAIN3 at the end
-                         of state 3 must lie within 2,028 to 2,083 (20 LSB below and 35 above
-                         the far-end level's gain of 2,048), and the counted symbols must carry
-                         zero errors. The rows start at the phases 0, 1/8, 1/4, 3/8 and 3/4.
+                         cycles, of which the last 3,000 are counted. At the end of state 3 the
+                         sampling phase must lie within 4 codes of the partner's symbol centre
+                         (the phase count plus +FAR_PHASE in codes, folded into -64 to 63), and
+                         GAIN0 to GAIN3 within 2,028 to 2,083 (20 LSB below and 35 above the
+                         far-end level's gain of 2,048). The counted symbols must carry zero
+                         errors. The rows start at the eight phases 0 to 7/8 UI in steps of 1/8.
                          +GAIN_INIT with +AGC_DWELL=0 fixes the gain, which tells a gain loss
                          from a phase loss
 tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
@@ -831,6 +833,10 @@ retrain_slave_full_10g_5g       slave at 100 ppm on the 20 m channel with pair s
                                 state 6 into 5G at DWELL 48 and 12,000 data cycles, with
                                 DESKEW, LANE_MAP and PI_CODE read back
 ==============================  ===========================================================  ======
+
+dv/tb/targets.txt also runs the master cold start of the agc_master rows at
+full size with the partner 3/8 UI away (agc_master_full_3eighth, seed 163).
+It makes the checks of the reduced rows and gives no target figure.
 
 A convergence run takes its figure over the whole data interval of its row.
 A rule that stopped the run once the figure looked decided was tried on the

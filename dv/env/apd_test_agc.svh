@@ -154,6 +154,9 @@
   localparam int  AGC_MASTER_ECHO_FAST   = 8000;
   localparam int unsigned AGC_STEP_FAST  = 32'h0000_0C02;
   localparam int unsigned AGC_STEP_SLOW  = 32'h0000_0C04;
+  // Codes the master may lie from the partner's centre at the end of the
+  // equalizer state, inside the data-mode detector's linear range of +-5.
+  localparam int  AGC_MASTER_PHASE_BOUND = 4;
 
   // sampling phase less the partner's symbol centre, codes in [-64, 64)
   function int agc_phase_error();
@@ -174,6 +177,8 @@
     int          gain  [NUM_PAIRS];
     int          level;
     int          last_move_frame;
+    int          equalizer_phase;
+    longint      equalizer_end;
     longint      moves;
     longint      start;
     longint      entry;
@@ -238,12 +243,15 @@
         tim_report("first dwell");
       end
     end
+    equalizer_phase = agc_phase_error();
+    equalizer_end   = env.cycle;
     agc_master_report("equalizer end", last_move_frame);
     tim_report("equalizer end");
 
     // The AGC holds from the DFE-export state on, so the gain read there is
-    // the one the data state uses. It is checked after the data state, so
-    // that a run outside the band still reports its symbol errors.
+    // the one the data state uses. It and the phase are checked after the
+    // data state, so that a run that misses either still reports its symbol
+    // errors.
     agc_command(ST_DFE_EXPORT);
     agc_read_gains("equalizer end", gain);
     agc_run_state(AGC_EXPORT_CYCLES);
@@ -258,11 +266,15 @@
     agc_run_state(AGC_MASTER_DATA_SKIP - (env.cycle - start));
     env.meter.clear();
     run(plusarg_int("DATA_CYCLES", AGC_MASTER_DATA_COUNT));
-    $display("FIGURE agc_master phase %0.4f: code moves %0d, phase %0d codes, gains %0d %0d %0d %0d, %0d symbols, %0d errors",
-             env.afe.far_offset, env.afe.code_moves, agc_phase_error(), gain[0], gain[1], gain[2], gain[3],
-             env.meter.total_symbols(), env.meter.total_errors());
+    $display("FIGURE agc_master phase %0.4f: code moves %0d, phase %0d codes at the equalizer end and %0d at the end, gains %0d %0d %0d %0d, %0d symbols, %0d errors",
+             env.afe.far_offset, env.afe.code_moves, equalizer_phase, agc_phase_error(), gain[0], gain[1],
+             gain[2], gain[3], env.meter.total_symbols(), env.meter.total_errors());
 
-    // gain against the far-end level, then the symbols
+    // phase and gain at the end of the equalizer state, then the symbols
+    if (equalizer_phase < -AGC_MASTER_PHASE_BOUND || equalizer_phase > AGC_MASTER_PHASE_BOUND)
+      env.sb.fail(equalizer_end, "phase at the end of the equalizer state",
+                  $sformatf("within %0d codes of the partner's centre", AGC_MASTER_PHASE_BOUND),
+                  $sformatf("%0d codes", equalizer_phase));
     level = agc_level_gain();
     for (int p = 0; p < NUM_PAIRS; p++)
       if (gain[p] < level - AGC_GAIN_BELOW || gain[p] > level + AGC_GAIN_ABOVE)
