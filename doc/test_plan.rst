@@ -843,9 +843,74 @@ while the partner drifts on, so the soft-reset rows fail when the coast
 through the restore does not run on the saved integrator. Each prints the
 phase of its sampling instant against the partner's phase before the soft
 reset, in codes, after the restore and at the end, and its symbol errors in
-a ``FIGURE retrain_slave_soft`` line. dv/tb/tests.txt runs both soft-reset
-rows at the reduced size as retrain_slave_soft_48 and
-retrain_slave_soft_dwell_reset.
+a ``FIGURE retrain_slave_soft`` line, which also gives the phase at the end
+of state 6. dv/tb/tests.txt runs both soft-reset rows at the reduced size as
+retrain_slave_soft_48 and retrain_slave_soft_dwell_reset.
+
+A wait in the silent state between the flush and the state-6 command adds
+0.205 codes per frame at 100 ppm to the phase that state 6 must pull in,
+because the code stands there. +CMD_GAP_FRAMES=N makes the soft-reset test
+wait N frames after the flush with the partner on its PRBS, and state 6 must
+then be entered at the frame boundary after the command. The reduced build
+gave the results below at DWELL 48 and at the reset DWELL, each over 100 ppm
+and -100 ppm and the seeds 170, 171, 174 and 175. Seeds 177 and 178 were
+added at DWELL 48 for waits of 6 to 8 frames, and seeds 177 to 180 at the
+reset DWELL for 6 frames. From 24 frames one seed was run per DWELL. The
+phase is the one after the restore at 100 ppm, and a failed run is one with a
+symbol error in the 30,004 or 30,008 data symbols after state 6.
+
+====  ==============  =================  ====================  =================
+Wait  Phase (codes)   Runs passed,       Runs passed,          Largest error
+                      DWELL 48           reset DWELL           count
+====  ==============  =================  ====================  =================
+0     4.4             8 of 8             8 of 8                0
+4     5.2             8 of 8             8 of 8                0
+6     5.6             12 of 12           16 of 16              0
+7     5.8             11 of 12           6 of 8                1
+8     6.0             11 of 12           4 of 8                2
+12    6.8             1 of 8             1 of 8                5
+16    7.6             1 of 8             0 of 8                49
+24    9.3             0 of 2             0 of 2                12,970
+32    10.9            0 of 2             0 of 2                17,545
+====  ==============  =================  ====================  =================
+
+At the full size, with seeds 172 and 174 at DWELL 48 and 173 and 174 at the
+reset DWELL, a wait of 4 frames passed in all 4 runs at each DWELL and 6
+frames passed in 3 of 4 runs at DWELL 48 (1 symbol error at seed 172 and 100
+ppm) and 4 of 4 at the reset DWELL, where 7 frames also passed in 4 of 4.
+Up to 16 frames the phase at the end of state 6 stays within 3 codes and the
+errors are few. At 24 frames the phase runs off in the data state in one run
+of four, and from 32 frames in every run.
+
++LOSE_LOCK_FRAMES=K makes the retrain test, without a soft reset, set
+TIM_CTRL.INVERT for K frames after the gap of data, so the loop runs away
+from the partner and winds its integrator up, and then clear it and command
+state 6. The test prints the phase and TIM_INTEG at the end of those frames
+in a ``FIGURE retrain_slave_lost_lock`` line and checks TIM_INTEG after the
+restore. The inverted loop loses phase faster than its integrator winds up.
+After 160 frames the phase is 3 to 5 codes off and TIM_INTEG 730 to 1,070
+from the saved value (5 to 8 %), and after 256 frames 9 to 10 codes and 14 %.
+From 192 frames on, the data after state 6 carries symbol errors. At 160
+frames a restore that kept the tracked integrator would recover as well, so
+the lost-lock row checks the recovery from a lost lock but not the integrator
+load of the restore.
+
+The rows below run at the reduced size in dv/tb/tests.txt. The limit row
+fails and is listed in dv/tb/known_failures.txt, because its wait lies
+beyond the one that the specification claims for the block.
+
+==================================  ===========================================================  ======
+Row                                 Method                                                       Seed
+==================================  ===========================================================  ======
+retrain_slave_soft_gap_48           retrain_slave_soft_48 with a wait of 6 frames between the    170
+                                    flush and the state-6 command (+CMD_GAP_FRAMES=6)
+retrain_slave_soft_gap_dwell_reset  retrain_slave_soft_dwell_reset with a wait of 6 frames       171
+retrain_slave_soft_gap_limit        retrain_slave_soft_dwell_reset with a wait of 7 frames,      175
+                                    the shortest that failed
+retrain_slave_lost_lock             retrain_slave at DWELL 48 with TIM_CTRL.INVERT set for 160   176
+                                    frames after the gap of data (+LOSE_LOCK_FRAMES=160) and
+                                    cleared as state 6 is commanded
+==================================  ===========================================================  ======
 
 A convergence run takes its figure over the whole data interval of its row.
 A rule that stopped the run once the figure looked decided was tried on the
@@ -1501,6 +1566,10 @@ Plusarg             Meaning
 +REF_TRAIN          1 takes the steps of retrain_loop in the equalizer state
 +SOFT_RESET         1 puts a soft reset and its flush in front of the state-6 command of
                     retrain_slave (0)
++CMD_GAP_FRAMES     frames in the silent state between the flush and the state-6 command of
+                    retrain_slave with +SOFT_RESET=1 (0)
++LOSE_LOCK_FRAMES   frames of retrain_slave with TIM_CTRL.INVERT set before the state-6
+                    command, without a soft reset (0)
 +GAIN_INIT          GAIN_INIT of window_move, loaded by a soft reset before training
 +ORIGIN_STEPS       TIM_STEP ups of window_move as a master before the reflection (0, slave)
 +LANE_DELAY         lane step of the local training pattern, symbols (4,096)

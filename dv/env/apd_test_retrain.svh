@@ -100,6 +100,21 @@
     wait_live();
   endtask
 
+  // TIM_CTRL.INVERT for the given frames, so the loop runs away from the
+  // partner and its integrator winds up, then cleared again
+  task retrain_lose_lock(int frames, real phase_locked);
+    int unsigned ctrl;
+    int unsigned integ;
+    read_reg(REG_TIM_CTRL, ctrl, 0);
+    write_reg(REG_TIM_CTRL, ctrl | TIM_INVERT, 4'hF, 0);
+    run(FRAME_CYCLES * frames);
+    read_reg(REG_TIM_INTEG, integ, 0);
+    write_reg(REG_TIM_CTRL, ctrl & ~TIM_INVERT, 4'hF, 0);
+    $display("FIGURE retrain_slave_lost_lock after %0d inverted frames: phase %0.1f codes from the partner's locked phase, TIM_INTEG %0d, %0d for %0.1f ppm",
+             frames, partner_phase_codes() - phase_locked, field(integ, 0, 24), integ_expected(),
+             env.afe.partner_ppm);
+  endtask
+
   // ===========================================================================
   // Slave loop runs in state 6 once the restore has completed
   // ===========================================================================
@@ -207,11 +222,17 @@
   // +GAP_FRAMES gives the frames of data between the save and the retrain,
   // +DWELL the dwell of state 6 (the reset RETRAIN_CTRL.DWELL without it).
   // +SOFT_RESET=1 puts a soft reset and its flush in front of the command for
-  // state 6, so the restore meets a cleared integrator.
+  // state 6, so the restore meets a cleared integrator, and +CMD_GAP_FRAMES
+  // the frames in the silent state between the flush and the command.
+  // +LOSE_LOCK_FRAMES runs the loop inverted for that many frames before the
+  // command, so the restore meets a wound-up integrator.
   task test_retrain_slave();
     int          gap;
     int          dwell;
     bit          soft_reset;
+    int          cmd_gap;
+    int          lose_lock;
+    string       figure;
     int unsigned data;
     int unsigned code_restored;
     int unsigned code_late;
@@ -223,6 +244,9 @@
     env.follow_lanes    = 1'b1;
     gap        = plusarg_int("GAP_FRAMES", RETRAIN_SLAVE_GAP);
     soft_reset = plusarg_int("SOFT_RESET", 0) != 0;
+    cmd_gap    = plusarg_int("CMD_GAP_FRAMES", 0);
+    lose_lock  = plusarg_int("LOSE_LOCK_FRAMES", 0);
+    figure     = soft_reset ? "retrain_slave_soft" : "retrain_slave_lost_lock";
     setup_clean_far_channel();
     tim_setup(1'b0, 1'b1, 1'b0, TIM_WALK_TRAIN, TIM_WALK_DATA, TIM_KP_RESET, TIM_KI_RESET);
     tim_train(30.0);
@@ -240,24 +264,29 @@
     read_reg(REG_RETRAIN_CTRL, data, 0);
     dwell = plusarg_int("DWELL", int'(data >> RETRAIN_DWELL_LSB));
     write_reg(REG_RETRAIN_CTRL, (dwell << RETRAIN_DWELL_LSB) | MODE_10G, 4'hF, 0);
+    phase_locked = partner_phase_codes();
     if (soft_reset) begin
-      phase_locked = partner_phase_codes();
       retrain_soft_reset();
+      while (env.enabled <= FRAME_CYCLES * cmd_gap) tick();
     end
+    if (lose_lock > 0) retrain_lose_lock(lose_lock, phase_locked);
     write_reg(REG_CMD, CMD_GO | ST_RETRAIN, 4'hF, 0);
     retrain_restored(completion);
     read_reg(REG_TIM_CODE, code_restored, 0);
     tim_report("after the restore");
 
-    // the restore starts at the first frame boundary after the flush
+    // the restore starts at the first frame boundary after the command
     if (soft_reset) begin
       env.partner_training = 1'b0;
-      if (completion - FRAME_CYCLES * transfer_frames() != FRAME_CYCLES - 1)
-        env.sb.fail(env.cycle, "state 6 after the flush taken at enabled cycle", $sformatf("%0d", FRAME_CYCLES - 1),
-                    $sformatf("%0d", completion - FRAME_CYCLES * transfer_frames()));
+      if (completion - FRAME_CYCLES * (cmd_gap + transfer_frames()) != FRAME_CYCLES - 1)
+        env.sb.fail(env.cycle, "state 6 after the flush taken at enabled cycle",
+                    $sformatf("%0d", FRAME_CYCLES * (cmd_gap + transfer_frames() + 1) - 1),
+                    $sformatf("%0d", completion));
+    end
+    if (soft_reset || lose_lock > 0) begin
       expect_integ_locked("after the restore");
-      $display("FIGURE retrain_slave_soft after the restore: phase %0.1f codes from the partner's locked phase",
-               partner_phase_codes() - phase_locked);
+      $display("FIGURE %s after the restore: phase %0.1f codes from the partner's locked phase",
+               figure, partner_phase_codes() - phase_locked);
     end
 
     // the partner's first THP symbol meets the first data-state cycle
@@ -266,6 +295,9 @@
     while (env.enabled < boundary - RETRAIN_CODE_READ_LEAD) tick();
     read_reg(REG_TIM_CODE, code_late, 0);
     tim_report("end of state 6");
+    if (soft_reset || lose_lock > 0)
+      $display("FIGURE %s end of state 6: phase %0.1f codes from the partner's locked phase",
+               figure, partner_phase_codes() - phase_locked);
     if (env.model_state != ST_RETRAIN)
       env.sb.fail(env.cycle, "state before the end of the dwell", "6", $sformatf("%0d", env.model_state));
     if (code_late == code_restored)
@@ -280,9 +312,9 @@
     env.meter.clear();
     run(RETRAIN_SLAVE_DATA);
     tim_report("end");
-    if (soft_reset)
-      $display("FIGURE retrain_slave_soft end: phase %0.1f codes from the partner's locked phase, %0d symbol errors in %0d",
-               partner_phase_codes() - phase_locked, env.meter.total_errors(), env.meter.total_symbols());
+    if (soft_reset || lose_lock > 0)
+      $display("FIGURE %s end: phase %0.1f codes from the partner's locked phase, %0d symbol errors in %0d",
+               figure, partner_phase_codes() - phase_locked, env.meter.total_errors(), env.meter.total_symbols());
     report_symbols(1'b1);
     expect_integ_locked("after the retrain");
   endtask
