@@ -688,7 +688,8 @@ reading and arithmetic. No simulation was part of that review.
        built
      - retrain_slave_soft_48 and retrain_slave_soft_dwell_reset, and
        retrain_slave_full_soft_48 and retrain_slave_full_soft_dwell_reset
-       at full size, after a soft reset; no test drives a lost lock
+       at full size, after a soft reset; retrain_slave_lost_lock does not
+       wind the integrator far enough to show the load
      - built; the four rows fail without the load (TIM_INTEG -481 to -839
        after the restore) and pass with it
    * - R2
@@ -757,9 +758,13 @@ the figures below are estimates until a test gives them.
        15 frames
      - the specification states the lost phase and that the refinement
        must pull it in within DWELL frames; nothing in the loop recovers it
-     - retrain_slave_soft rows with state 6 commanded at the end of the
-       flush
-     - built; the longest wait is not measured
+     - retrain_slave_soft rows, with state 6 commanded at the end of the
+       flush and 6 frames later, and retrain_slave_soft_gap_limit at 7
+       frames
+     - built; waits of up to 4 frames pass at both sizes and both DWELL
+       settings, 6 to 8 frames make single errors in some runs and about
+       24 frames lose lock, so the edge lies nearer than estimated; the
+       limit row is a known failure
    * - K2
      - moderate
      - The saved integrator is wrong for a set saved in the other role,

@@ -2200,7 +2200,13 @@ After a soft reset the slave's code stands from its last loop step before
 the reset until the restore takes the saved I, while the partner drifts on
 (0.205 codes per frame at 100 ppm). The flush alone lasts 16 frames, so the
 refinement of state 6 starts at least 3.3 codes from lock and must pull that
-phase in within RETRAIN_CTRL.DWELL frames.
+phase in within RETRAIN_CTRL.DWELL frames. Firmware therefore writes the
+command for state 6 before it clears SOFT_RST, so that the sequencer takes
+it at the first frame boundary after the flush. Every frame of wait in the
+silent state adds 0.205 codes. With the partner at 100 ppm the retrain made
+no error with up to 4 frames of wait at both sizes and both DWELL settings,
+single errors from 6 to 8 frames and lost lock from about 24 frames
+(retrain_slave_soft rows, make test_top and make targets).
 
 The split register takes the restored origin with f = 0 and the row
 register rows 0 and 1 with fw = 0, and both are loaded from the restored P

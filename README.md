@@ -127,11 +127,11 @@ Each figure names the make target that measured it.
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
 | Fast retrain 10G to 5G | T + DWELL frames | 1,008 clock cycles at 5G (T = 15, DWELL = 48), 0 errors after the settling guard | `make test_top` (retrain_10g_5g) |
-| Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; after a soft reset with state 6 commanded at the end of the flush, 0 errors at DWELL 48 and the reset DWELL, the phase 4.4 codes from lock after the restore and 0.4 at the end; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
+| Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; after a soft reset with state 6 commanded at the end of the flush or 6 frames later, 0 errors at DWELL 48 and the reset DWELL, the phase 4.4 to 6.0 codes from lock after the restore and within 1 code at the end; a wait of 7 frames at the reset DWELL makes 1 error (a limit row); after 160 frames of inverted detector, 0 errors; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
 | Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore, and after a soft reset at DWELL 48 and the reset DWELL (4.9 codes from lock after the restore, within 1 code at the end); TIM_INTEG -13,521 to -13,959 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | gains 2,049 to 2,072 against a level of 2,048 with the partner at 0, 1/8, 1/4 and 3/4 UI, and 0 errors at 0 and 1/8 UI; at 1/4 and 3/4 UI the loop ends the equalizer state 6 to 7 codes from the partner and makes 22 and 34 errors in 24,000, and at 3/8 UI it ends 13 codes away with gains of 2,115 to 2,118; missed at 1/4, 3/8 and 3/4 UI (known issue) | `make test_top` (agc_master_*) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 89 pass and the 29 known failures end on their recorded failure line alone | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 92 pass and the 30 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
@@ -163,9 +163,9 @@ message, so any other mismatch, assertion or crash fails CI.
 | The master's reopened AGC windows were not compared against the first window alone at 100 m | their fine updates average the level over about 256 frames, and tim_half_5g and tim_half now pass, but the equalizer-state MSE and the time to readiness were not measured against a first-window-only run (design review R4) |
 | The quarter-UI slave case does not show its gain error on the clean far end here | with the second window off, the quarter-UI row ends at 2,057 to 2,062 and the half-UI row at 2,134 to 2,149; every agc_slave row fails on the model comparison against the design without the second window |
 | The eight-phase agc_slave rows of `make test_long` were not run | CI runs four phases |
-| A slave's fast retrain after a soft reset starts the refinement off lock by the partner's drift since the last loop step | the code stands through the reset, the flush and any wait in the silent state, 0.205 codes per frame at 100 ppm; the rows command state 6 at the end of the flush, and the longest wait that state 6 still pulls in was not measured on this tree (design review K1) |
+| A slave's fast retrain after a soft reset must be commanded before the flush ends | the code stands through the reset, the flush and any wait in the silent state, 0.205 codes per frame at 100 ppm; waits of up to 4 frames passed every run, 6 to 8 frames made single errors in some runs (retrain_slave_soft_gap_limit fails with 1), and about 24 frames lose lock (design review K1) |
 | A slave's restore takes the saved integrator whatever set it comes from | a set saved in the other role, before lock or with another partner brings a wrong I, as it brings wrong equalizer taps; the specification states that the saved I holds the partner's offset only for a set saved in the data state by a slave in lock on the same link, and no flag checks it (design review K2) |
-| No test drives a slave's retrain after a lost lock | the restore replaces the wound-up integrator with the saved one, but the phase lost meanwhile is not measured |
+| The lost-lock test does not show the integrator load | retrain_slave_lost_lock inverts the detector for 160 frames, which moves the phase 4 codes but the integrator only 6 % before the phase runs away, so the old rule passes it too; a stimulus that winds the integrator up with the phase still near lock is not built |
 | A slave's retrain to another mode keeps the old mode's code | whether that code names the partner's symbol centres at the new rate depends on how the AFE derives the new sampling clock; the testbench's AFE keeps the fraction of the UI, so no test can show it (design review R2) |
 | No test changes DESKEW while the lag origin is not zero | the specification gives the rule, and no test drives it |
 | The slicer unit test never enables the fold assertions | its data-mode sweep keeps a non-zero deskew from earlier segments; soft_scale_10g and soft_scale_5g check them at the top level |
