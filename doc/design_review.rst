@@ -653,10 +653,10 @@ the test runner found the following faults, which the plan did not list.
      - the master's AGC window restarts at every code step, and a window
        reopened after the first one makes fine updates on a gain with four
        fraction bits
-     - agc_master rows at 0, 1/8, 1/4, 3/8 and 3/4 UI, and the regs and rx
-       unit tests
-     - built; every gain is measured on the phase reached, and the rows at
-       1/4, 3/8 and 3/4 UI still fail on the phase (known failures)
+     - agc_master rows at every eighth of a UI and at 0.49 UI, and the regs
+       and rx unit tests
+     - built; every gain is measured on the phase reached, and with the
+       geared acquisition of N1 every row but the one at half a UI passes
 
 Review of the Restore Coast and the Master's AGC Window
 -------------------------------------------------------
@@ -814,3 +814,93 @@ the figures below are estimates until a test gives them.
      - none; the case is outside the use stated in K2
      - none
      - open
+
+Review of the Master's Geared Acquisition
+-----------------------------------------
+
+A master at KP 6 acquired a far-end phase too slowly for the equalizer
+dwell. The mend and the findings of the reviewer who then read the amended
+specification with the requirements are listed below. The reviewer's figures
+came from a frame-level model of the loop equations of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 9 26 26 22 12
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - N1
+     - high
+     - A master with the partner 3/8 UI away on the clean far end moved
+       one code per 60 to 80 frames, ended the equalizer state 13 codes off
+       and made a third of its data symbols wrong; 1/4, 5/8 and 3/4 UI ended
+       4 to 13 codes off with errors
+     - in training the master's proportional term takes the gear of 8 on
+       the part of the frame sum beyond a knee of 24,576; a gear on the
+       whole term acquired every phase but made the 100 m master drift 20
+       to 25 codes with its FFE and broke tim_half and tim_half_5g
+     - agc_master rows at every eighth of a UI and at 0.49 UI,
+       agc_master_full_3eighth, tim_half rows, timing unit test
+     - built; every row but agc_master_half passes, tim_half_2g5 now
+       passes too
+   * - N2
+     - serious
+     - A partner at or within about 1 to 3 codes of half a UI is not
+       acquired, because the detector sum there averages near zero and the
+       gain near lock is that of KP 6, and a retrain in the same mode meets
+       the same phase
+     - none built; a firmware step of a quarter UI on a readiness timeout
+       before a new equalizer state was proposed
+     - agc_master_half, agc_master_0495_limit
+     - open; both known failures, the band reaching 0.64 codes from half a
+       UI
+   * - N3
+     - moderate
+     - The knee is set for the sum of four pairs, so with one or two bits
+       of TIM_CTRL.PAIRS set the gear never acts and a 3/8 UI master ends
+       16 to 39 codes off (estimate)
+     - the specification has the master train with all four pairs, the
+       reset value; scaling the knee with the pair count was proposed and
+       not built
+     - none
+     - open
+   * - N4
+     - moderate
+     - On a channel with echo the walk hands every acquired code to the
+       cancellers, which the tracking formulas leave far behind a move of
+       3/8 UI at the end of the equalizer state
+     - the specification states that the acquisition figures hold for a
+       far end without echo; the case is that of tim_half_ui
+     - probes of tim_half on six seeds at 30 m with the partner 3/8 UI
+       away and at 100 m with it 1/8 UI away
+     - open; at 30 m every seed fails in both trees (26 to 697 errors,
+       317 to 1,679 before the mend), at 100 m every seed fails in both
+       with the residual up to 1.42 dB short of the real-valued model
+   * - N5
+     - moderate
+     - At 100 m, noise that carries the frame sum past the knee raises the
+       small-signal gain and may bring back the drift with the FFE
+     - none needed at the channel class's noise
+     - probe of tim_half on seeds 52, 70 and 200 at the class's highest
+       noise (0.32 codes)
+     - closed; all pass in both trees and the code moves 5 to 6 codes in
+       training, as at the default noise
+   * - N6
+     - low
+     - The AGC text still gave the old rate of the master's code, and the
+       interface datasheet claimed the acquisition in general and left out
+       the retrain state
+     - rewritten
+     - reading of both documents
+     - built
+   * - N7
+     - low
+     - The specification cited a 0.49 UI run that no test list held, and
+       the known failures still described the old loop
+     - agc_master_049 added, known failures updated
+     - make test_top
+     - built

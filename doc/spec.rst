@@ -886,7 +886,7 @@ several percent, more than the FFE takes up at its training step, so the
 slave measures the gain a second time once the loop has locked.
 
 The master's loop acquires the partner's phase during the equalizer state,
-for up to about 2,000 frames from near half a UI (Section 15.2), and a gain
+most of the state from near half a UI (Section 15.2), and a gain
 set in the first window is measured off the symbol centres (about 10 % high
 at a quarter UI). The master's window
 therefore restarts at every code step and closes only once the code has been
@@ -1942,15 +1942,15 @@ sum geared by 4 and 20 to 25 geared by 8, and the cancellers then trailed
 the walk far enough to make data errors. There 4.5 to 17 % of the training
 frames exceed the knee, and the code of tim_half, tim_half_5g and
 tim_half_2g5 still moves 5 to 6 codes. On the clean
-far end the master comes within 4 codes of the partner's symbol centres 773
-to 1,976 frames after the equalizer entry from 1/8 to 0.49 UI away, and ends
-the 2,500-frame state 1 to 3 codes from them (agc_master rows, make
-test_top). At exactly half a UI the detector sum averages near zero (17 over
-the first 100 frames), so the loop stays at that null with the gain of KP 6,
-and a partner there is not acquired. A frame-level estimate puts the band
-that the state leaves unacquired at about 1 to 3 codes either side of half a
-UI. The block has no rule that leaves the null, and a retrain in the same
-mode meets the same partner phase.
+far end a master with the partner 1/8 to 0.49 UI away ends the 2,500-frame
+state 2 to 4 codes from the partner's symbol centres and makes no data error
+(agc_master rows, make test_top). At half a UI the detector sum averages
+near zero (17 over the first 100 frames), so the loop stays near that null
+with the gain of KP 6, and a partner there is not acquired. The band left
+unacquired reaches 0.495 UI, 0.64 codes from half a UI, where the state
+ends 5 codes off and the data state makes errors (agc_master_0495_limit and
+agc_master_half, make test_top). The block has no rule that leaves the null,
+and a retrain in the same mode meets the same partner phase.
 
 The knee is set for the sum of four pairs, which is 4 times the sum of one
 pair. With fewer bits set in TIM_CTRL.PAIRS the sum far from lock stays

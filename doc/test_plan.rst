@@ -471,8 +471,9 @@ agc_master_*             master cold start by commands on the clean far end, the
                          (the phase count plus +FAR_PHASE in codes, folded into -64 to 63), and
                          GAIN0 to GAIN3 within 2,028 to 2,083 (20 LSB below and 35 above the
                          far-end level's gain of 2,048). The counted symbols must carry zero
-                         errors. The rows start at the eight phases 0 to 7/8 UI in steps of 1/8.
-                         +GAIN_INIT with +AGC_DWELL=0 fixes the gain, which tells a gain loss
+                         errors. The rows start at the eight phases 0 to 7/8 UI in steps of 1/8
+                         and at 0.49 UI, and agc_master_0495_limit at 0.495 UI measures the edge
+                         of the band near half a UI that is not acquired. +GAIN_INIT with +AGC_DWELL=0 fixes the gain, which tells a gain loss
                          from a phase loss
 tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
                          cycles, so they hold half the symbols of the 10G run

@@ -130,8 +130,9 @@ Each figure names the make target that measured it.
 | Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; after a soft reset with state 6 commanded at the end of the flush or 6 frames later, 0 errors at DWELL 48 and the reset DWELL, the phase 4.4 to 6.0 codes from lock after the restore and within 1 code at the end; a wait of 7 frames at the reset DWELL makes 1 error (a limit row); after 160 frames of inverted detector, 0 errors; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
 | Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore, and after a soft reset at DWELL 48 and the reset DWELL (4.9 codes from lock after the restore, within 1 code at the end); TIM_INTEG -13,521 to -13,959 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
-| Master cold start at KP 6 on the clean far end | error-free data at every phase | gains 2,049 to 2,072 against a level of 2,048 with the partner at 0, 1/8, 1/4 and 3/4 UI, and 0 errors at 0 and 1/8 UI; at 1/4 and 3/4 UI the loop ends the equalizer state 6 to 7 codes from the partner and makes 22 and 34 errors in 24,000, and at 3/8 UI it ends 13 codes away with gains of 2,115 to 2,118; missed at 1/4, 3/8 and 3/4 UI (known issue) | `make test_top` (agc_master_*) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 92 pass and the 30 known failures end on their recorded failure line alone | `make test_top` |
+| Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 0.49 UI and 5/8 to 7/8 UI away the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,049 to 2,064 and 0 errors in 24,000; at 0.495 UI it ends 5 codes off with 26 errors and at 1/2 UI 56 codes off; missed near half a UI (known issue) | `make test_top` (agc_master_*) |
+| Master cold start at 3/8 UI, full size | error-free data | the master ends the equalizer state 3 codes from the partner's centre, gains 2,058 to 2,060, 0 errors in 24,000 | `make targets` (agc_master_full_3eighth) |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 99 pass and the 28 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
@@ -159,7 +160,10 @@ message, so any other mismatch, assertion or crash fails CI.
 | Clock gates are not in the filters | not built on this tree |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
 | Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
-| A master at KP 6 acquires a partner a quarter UI or more away too slowly | agc_master_quarter, agc_master_minus_q and agc_master_3eighth fail: the loop ends the 2,500-frame equalizer state 6, 7 and 13 codes from the partner's centre, and with the gain fixed at the far-end level the same seeds make 31, 95 and 7,440 errors, so the errors come from the phase and not the gain |
+| A master does not acquire a partner near half a UI | the detector sum averages near zero there and the loop keeps the gain of KP 6 near lock, because a higher small-signal gain makes the 100 m master drift with its FFE; agc_master_half and agc_master_0495_limit fail (0.64 codes from half a UI is inside the band), and no rule leaves the null (design review N2) |
+| The master's geared acquisition assumes all four pairs in TIM_CTRL.PAIRS | the knee is set for the sum of four pairs, so with fewer the master acquires at the plain KP 6; not tested (design review N3) |
+| A master acquiring far from its echo-training phase on a channel with echo leaves the cancellers behind | probes of tim_half at 30 m with the partner 3/8 UI away made 26 to 697 errors on six seeds (317 to 1,679 before the geared acquisition), and at 100 m 1/8 UI away every seed failed in both trees, with the echo residual up to 1.42 dB short of the real-valued model; outside CI (design review N4) |
+| tim_half at 100 m fails on about half of other seeds | probes on 20 further seeds failed on 9 with the geared acquisition and on 10 before it, with tens of errors each, the start-dependent training loss; CI runs seeds 52, 70 and 71 |
 | The master's reopened AGC windows were not compared against the first window alone at 100 m | their fine updates average the level over about 256 frames, and tim_half_5g and tim_half now pass, but the equalizer-state MSE and the time to readiness were not measured against a first-window-only run (design review R4) |
 | The quarter-UI slave case does not show its gain error on the clean far end here | with the second window off, the quarter-UI row ends at 2,057 to 2,062 and the half-UI row at 2,134 to 2,149; every agc_slave row fails on the model comparison against the design without the second window |
 | The eight-phase agc_slave rows of `make test_long` were not run | CI runs four phases |
