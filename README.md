@@ -122,7 +122,7 @@ Each figure names the make target that measured it.
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on an earlier tree (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
-| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), and on this tree the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps, timing unit 509.5 ps and top 1,884.2 ps | `make synth` (SYN_UNITS="rx_pair sequencer timing top") |
+| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps and top 1,884.2 ps on the tree before the geared acquisition, and the timing unit 544.6 ps (788.0 ps between registers) on this tree | `make synth` (SYN_UNITS="rx_pair sequencer timing top", then SYN_UNITS=timing) |
 | Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
