@@ -1931,17 +1931,18 @@ The master holds I, so its loop is proportional only, and in training the
 gear acts on the part of S' beyond the knee K. Far from the partner's phase
 the frame sum on the clean far end is 51,000 to 65,000 (1/8 to 3/8 UI), and
 the geared excess moves the code by 0.06 to 0.08 codes per frame, about the
-rate of the training walk at its reset dwell. Near lock S' stays inside the knee and the
-loop keeps the small-signal gain of KP 6. That gain sets how far a master
+rate of the training walk at its reset dwell. Near lock S' stays inside the
+knee and the loop keeps the small-signal gain of KP 6. That gain sets how far a master
 drifts in training at long reach. On the master every FFE tap adapts, so
 the precursor taps null the same precursor that the detector nulls, the
 detector sees only a small biased sum, and the loop and the FFE drift
-together at a rate that grows with the loop gain. On the 100 m channel of
-tim_half the code moved 5 codes in training at KP 6, 13 to 15 with the whole
-sum geared by 4 and 20 to 25 geared by 8, and the cancellers then trailed
-the walk far enough to make data errors. There 4.5 to 17 % of the training
-frames exceed the knee, and the code of tim_half, tim_half_5g and
-tim_half_2g5 still moves 5 to 6 codes. On the clean
+together at a rate that grows with the loop gain. Versions of the loop that
+geared the whole sum by 4 and by 8 moved the code of tim_half and
+tim_half_5g (100 m) by 13 to 15 and 20 to 25 codes in training, and the
+cancellers then trailed the walk far enough to make data errors. With the
+knee, 4.5 to 17 % of their training frames exceed it, and the code of
+tim_half, tim_half_5g and tim_half_2g5 moves 5 to 6 codes, as at the plain
+KP 6 (make test_top). On the clean
 far end a master with the partner 1/8 to 0.49 UI away ends the 2,500-frame
 state 2 to 4 codes from the partner's symbol centres and makes no data error
 (agc_master rows, make test_top). At half a UI the detector sum averages
