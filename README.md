@@ -84,18 +84,19 @@ beside the other steps on any number of CPUs.
 
 | Step | What it runs | Time on 2 CPUs | Time on 6 CPUs |
 |---|---|---|---|
-| checks | `make lint elab formal` | 372 s | 210 s |
-| tb_full | full-size top-level build | 1,269 s, beside checks and units | 466 s, beside checks and units |
-| targets | `make targets` | 319 s, beside units and tb | 87 s, beside units |
-| units | `make units` | 1,075 s | 378 s |
-| tb | reduced-size top-level build | 355 s | 153 s |
-| test_top | `make test_top` | 682 s | 229 s |
-| mutants | `scripts/run_mutants.py` | 1,422 s | 612 s |
-| total | | 3,906 s (65.1 minutes) | 1,582 s (26.4 minutes) |
+| checks | `make lint elab formal` | 329 s | 198 s |
+| tb_full | full-size top-level build | 1,434 s, beside checks and units | 489 s, beside checks and units |
+| targets | `make targets` | 443 s, beside units and tb | 112 s, beside units |
+| units | `make units` | 1,155 s | 427 s |
+| tb | reduced-size top-level build | 500 s | 176 s |
+| test_top | `make test_top` | 783 s | 273 s |
+| mutants | `scripts/run_mutants.py` | 1,449 s | 611 s |
+| total | | 4,216 s (70.3 minutes) | 1,685 s (28.1 minutes) |
 
-Both columns are of this tree, each from `.ci/run` on a clean clone with an
-empty HOME, pinned by taskset to CPUs 0 and 1 and to CPUs 2 to 7, with the
-two runs side by side.
+Both columns are of this tree's RTL and tests, each from `.ci/run` on a
+clean clone with an empty HOME, pinned by taskset to CPUs 2 and 3 and to
+CPUs 0, 1 and 4 to 7, with the six-CPU run beside the first 28 minutes of
+the two-CPU run.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
@@ -140,8 +141,8 @@ Each figure names the make target that measured it.
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (earlier tree, not rerun) | `make gatesim` |
 | Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (earlier tree, not rerun) | `make coverage` |
-| CI time | about 30 minutes | 1,582 s (26.4 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
-| CI time, 2 CPUs | under 100 minutes | 3,906 s (65.1 minutes) | `.ci/run` pinned to two CPUs with taskset |
+| CI time | about 30 minutes | 1,685 s (28.1 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
+| CI time, 2 CPUs | under 100 minutes | 4,216 s (70.3 minutes) | `.ci/run` pinned to two CPUs with taskset |
 
 ## Known Issues
 
