@@ -107,9 +107,8 @@ package apd_pkg;
   localparam int INTERP_PRE      = 3;
   localparam int INTERP_COEF_W   = 16;
   localparam int INTERP_SHIFT    = 14;
-  // table rows f = -64 to 64, indexed in two's complement
+  // table rows f = -64 to 64, read as rows fi and fi + 1 of fi = -64 to 63
   localparam int INTERP_ROWS     = TIM_CODES + 1;
-  localparam int INTERP_INDEX_W  = TIM_ROW_W + 1;
   // adjacent rows differ by at most 176, checked by the table generator
   localparam int INTERP_STEP_W   = 9;
 

@@ -137,13 +137,12 @@ module apd_timing
   // ===========================================================================
   // Row register: table rows fi and fi + 1 and the weight fw
   // ===========================================================================
-  typedef logic signed [INTERP_INDEX_W-1:0] row_index_t;
+  typedef logic signed [TIM_ROW_W-1:0] row_index_t;
   typedef logic [TIM_SUB_W-1:0] weight_t;
 
   interp_coef_t [INTERP_TAPS-1:0] unit_row;
   interp_coef_t [INTERP_TAPS-1:0] first_row;
   row_index_t                     lower_index;
-  row_index_t                     upper_index;
   interp_coef_t [INTERP_TAPS-1:0] lower_table;
   interp_coef_t [INTERP_TAPS-1:0] upper_table;
   interp_coef_t [INTERP_TAPS-1:0] lower_row_r;
@@ -156,21 +155,26 @@ module apd_timing
   end
 
   assign lower_index = row_index_t'(fraction_nxt >>> TIM_SUB_W);
-  assign upper_index = lower_index + row_index_t'(1);
 
-  apd_interp_table u_lower_table (
+  apd_interp_table #(
+      .UPPER(1'b0)
+  ) u_lower_table (
       .i_row (lower_index),
       .o_coef(lower_table)
   );
 
-  apd_interp_table u_upper_table (
-      .i_row (upper_index),
+  apd_interp_table #(
+      .UPPER(1'b1)
+  ) u_upper_table (
+      .i_row (lower_index),
       .o_coef(upper_table)
   );
 
   // row 1 is a constant, the upper row of the reset and restore value
-  apd_interp_table u_first_row (
-      .i_row (row_index_t'(1)),
+  apd_interp_table #(
+      .UPPER(1'b1)
+  ) u_first_row (
+      .i_row (row_index_t'(0)),
       .o_coef(first_row)
   );
 
