@@ -4,7 +4,9 @@
 # =============================================================================
 """Usage: pnr_report.py OUTDIR [UNIT...]
 
-Prints one row per unit from the flow's reports under OUTDIR/<unit>. Exits
+Prints one row per unit from the flow's reports under OUTDIR/<unit>, with the
+hard blocks of the units named. Cells and area are those of the standard
+cells a unit places itself. Exits
 non-zero when a report is missing or a line cannot be read, and when a unit
 misses sign-off (negative slack, a DRC violation or an unrouted net). A unit
 whose flow did not finish is listed with the last stage it reached and the
@@ -31,13 +33,23 @@ class ReportError(Exception):
 
 
 def unit_names(argv):
-    if argv:
-        return argv
-    names = []
+    """Units of the table in its order, or those named with their hard blocks."""
+    rows = []
     for line in Path("syn/pnr/units.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
-            names.append(line.split()[0])
-    return names
+            fields = line.split()
+            blocks = [] if fields[4] == "-" else fields[4].split(",")
+            rows.append((fields[0], blocks))
+    if not argv:
+        return [name for name, _ in rows]
+    wanted = set(argv)
+    for name, blocks in rows:
+        if name in argv:
+            wanted.update(blocks)
+    unknown = wanted - {name for name, _ in rows}
+    if unknown:
+        raise SystemExit(f"pnr_report: no unit {' '.join(sorted(unknown))} in syn/pnr/units.txt")
+    return [name for name, _ in rows if name in wanted]
 
 
 def read_json(path):
