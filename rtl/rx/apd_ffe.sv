@@ -1,21 +1,23 @@
 // =============================================================================
-// apd_ffe.sv : two-parallel 24-tap FFE with LMS lanes
+// apd_ffe.sv : two-parallel FFE with LMS lanes
 // =============================================================================
 
-module apd_ffe (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    input  logic                                           i_en,
-    input  logic               [apd_pkg::PHASE_W-1:0]      i_phi,
-    input  apd_pkg::eq_t       [                 1:0]      i_z,
-    output apd_pkg::eq_t       [                 1:0]      o_y,
-    output apd_pkg::regq_t     [                 1:0]      o_ffe_regr,
-    output logic [apd_pkg::FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
-    input  logic               [apd_pkg::PHASE_W-1:0]      i_lms_rd_phase,
-    input  logic               [apd_pkg::PHASE_W-1:0]      i_lms_wr_phase,
-    output apd_pkg::lms_coef_t [                 1:0][1:0] o_lms_rd_coef,
-    input  logic               [                 1:0][1:0] i_lms_wr_en,
-    input  apd_pkg::lms_coef_t [                 1:0][1:0] i_lms_wr_coef
+module apd_ffe #(
+    parameter int NUM_TAPS = apd_pkg::FFE_TAPS
+) (
+    input  logic                                                               i_clk,
+    input  logic                                                               i_rst_n,
+    input  logic                                                               i_en,
+    input  logic               [apd_pkg::PHASE_W-1:0]                          i_phi,
+    input  apd_pkg::eq_t       [                 1:0]                          i_z,
+    output apd_pkg::eq_t       [                 1:0]                          o_y,
+    output apd_pkg::regq_t     [                 1:0]                          o_ffe_regr,
+    output logic               [        NUM_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
+    input  logic               [apd_pkg::PHASE_W-1:0]                          i_lms_rd_phase,
+    input  logic               [apd_pkg::PHASE_W-1:0]                          i_lms_wr_phase,
+    output apd_pkg::lms_coef_t [                 1:0][                    1:0] o_lms_rd_coef,
+    input  logic               [                 1:0][                    1:0] i_lms_wr_en,
+    input  apd_pkg::lms_coef_t [                 1:0][                    1:0] i_lms_wr_coef
 );
 
   import apd_pkg::*;
@@ -23,10 +25,13 @@ module apd_ffe (
   // ===========================================================================
   // Widths and constants
   // ===========================================================================
-  // transposed chain length in cycles: lane 0 output reaches back 12 cycles,
-  // lane 1 output 11
-  localparam int EVEN_TAIL = FFE_TAPS / LANES;
-  localparam int ODD_TAIL = FFE_TAPS / LANES - 1;
+  // transposed chain length in cycles, one fewer for lane 1 output
+  localparam int EVEN_TAIL = NUM_TAPS / LANES;
+  localparam int ODD_TAIL = NUM_TAPS / LANES - 1;
+
+  // blocks holding a tap, and the lane phases of each block that hold one
+  localparam int NUM_BLOCKS = (NUM_TAPS + BLOCK_TAPS - 1) / BLOCK_TAPS;
+  localparam int BLOCK_PHASES = BLOCK_TAPS / LANES;
 
   localparam int FULL_PROD_W = EQ_W + FFE_COEF_W;
   localparam int PROD_W = FULL_PROD_W - FFE_PROD_DROP;
@@ -51,21 +56,21 @@ module apd_ffe (
     return clog2_int(products * PROD_MAG + OUT_ROUND + 1) + 1;
   endfunction
 
-  localparam int HEAD_W = sum_w(FFE_TAPS);
+  localparam int HEAD_W = sum_w(NUM_TAPS);
   localparam int OUT_W = HEAD_W - FFE_OUT_DROP;
 
   // ===========================================================================
   // Coefficients
   // ===========================================================================
-  lms_coef_t [FFE_TAPS-1:0] coef_r;
+  lms_coef_t [NUM_TAPS-1:0] coef_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int k = 0; k < FFE_TAPS; k++) begin
+      for (int k = 0; k < NUM_TAPS; k++) begin
         coef_r[k] <= (k == FFE_PRE) ? MAIN_TAP_INIT : '0;
       end
     end else if (i_en) begin
-      for (int k = 0; k < FFE_TAPS; k++) begin
+      for (int k = 0; k < NUM_TAPS; k++) begin
         if (i_lms_wr_en[k/BLOCK_TAPS][k%2] && i_lms_wr_phase == PHASE_W'((k % BLOCK_TAPS) / 2)) begin
           coef_r[k] <= i_lms_wr_coef[k/BLOCK_TAPS][k%2];
         end
@@ -73,10 +78,10 @@ module apd_ffe (
     end
   end
 
-  // lane read; absent taps of block 1 read zero
+  // lane read; absent taps read zero
   always_comb begin
     o_lms_rd_coef = '0;
-    for (int k = 0; k < FFE_TAPS; k++) begin
+    for (int k = 0; k < NUM_TAPS; k++) begin
       if (i_lms_rd_phase == PHASE_W'((k % BLOCK_TAPS) / 2)) begin
         o_lms_rd_coef[k/BLOCK_TAPS][k%2] = coef_r[k];
       end
@@ -88,12 +93,12 @@ module apd_ffe (
   // ===========================================================================
   // Every product is registered before the chain add, so no stage holds a
   // multiply and a wide carry-propagate add.
-  ffe_coef_t [FFE_TAPS-1:0] coef_filter;
-  prod_t                    prod_nxt    [FFE_TAPS][LANES];
-  prod_t                    prod_r      [FFE_TAPS][LANES];
+  ffe_coef_t [NUM_TAPS-1:0] coef_filter;
+  prod_t                    prod_nxt    [NUM_TAPS][LANES];
+  prod_t                    prod_r      [NUM_TAPS][LANES];
 
   always_comb begin
-    for (int k = 0; k < FFE_TAPS; k++) begin
+    for (int k = 0; k < NUM_TAPS; k++) begin
       coef_filter[k] = coef_r[k][LMS_COEF_W-1:COEF_XFRAC];
       for (int lane = 0; lane < LANES; lane++) begin
         prod_nxt[k][lane] = prod_t'((FULL_PROD_W'(coef_filter[k]) * FULL_PROD_W'(i_z[lane]))
@@ -202,14 +207,26 @@ module apd_ffe (
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // even, past the main tap and within the lane blocks
+  if (NUM_TAPS % LANES != 0 || NUM_TAPS <= FFE_PRE || NUM_BLOCKS > FFE_BLOCKS) begin : g_bad_taps
+    $error("apd_ffe: NUM_TAPS %0d out of range", NUM_TAPS);
+  end
+
   a_write_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_lms_wr_en |-> i_en)
   else $error("FFE coefficient write outside an enabled cycle");
 
-  a_absent_taps_read_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_lms_rd_phase >= PHASE_W'((FFE_TAPS - BLOCK_TAPS) / 2) |-> o_lms_rd_coef[1] == '0)
-  else $error("absent block 1 tap read nonzero");
+  for (genvar block = 0; block < FFE_BLOCKS; block++) begin : g_absent
+    localparam int PRESENT_TAPS = NUM_TAPS - BLOCK_TAPS * block;
+    localparam int PRESENT_PHASES = (PRESENT_TAPS <= 0) ? 0 : PRESENT_TAPS / LANES;
+
+    if (PRESENT_PHASES < BLOCK_PHASES) begin : g_short
+      a_absent_taps_read_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          int'(i_lms_rd_phase) >= PRESENT_PHASES |-> o_lms_rd_coef[block] == '0)
+      else $error("absent block %0d tap read nonzero", block);
+    end
+  end
 
   a_regr_frame_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_end |=> $stable(regr_r))

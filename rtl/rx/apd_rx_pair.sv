@@ -2,7 +2,9 @@
 // apd_rx_pair.sv : receive front end and FFE of one pair
 // =============================================================================
 
-module apd_rx_pair (
+module apd_rx_pair #(
+    parameter int NUM_TAPS = apd_pkg::FFE_TAPS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_en,
@@ -29,7 +31,7 @@ module apd_rx_pair (
     output apd_pkg::offset_t o_offset,
     output apd_pkg::errq_t [1:0] o_res_err,
     output apd_pkg::regq_t [1:0] o_ffe_regr,
-    output logic [apd_pkg::FFE_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
+    output logic [NUM_TAPS-1:0][apd_pkg::FFE_COEF_W-1:0] o_ffe_coef,
     input logic [apd_pkg::PHASE_W-1:0] i_lms_rd_phase,
     input logic [apd_pkg::PHASE_W-1:0] i_lms_wr_phase,
     output apd_pkg::lms_coef_t [1:0][1:0] o_lms_rd_coef,
@@ -73,7 +75,9 @@ module apd_rx_pair (
   // ===========================================================================
   // FFE
   // ===========================================================================
-  apd_ffe u_ffe (
+  apd_ffe #(
+      .NUM_TAPS(NUM_TAPS)
+  ) u_ffe (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_en          (i_en),
