@@ -161,6 +161,9 @@ def main():
     os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     rows = load_rows()
     if len(sys.argv) > 1:
+        unknown = set(sys.argv[1:]) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"run_mutants: no row {' '.join(sorted(unknown))} in the mutant table")
         rows = [row for row in rows if row["id"] in sys.argv[1:]]
     waivers = {}
     waiver_file = ROOT / "dv/mutants/waivers.txt"
