@@ -130,10 +130,11 @@ four-pair slicer (apd_slicer, 51,000 cells after synthesis), the timing
 unit and the NEXT and window filters have no layout figures yet. The save
 store's die is set by its three macros, and its detailed route needs about
 11 GB, which the machine's memory did not leave beside other builds. The
-timing unit is laid out alone, because one pair's interpolator of the
-replica already maps to about 35,000 cells. No unit shows a negative slack at the stage it reached,
-and only the LMS lane has been routed, with no DRC violation and every net
-routed.
+timing unit is laid out with one pair of the replica (apd_replica_pair),
+which holds the pair's sum register, select and interpolator. The unit
+maps to 57,771 cells in the flow's synthesis. No unit shows a negative slack
+at the stage it reached, and only the LMS lane has been routed, with no DRC
+violation and every net routed.
 
 Number Formats
 ==============

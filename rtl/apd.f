@@ -11,6 +11,7 @@ rtl/timing/apd_timing_loop.sv
 rtl/timing/apd_phase_track.sv
 rtl/timing/apd_lms_origin.sv
 rtl/timing/apd_timing.sv
+rtl/canc/apd_replica_pair.sv
 rtl/canc/apd_replica.sv
 rtl/fext/apd_fext_path.sv
 rtl/fext/apd_fext_bank.sv

@@ -185,9 +185,9 @@ message, so any other mismatch, assertion or crash fails CI.
 | Placer readings of the model and the RTL differ in three places | the hold count, the PLACER_SHIFT sampling and the pass start after an abandon, found by reading and not by a failing test |
 | The model leaves the release of the soft reset to the environment | the environment calls the model's datapath reset in the second clock after SOFT_RST clears |
 | reset_soft checks no output symbol after the soft reset | window_reset covers the release timing |
-| The window replica sum adds eight terms in one stage | 87.3 ps of slack before placement |
+| The window replica sum adds eight terms in one stage | 69.0 ps of slack before placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB |
-| Layout reached sign-off for one unit | the LMS lane is routed; the register file with the sequencer, save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack, and their detailed routes were stopped for memory beside other builds; the monitor was stopped in placement, and the timing unit with one pair's interpolator (about 54,000 gates by a generic estimate) and the NEXT and window filters were not run |
+| Layout reached sign-off for one unit | the LMS lane is routed; the register file with the sequencer, save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack, and their detailed routes were stopped for memory beside other builds; the monitor was stopped in placement, and the timing unit with one pair of the replica (57,771 cells after the flow's synthesis) and the NEXT and window filters were not run |
 | Coverage runs outside CI | its instrumented build and tests take over an hour; not rerun on this tree |
 | Formal proofs leave parts unproved | the lane proof bounds the step rather than the exact value, and the window proof takes its pending flag as an input |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes |
