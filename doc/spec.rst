@@ -2548,7 +2548,11 @@ first clock cycle of the access phase, in which the access begins. An access
 set up in the last boundary cycle of a restore or in the completion cycle of
 a save therefore begins after the transfer and is served. An access is
 pending until the end of the clock cycle in which PREADY is high, so a save
-pending at a boundary in that clock cycle starts at a later boundary.
+pending at a boundary in that clock cycle starts at a later boundary. An
+access pending when a restore starts ends with PSLVERR in the first clock
+cycle of the restore. This includes an access whose enabled cycle E + 2
+(Section 7.6) is the start boundary, which would otherwise complete in that
+clock cycle.
 
 Resets
 ------

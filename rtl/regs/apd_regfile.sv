@@ -596,8 +596,14 @@ module apd_regfile
       o_acc_wdata
   ));
 
+  // The engine registers its done while the request is high. A save or restore
+  // that starts in the next clock masks the request as the done arrives, and
+  // the access then ends with PSLVERR.
   a_acc_done_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acc_done |-> o_acc_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_acc_done |-> o_acc_req || (acc_req_r && $rose(
+      xfer_busy
+  )));
 
   a_acc_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_req |-> access);

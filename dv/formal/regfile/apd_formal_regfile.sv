@@ -478,6 +478,11 @@ module apd_formal_regfile
     end
   end
 
+  // a transfer that starts as the engine's done arrives has masked the request
+  logic store_busy_r;
+
+  always_ff @(posedge i_clk) store_busy_r <= store_busy;
+
   // configuration that only a bus write changes
   localparam int CONFIG_W = $bits(
       {
@@ -623,6 +628,8 @@ module apd_formal_regfile
       end
       // PSLVERR exactly in the cases of the datasheet
       if (access && pready) assert (pslverr == err_expected);
+      // the engine answers the request of the waiting access
+      if (acc_done) assert (acc_req || (access && coef_data && store_busy && !store_busy_r));
 `endif
 `ifdef PROP_NO_EFFECT
       // a write that ends with PSLVERR changes no register and raises no request
