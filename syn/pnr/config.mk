@@ -87,6 +87,12 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
 
 # ------------------------------------------------------------------------------
+# Clock tree and repair
+# ------------------------------------------------------------------------------
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL       = $(PNR_ROOT)/syn/pnr/cts_repair.tcl
+
+# ------------------------------------------------------------------------------
 # Reports
 # ------------------------------------------------------------------------------
 # The slack per corner is written after global routing and again with the
