@@ -465,16 +465,19 @@ agc_master_*             master cold start by commands on the clean far end, the
                          OFFSET_CTRL.SHIFT 12, STEP0 0x0C02 for the first 8,000 cycles of
                          state 1 and 0x0C04 after, and every other register at reset: 10,000
                          cycles in state 1, 1,000 in state 2, 20,000 (2,500 frames) in state 3
-                         and 1,000 in state 4, then the data state by schedule for 5,000
+                         and 1,000 in state 4, each command written in the state's last frame
+                         and the lengths checked, then the data state by schedule for 5,000
                          cycles, of which the last 3,000 are counted. At the end of state 3 the
                          sampling phase must lie within 4 codes of the partner's symbol centre
                          (the phase count plus +FAR_PHASE in codes, folded into -64 to 63), and
                          GAIN0 to GAIN3 within 2,028 to 2,083 (20 LSB below and 35 above the
                          far-end level's gain of 2,048). The counted symbols must carry zero
                          errors. The rows start at the eight phases 0 to 7/8 UI in steps of 1/8
-                         and at 0.49 UI, and agc_master_0495_limit at 0.495 UI measures the edge
-                         of the band near half a UI that is not acquired. +GAIN_INIT with +AGC_DWELL=0 fixes the gain, which tells a gain loss
-                         from a phase loss
+                         and at 0.49, 0.495, 0.499, 0.501, 0.505 and 0.51 UI about half a UI
+                         (agc_master_049, agc_master_0495_limit, agc_master_0499,
+                         agc_master_0501, agc_master_0505 and agc_master_051). +GAIN_INIT
+                         with +AGC_DWELL=0 fixes the gain, which tells a gain loss from a
+                         phase loss
 tim_half_5g              tim_half at 5G. Its data and measurement intervals are counted in clock
                          cycles, so they hold half the symbols of the 10G run
 tim_half_2g5             tim_half at 2.5G, with a quarter of the symbols of the 10G run
@@ -916,8 +919,10 @@ retrain_slave_lost_lock             retrain_slave at DWELL 48 with TIM_CTRL.INVE
 ==================================  ===========================================================  ======
 
 dv/tb/targets.txt also runs the master cold start of the agc_master rows at
-full size with the partner 3/8 UI away (agc_master_full_3eighth, seed 163).
-It makes the checks of the reduced rows and gives no target figure.
+full size with the partner 3/8, 1/2 and 0.501 UI away
+(agc_master_full_3eighth, agc_master_full_half and agc_master_full_0501,
+seeds 163, 165 and 223). They make the checks of the reduced rows and give
+no target figure.
 
 A convergence run takes its figure over the whole data interval of its row.
 A rule that stopped the run once the figure looked decided was tried on the

@@ -166,6 +166,21 @@
     return (codes >= apd_afe::PI_CODES / 2) ? codes - apd_afe::PI_CODES : codes;
   endfunction
 
+  // ticks into the second cycle of the state's last frame, so that a command
+  // written next is taken at the boundary that ends the state
+  task agc_hold_frames(int frames);
+    while (env.sb.model.frames_in_state < frames - 1 || env.sb.model.frame_phase() != 1) tick();
+  endtask
+
+  // clock cycles from the entry of a state to the entry of the next
+  task agc_check_length(int state, int next, longint cycles);
+    longint seen;
+    seen = env.state_entry[next] - env.state_entry[state];
+    if (env.state_entry[state] < 0 || seen != cycles)
+      env.sb.fail(env.cycle, $sformatf("clock cycles in state %0d", state), $sformatf("%0d", cycles),
+                  $sformatf("%0d", seen));
+  endtask
+
   task agc_master_report(string label, int last_move_frame);
     string window;
     window = env.sb.model.agc_active() ? "active" : "idle";
@@ -181,7 +196,6 @@
     longint      equalizer_end;
     longint      moves;
     longint      start;
-    longint      entry;
     bit          window_seen;
     int unsigned tim_word;
     env.afe.partner_ppm   = plusarg_real("PPM", 0.0);
@@ -211,14 +225,13 @@
     start = env.cycle;
     agc_run_state(AGC_MASTER_ECHO_FAST);
     write_reg(REG_STEP + 4 * CLASS_ECHO, AGC_STEP_SLOW, 4'hF, 0);
-    agc_run_state(AGC_SILENT_CYCLES - (env.cycle - start));
+    agc_hold_frames(AGC_SILENT_CYCLES / FRAME_CYCLES);
     agc_command(ST_XTALK);
-    agc_run_state(AGC_XTALK_CYCLES);
+    agc_hold_frames(AGC_XTALK_CYCLES / FRAME_CYCLES);
 
     // The master's code stays at zero until the loop runs, so the phase at
     // the entry is the far-end offset.
     agc_command(ST_EQUALIZER);
-    entry = env.cycle;
     if (env.model_state != ST_EQUALIZER)
       env.sb.fail(env.cycle, "training state after the command", $sformatf("%0d", ST_EQUALIZER),
                   $sformatf("%0d", env.model_state));
@@ -230,7 +243,8 @@
     last_move_frame = -1;
     moves           = env.afe.code_moves;
     window_seen     = 1'b0;
-    while (env.cycle - entry < AGC_MASTER_EQUALIZER) begin
+    while (env.sb.model.frames_in_state < AGC_MASTER_EQUALIZER / FRAME_CYCLES - 1 ||
+           env.sb.model.frame_phase() != 1) begin
       tick();
       if (env.afe.code_moves != moves) begin
         moves           = env.afe.code_moves;
@@ -243,6 +257,7 @@
         tim_report("first dwell");
       end
     end
+    agc_command(ST_DFE_EXPORT);
     equalizer_phase = agc_phase_error();
     equalizer_end   = env.cycle;
     agc_master_report("equalizer end", last_move_frame);
@@ -252,16 +267,24 @@
     // the one the data state uses. It and the phase are checked after the
     // data state, so that a run that misses either still reports its symbol
     // errors.
-    agc_command(ST_DFE_EXPORT);
     agc_read_gains("equalizer end", gain);
-    agc_run_state(AGC_EXPORT_CYCLES);
     export_dfe();
 
     // The schedule, not a command, starts the data state, so that the
     // partner's first precoded symbol meets the first data-state decision.
+    // It is armed DATA_LEAD_CYCLES before the end of the DFE-export state.
+    while (env.sb.model.frames_in_state < (AGC_EXPORT_CYCLES - DATA_LEAD_CYCLES) / FRAME_CYCLES - 1 ||
+           env.sb.model.frame_phase() != 3)
+      tick();
     env.update_far_slip();
     go_data();
     start = env.cycle;
+
+    // state lengths of the cold start
+    agc_check_length(ST_ECHO, ST_XTALK, AGC_SILENT_CYCLES);
+    agc_check_length(ST_XTALK, ST_EQUALIZER, AGC_XTALK_CYCLES);
+    agc_check_length(ST_EQUALIZER, ST_DFE_EXPORT, AGC_MASTER_EQUALIZER);
+    agc_check_length(ST_DFE_EXPORT, ST_DATA, AGC_EXPORT_CYCLES);
     tim_report("data mode");
     agc_run_state(AGC_MASTER_DATA_SKIP - (env.cycle - start));
     env.meter.clear();
