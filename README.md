@@ -133,7 +133,7 @@ Each figure names the make target that measured it.
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 0.49 UI and 5/8 to 7/8 UI away the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,050 to 2,064 and 0 errors in 24,000; at 0.495, 0.499, 1/2, 0.501, 0.505 and 0.51 UI it ends 5, 64, 59, 9, 5 and 5 codes off with 46, 22,319, 21,955, 2,697, 0 and 1 errors; missed near half a UI (known issue) | `make test_top` (agc_master_*) |
 | Master cold start at 3/8, 1/2 and 0.501 UI, full size | error-free data | at 3/8 UI the master ends the equalizer state 3 codes from the partner's centre, gains 2,058 to 2,060, 0 errors in 24,000; at 1/2 and 0.501 UI it ends 62 and 12 codes off with 22,068 and 9,998 errors (known issue) | `make targets` (agc_master_full_3eighth, agc_master_full_half, agc_master_full_0501) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 99 pass and the 28 known failures end on their recorded failure line alone | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 99 pass and the 32 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
