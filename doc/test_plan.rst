@@ -549,6 +549,22 @@ save_coef                COEF_DATA reads of every class and FFE writes while a s
                          while the restore runs, its last boundary cycle included, and served
                          after it; a read set up in the last boundary cycle of a second restore
                          and one set up in the completion cycle of a second save, both served
+restore_access_10g       data state after 200 cycles of equalizer training, a completed save of
+                         the active mode's bank and RETRAIN_CTRL with DWELL 40 and that bank,
+                         then state 6 by CMD 0x80000006 taken at a boundary B, the write
+                         completing two clock cycles before a COEF_DATA access of a dense-echo
+                         tap that its lane reads in enabled cycle B - 2. With P clock cycles per
+                         enabled cycle, reads begin their access phase 2P + 4 to 2P + 1 clock
+                         cycles before B, one cycle before B, in B and one cycle after it, and
+                         writes at the first four offsets. Every access ends with PSLVERR, in the
+                         clock after B when it begins by B, and the model's engine slot of
+                         exactly the first three reads and writes ends in the clock of B. A write
+                         made there is overwritten by the restore, the model's coefficients equal
+                         the saved set two enabled cycles after the last boundary, and a read of
+                         the tap set up in the clock after that boundary is served with the saved
+                         value
+restore_access_5g        restore_access_10g at 5G
+restore_access_2g5       restore_access_10g at 2.5G
 s5_lane_delay            30 m, local transmitter lanes 16 symbols apart (+LANE_DELAY=16), so the
                          NEXT from pair 0 into pair 1 at lag k and the echo of pair 1 at lag
                          16 + k share one regressor: echo-only training and 600 frames of

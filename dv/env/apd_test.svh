@@ -86,6 +86,7 @@ class apd_test;
       "soft_scale":        test_soft_scale();
       "restart_same":      test_restart_same();
       "restart_bank":      test_restart_bank();
+      "restore_access":    test_restore_access();
       "retrain_loop":      test_retrain_loop();
       "s5_lane_delay":     test_s5_lane_delay();
       "t5_far_in_span":    test_t5_far_in_span();
@@ -3724,6 +3725,7 @@ class apd_test;
   `include "apd_test_ref.svh"
   `include "apd_test_retrain.svh"
   `include "apd_test_restart.svh"
+  `include "apd_test_access.svh"
   `include "apd_test_agc.svh"
 
   // ===========================================================================

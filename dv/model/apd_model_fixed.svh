@@ -373,6 +373,12 @@ class apd_model extends apd_model_ctrl;
       finish_access(1);
   endfunction
 
+  // An access whose slot ends in this enabled cycle has PREADY in the next
+  // clock, so it is still pending at a boundary of this cycle.
+  function bit access_served_now();
+    return access_done && !access_error && access_finish == cycle;
+  endfunction
+
   function bit coef_access_done(output int rdata, output bit err);
     rdata = access_rdata;
     err   = access_error;

@@ -257,7 +257,7 @@ class apd_model_store;
   // Frame boundary, after the sequencer
   // ===========================================================================
   function void start_restore(input int bank);
-    if (model.access_busy) begin
+    if (model.access_busy || model.access_served_now()) begin
       model.finish_access(1);
       accesses_ended++;
     end
