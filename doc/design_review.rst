@@ -853,11 +853,14 @@ came from a frame-level model of the loop equations of its own.
        acquired, because the detector sum there averages near zero and the
        gain near lock is that of KP 6, and a retrain in the same mode meets
        the same phase
-     - none built; a firmware step of a quarter UI on a readiness timeout
-       before a new equalizer state was proposed
-     - agc_master_half, agc_master_0495_limit
-     - open; both known failures, the band reaching 0.64 codes from half a
-       UI
+     - the detector marks a frame lost when every counted error is a unit
+       or more, which holds near half a UI with the eye closed and not near
+       lock, and in training a lost frame takes the square of the gear on
+       the whole sum, so the master leaves the null early in the dwell
+     - agc_master_half, agc_master_0495_limit, agc_master_0499,
+       agc_master_0501, timing unit test
+     - built; the master ends the equalizer state 2 to 3 codes from the
+       partner's centre at 0.49 to 0.51 UI with no data error
    * - N3
      - moderate
      - The knee is set for the sum of four pairs, so with one or two bits

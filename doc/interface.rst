@@ -298,10 +298,11 @@ PI_CODE reads back the written value and TIM_CODE the code in use. The
 master runs with KP 6, which firmware writes with CTRL.MASTER before the
 equalizer state, and with all four bits of TIM_CTRL.PAIRS set. In the
 equalizer, DFE-export and retrain states its loop takes the training gear on
-the part of the detector sum beyond a fixed knee, and near lock it keeps the
-gain of KP 6 (Section 15.2 of the functional specification, which gives the
-acquisition times measured on a far end without echo and the band near half
-a UI that is not acquired). A
+the part of the detector sum beyond a fixed knee and the square of the gear
+on the whole sum of a frame whose every counted error is a unit or more, and
+near lock it keeps the gain of KP 6 (Section 15.2 of the functional
+specification, which gives the acquisition times measured on a far end
+without echo). A
 restore loads PI_CODE and the timing state on the master. On the slave it
 loads the phase count, the reference phase, the lag origin and the
 integrator, and leaves PI_CODE, the code and the wrap count as they are,

@@ -1815,6 +1815,11 @@ sum of the 8 terms (19 bits) and the frame sum is
 over the tentative cycles with phi = 0 to 7. Enabled cycles before E = 0
 add nothing.
 
+Frame F is lost when at least one of its terms counts and the error e_q[n]
+of every counted term lies outside -64 to 63, that is one unit or more
+from the PAM2 decision. The lost flag is formed over the same cycles as S_F
+and held with it.
+
 S_F falls as the code rises. A later sampling instant raises the precursor
 seen by e_q[n - 1] D[n], so with TIM_CTRL.INVERT clear the loop steps the
 code down, towards an earlier sampling instant. With the FFE and DFE held,
@@ -1852,6 +1857,7 @@ are
    I  <- sat24( I + ((g S') >>> KI) )     end of 8F + 10, slave only
    Pp  = S' >>> KP                         slave, and master with g = 1
    Pp  = (L + g (S' - L)) >>> KP           master with g = 8
+   Pp  = (g^2 S') >>> KP                   master with g = 8, lost frame
    L   = min(max(S', -K), K)               knee K = 24,576
 
 with the gear g = 8 in the equalizer and DFE-export states and g = 1 in the
@@ -1942,16 +1948,25 @@ tim_half_5g (100 m) by 13 to 15 and 20 to 25 codes in training, and the
 cancellers then trailed the walk far enough to make data errors. With the
 knee, 4.5 to 17 % of their training frames exceed it, and the code of
 tim_half, tim_half_5g and tim_half_2g5 moves 5 to 6 codes, as at the plain
-KP 6 (make test_top). On the clean
-far end a master with the partner 1/8 to 0.49 UI away ends the 2,500-frame
-state 2 to 4 codes from the partner's symbol centres and makes no data error
-(agc_master rows, make test_top). At half a UI the detector sum averages
-near zero (17 over the first 100 frames), so the loop stays near that null
-with the gain of KP 6, and a partner there is not acquired. The band left
-unacquired reaches 0.495 UI, 0.64 codes from half a UI, where the state
-ends 5 codes off and the data state makes errors (agc_master_0495_limit and
-agc_master_half, make test_top). The block has no rule that leaves the null,
-and a retrain in the same mode meets the same partner phase.
+KP 6 (make test_top).
+
+Half a UI from the partner the detector sum has a second null, which is
+unstable. The sampling instant there lies between two symbols, the PAM2 eye
+is closed and the sum averages near zero (17 over the first 100 frames on
+the clean far end), so at the plain gain noise moves the loop off the null
+only after about 1,500 frames, too late for the equalizer dwell. The lost
+frame of the detector tells the two nulls apart. Near half a UI every
+counted error stands at the 2-unit limit of e_q once the AGC has raised the
+gain, within the first 64 frames, while near lock the mean error of a clean
+far end is about a sixth of a unit and at 100 m about one symbol in seven is
+below one unit from the first frame of training. A lost frame takes the
+square of the gear on the whole sum, which moves the code off the null at
+up to a code per frame, and once the eye opens the frames are no longer
+lost and the loop acquires as from any other phase. On the clean far end a
+master with the partner 1/8 to 7/8 UI away, half a UI and 0.49 to 0.51 UI
+among them, ends the 2,500-frame state 2 to 4 codes from the partner's
+symbol centres and makes no data error (agc_master rows, make test_top).
+At 0.49 to 0.51 UI it ends 2 to 3 codes off at both sizes.
 
 The knee is set for the sum of four pairs, which is 4 times the sum of one
 pair. With fewer bits set in TIM_CTRL.PAIRS the sum far from lock stays

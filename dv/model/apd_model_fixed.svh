@@ -519,18 +519,28 @@ class apd_model extends apd_model_ctrl;
     end
   endfunction
 
-  // Mueller-Muller terms of the tentative register held now
+  // Mueller-Muller terms of the tentative register held now, and whether a
+  // counted symbol has an error below one unit
+  bit terms_counted;
+  bit terms_small;
+
   function int detector_terms();
     int sum;
     int n;
-    sum = 0;
+    int error;
+    sum           = 0;
+    terms_counted = 0;
+    terms_small   = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (!tim.pair_on(p) || clip_open(p)) continue;
       for (int l = 0; l < LANES; l++) begin
         n = 2 * (cycle - 8) + l;
         if (!tent_valid[p][n & SYM_MASK] || !tent_valid[p][(n - 1) & SYM_MASK]) continue;
-        sum += errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT) * decision(p, n - 1)
+        error = errq(tent_err[p][n & SYM_MASK], SLICER_ERR_SHIFT);
+        sum += error * decision(p, n - 1)
              - errq(tent_err[p][(n - 1) & SYM_MASK], SLICER_ERR_SHIFT) * decision(p, n);
+        terms_counted = 1;
+        if (error >= -64 && error <= 63) terms_small = 1;
       end
     end
     return sum;
@@ -1097,7 +1107,7 @@ class apd_model extends apd_model_ctrl;
     end
 
     tim.hold_split(cycle);
-    tim.detect(detector_terms());
+    tim.detect(detector_terms(), terms_counted, terms_small);
 
     access_serving = access_busy && access_finish < 0 && store.clock_index >= access_first &&
                      access_reads_now();

@@ -257,17 +257,26 @@ class apd_real_model extends apd_model_ctrl;
     return replica[p][m & 1][((m >>> 1) - L_AFE_CYCLES) & CYC_MASK];
   endfunction
 
+  bit terms_counted;
+  bit terms_small;
+
   function real detector_terms();
     real sum;
+    real error;
     int  n;
-    sum = 0.0;
+    sum           = 0.0;
+    terms_counted = 0;
+    terms_small   = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       if (!tim_regs.pair_on(p) || clip_open(p)) continue;
       for (int l = 0; l < LANES; l++) begin
         n = 2 * (cycle - 8) + l;
         if (!tent_valid[p][n & SYM_MASK] || !tent_valid[p][(n - 1) & SYM_MASK]) continue;
-        sum += tent_err[p][n & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT) * decision(p, n - 1)
+        error = tent_err[p][n & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT);
+        sum += error * decision(p, n - 1)
              - tent_err[p][(n - 1) & SYM_MASK] / real'(1 << SLICER_ERR_SHIFT) * decision(p, n);
+        terms_counted = 1;
+        if (error > -64.0 && error < 64.0) terms_small = 1;
       end
     end
     return sum;
@@ -957,7 +966,7 @@ class apd_real_model extends apd_model_ctrl;
     end
 
     tim.hold_split(cycle);
-    tim.detect(detector_terms());
+    tim.detect(detector_terms(), terms_counted, terms_small);
     valid_out = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       stage_front(p);

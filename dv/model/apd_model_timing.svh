@@ -99,15 +99,18 @@ function automatic int tim_row_weight(input int fraction);
   return fraction & TIM_SUB_MASK;
 endfunction
 
-// proportional sum with the gear on the part beyond the knee
-function automatic longint tim_geared_sum(input longint sum, input int gear);
+// proportional sum with the gear on the part beyond the knee, or with the
+// square of the gear on the whole sum for a lost frame
+function automatic longint tim_geared_sum(input longint sum, input int gear, input bit lost);
   longint limited;
+  if (lost) return gear * gear * sum;
   limited = (sum > TIM_KNEE) ? TIM_KNEE : (sum < -TIM_KNEE) ? -TIM_KNEE : sum;
   return limited + gear * (sum - limited);
 endfunction
 
-function automatic real tim_geared_real(input real sum, input int gear);
+function automatic real tim_geared_real(input real sum, input int gear, input bit lost);
   real limited;
+  if (lost) return gear * gear * sum;
   limited = (sum > TIM_KNEE) ? TIM_KNEE : (sum < -TIM_KNEE) ? -TIM_KNEE : sum;
   return limited + gear * (sum - limited);
 endfunction
@@ -138,6 +141,9 @@ class apd_model_timing;
   // ===========================================================================
   int          cycle_sum;
   int          frame_sum;
+  bit          cycle_counted;
+  bit          cycle_small;
+  bit          frame_lost;
   int          integrator;
   int          accumulator;
   longint      proportional;
@@ -195,6 +201,9 @@ class apd_model_timing;
   function void clear();
     cycle_sum        = 0;
     frame_sum        = 0;
+    cycle_counted    = 0;
+    cycle_small      = 0;
+    frame_lost       = 0;
     integrator       = 0;
     accumulator      = 0;
     proportional     = 0;
@@ -323,10 +332,21 @@ class apd_model_timing;
   // ===========================================================================
   // Detector: one cycle sum from the tentative register
   // ===========================================================================
-  function void detect(input int term_sum);
-    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) cycle_sum = term_sum;
-    else cycle_sum += term_sum;
-    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) frame_sum = cycle_sum;
+  // A frame is lost when it counts symbols and none has an error below one unit.
+  function void detect(input int term_sum, input bit counted, input bit any_small);
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) begin
+      cycle_sum     = term_sum;
+      cycle_counted = counted;
+      cycle_small   = any_small;
+    end else begin
+      cycle_sum     += term_sum;
+      cycle_counted |= counted;
+      cycle_small   |= any_small;
+    end
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) begin
+      frame_sum  = cycle_sum;
+      frame_lost = cycle_counted && !cycle_small;
+    end
   endfunction
 
   // ===========================================================================
@@ -375,7 +395,8 @@ class apd_model_timing;
       gear         = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1;
       signed_sum   = invert_bit() ? -frame_sum : frame_sum;
       proportional = coast_held ? 0 :
-                     tim_geared_sum(longint'(signed_sum), master_held ? gear : 1) >>> kp();
+                     tim_geared_sum(longint'(signed_sum), master_held ? gear : 1,
+                                    master_held && gear == 8 && frame_lost) >>> kp();
       if (run_held && !master_held)
         integrator = int'(sat_signed(longint'(integrator) + ((longint'(signed_sum) * gear) >>> ki()),
                                      TIM_INTEG_W));
@@ -559,6 +580,9 @@ class apd_real_timing;
 
   real cycle_sum;
   real frame_sum;
+  bit  cycle_counted;
+  bit  cycle_small;
+  bit  frame_lost;
   real integrator;
   real accumulator;
   real proportional;
@@ -597,6 +621,9 @@ class apd_real_timing;
   function void clear();
     cycle_sum      = 0.0;
     frame_sum      = 0.0;
+    cycle_counted  = 0;
+    cycle_small    = 0;
+    frame_lost     = 0;
     integrator     = 0.0;
     accumulator    = 0.0;
     proportional   = 0.0;
@@ -663,10 +690,20 @@ class apd_real_timing;
     return acc;
   endfunction
 
-  function void detect(input real term_sum);
-    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) cycle_sum = term_sum;
-    else cycle_sum += term_sum;
-    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) frame_sum = cycle_sum;
+  function void detect(input real term_sum, input bit counted, input bit any_small);
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == 0) begin
+      cycle_sum     = term_sum;
+      cycle_counted = counted;
+      cycle_small   = any_small;
+    end else begin
+      cycle_sum     += term_sum;
+      cycle_counted |= counted;
+      cycle_small   |= any_small;
+    end
+    if ((ctrl.cycle & (FRAME_CYCLES - 1)) == FRAME_CYCLES - 1) begin
+      frame_sum  = cycle_sum;
+      frame_lost = cycle_counted && !cycle_small;
+    end
   endfunction
 
   static function real clamp(input real value, input real low, input real high);
@@ -708,7 +745,8 @@ class apd_real_timing;
       gear         = (state == EQUALIZER_STATE || state == EXPORT_STATE) ? 8 : 1;
       signed_sum   = regs.invert_bit() ? -frame_sum : frame_sum;
       proportional = coast_held ? 0.0 :
-                     tim_geared_real(signed_sum, master_held ? gear : 1) / (2.0 ** regs.kp());
+                     tim_geared_real(signed_sum, master_held ? gear : 1,
+                                     master_held && gear == 8 && frame_lost) / (2.0 ** regs.kp());
       if (run_held && !master_held)
         integrator = clamp(integrator + signed_sum * real'(gear) / (2.0 ** regs.ki()),
                            -integ_limit, integ_limit - 1.0);

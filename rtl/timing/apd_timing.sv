@@ -48,6 +48,7 @@ module apd_timing
 
   logic signed [   TIM_FRAME_W:0] frame_sum;
   logic signed [   TIM_FRAME_W:0] frame_sum_neg;
+  logic                           frame_lost;
   logic signed [             1:0] step;
   logic signed [  TIM_WRAP_W-1:0] wrap_count;
   logic signed [ TIM_INTEG_W-1:0] integrator;
@@ -72,7 +73,8 @@ module apd_timing
       .i_clip_active  (i_clip_active),
       .i_pairs        (i_pairs),
       .o_frame_sum    (frame_sum),
-      .o_frame_sum_neg(frame_sum_neg)
+      .o_frame_sum_neg(frame_sum_neg),
+      .o_frame_lost   (frame_lost)
   );
 
   apd_timing_loop u_loop (
@@ -86,6 +88,7 @@ module apd_timing
       .i_state        (i_state),
       .i_frame_sum    (frame_sum),
       .i_frame_sum_neg(frame_sum_neg),
+      .i_frame_lost   (frame_lost),
       .i_enable       (i_enable),
       .i_freeze       (i_loop_freeze || i_freeze),
       .i_invert       (i_invert),

@@ -15,6 +15,7 @@ module apd_timing_loop
     input  train_state_e                   i_state,
     input  logic signed  [  TIM_FRAME_W:0] i_frame_sum,
     input  logic signed  [  TIM_FRAME_W:0] i_frame_sum_neg,
+    input  logic                           i_frame_lost,
     input  logic                           i_enable,
     input  logic                           i_freeze,
     input  logic                           i_invert,
@@ -43,11 +44,13 @@ module apd_timing_loop
   localparam int TRAIN_GEAR = 3;
   localparam int SCALED_W = TIM_FRAME_W + 1;
   localparam int GEARED_W = SCALED_W + TRAIN_GEAR;
+  localparam int PROP_W = SCALED_W + 2 * TRAIN_GEAR;
   localparam int INTEG_SUM_W = GEARED_W + 1;
-  localparam int TOTAL_W = GEARED_W + 1;
+  localparam int TOTAL_W = PROP_W + 1;
 
   typedef logic signed [SCALED_W-1:0] scaled_t;
   typedef logic signed [GEARED_W-1:0] geared_t;
+  typedef logic signed [PROP_W-1:0] prop_t;
   typedef logic signed [INTEG_SUM_W-1:0] integ_sum_t;
   typedef logic signed [TOTAL_W-1:0] total_t;
   typedef logic signed [TIM_ACC_W-1:0] acc_t;
@@ -74,6 +77,7 @@ module apd_timing_loop
   // ===========================================================================
   logic       training_or_data;
   logic       training;
+  logic       whole_gear;
   logic       loop_enabled;
   logic       run_nxt;
   logic       coast_nxt;
@@ -81,14 +85,15 @@ module apd_timing_loop
   scaled_t    limited;
   scaled_t    excess;
   geared_t    boosted;
-  geared_t    prop_source;
+  prop_t      lost_sum;
+  prop_t      prop_source;
   geared_t    geared;
   integ_sum_t integ_sum;
   integ_t     integ_nxt;
   logic       run_r;
   logic       coast_r;
   logic       master_r;
-  geared_t    prop_r;
+  prop_t      prop_r;
   integ_t     integ_r;
 
   always_comb begin
@@ -121,9 +126,20 @@ module apd_timing_loop
     else limited = scaled;
   end
 
-  assign excess      = scaled - limited;
-  assign boosted     = geared_t'(limited) + (geared_t'(excess) <<< TRAIN_GEAR);
-  assign prop_source = i_master && training ? boosted : geared_t'(scaled);
+  assign excess = scaled - limited;
+  assign boosted = geared_t'(limited) + (geared_t'(excess) <<< TRAIN_GEAR);
+
+  // A lost frame takes the square of the gear on the whole sum. Half a UI
+  // from the partner the PAM2 eye is closed and the sum has an unstable null,
+  // which the plain gain leaves only after about 1,500 frames.
+  assign whole_gear = i_master && training && i_frame_lost;
+  assign lost_sum = prop_t'(scaled) <<< (2 * TRAIN_GEAR);
+
+  always_comb begin
+    if (whole_gear) prop_source = lost_sum;
+    else if (i_master && training) prop_source = prop_t'(boosted);
+    else prop_source = prop_t'(scaled);
+  end
 
   always_comb begin
     integ_sum = integ_sum_t'(integ_r) + (integ_sum_t'(geared) >>> i_ki);
@@ -142,7 +158,7 @@ module apd_timing_loop
       run_r    <= run_nxt;
       coast_r  <= coast_nxt;
       master_r <= i_master;
-      prop_r   <= coast_nxt ? geared_t'(0) : prop_source >>> i_kp;
+      prop_r   <= coast_nxt ? prop_t'(0) : prop_source >>> i_kp;
     end
   end
 
@@ -308,13 +324,22 @@ module apd_timing_loop
 
   a_prop_plain_near_lock :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
-      stage_filter && !coast_nxt && (!(i_master && training) || excess == '0) |=>
-      prop_r == (geared_t'($past(
+      stage_filter && !coast_nxt && !whole_gear && (!(i_master && training) || excess == '0) |=>
+      prop_r == (prop_t'($past(
       scaled
   )) >>> $past(
       i_kp
   )))
   else $error("proportional term differs from the plain gain near lock or off training");
+
+  a_prop_whole_when_lost :
+  assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)
+      stage_filter && !coast_nxt && whole_gear |=> prop_r == ((prop_t'($past(
+      scaled
+  )) <<< (2 * TRAIN_GEAR)) >>> $past(
+      i_kp
+  )))
+  else $error("lost training frame on the master without the squared gear");
 
   a_master_restore_loads :
   assert property (@(posedge i_clk) disable iff (!i_dp_rst_n)

@@ -161,10 +161,17 @@ module tb;
     return value;
   endfunction
 
-  // master's proportional sum, geared on the part beyond the knee
-  function automatic longint geared_sum(input longint sum, input longint gear);
+  // master's proportional sum, geared on the part beyond the knee, or with the
+  // square of the gear on the whole sum for a lost frame
+  function automatic longint geared_sum(input longint sum, input longint gear, input bit lost);
     longint limited = clamp(sum, -PROP_KNEE, PROP_KNEE);
+    if (lost) return gear * gear * sum;
     return limited + gear * (sum - limited);
+  endfunction
+
+  // an error below one unit
+  function automatic bit small_error(input longint value);
+    return value >= -64 && value <= 63;
   endfunction
 
   function automatic longint wrap_signed(input longint value, input int width);
@@ -235,6 +242,9 @@ module tb;
   int master_train_above[2] = '{0, 0};
   int master_train_below[2] = '{0, 0};
   int master_train_inside[2] = '{0, 0};
+  int master_lost_inside = 0;
+  int master_lost_beyond = 0;
+  int other_lost = 0;
   int master_data_beyond = 0;
   int slave_train_beyond = 0;
   bit reset_clocked = 0;
@@ -250,6 +260,9 @@ module tb;
   bit     m_prev_valid[NUM_PAIRS];
   longint m_frame_acc;
   longint m_frame_sum;
+  bit     m_counted_acc;
+  bit     m_small_acc;
+  bit     m_frame_lost;
   bit     m_run1;
   bit     m_coast1;
   bit     m_master1;
@@ -295,6 +308,9 @@ module tb;
     end
     m_frame_acc  = 0;
     m_frame_sum  = 0;
+    m_counted_acc = 0;
+    m_small_acc  = 0;
+    m_frame_lost = 0;
     m_run1       = 0;
     m_coast1     = 0;
     m_master1    = 0;
@@ -318,6 +334,9 @@ module tb;
   // one clock of the model, from the inputs sampled at this edge
   task automatic model_clock();
     longint cycle_sum;
+    bit     cycle_counted;
+    bit     cycle_small;
+    bit     lost;
     longint scaled;
     longint gear;
     longint step;
@@ -386,8 +405,9 @@ module tb;
       if (m_coast1) coast_frames++;
       m_master1 = master;
       gear      = (state inside {ST_EQUALIZER, ST_DFE_EXPORT}) ? 8 : 1;
-      m_prop    = m_coast1 ? 0 : geared_sum(scaled, master ? gear : 1) >>> kp;
-      if (m_run1) count_knee(scaled, gear);
+      lost      = master && gear == 8 && m_frame_lost;
+      m_prop    = m_coast1 ? 0 : geared_sum(scaled, master ? gear : 1, lost) >>> kp;
+      if (m_run1) count_knee(scaled, gear, m_frame_lost);
       if (m_run1 && !master) m_integ = sat(m_integ + ((scaled * gear) >>> ki), TIM_INTEG_W);
     end
 
@@ -417,7 +437,9 @@ module tb;
     if (!en) return;
 
     // detector: terms of this tentative cycle
-    cycle_sum = 0;
+    cycle_sum     = 0;
+    cycle_counted = 0;
+    cycle_small   = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       longint e0 = longint'(tent_err[p][0]);
       longint e1 = longint'(tent_err[p][1]);
@@ -426,14 +448,25 @@ module tb;
       bit ok = pairs[p] && !clip_active[p];
       if (ok && tent_valid[p][0] && m_prev_valid[p]) begin
         cycle_sum += e0 * m_prev_dec[p] - m_prev_err[p] * d0;
+        cycle_counted = 1;
+        if (small_error(e0)) cycle_small = 1;
       end
-      if (ok && tent_valid[p][1] && tent_valid[p][0]) cycle_sum += e1 * d0 - e0 * d1;
+      if (ok && tent_valid[p][1] && tent_valid[p][0]) begin
+        cycle_sum += e1 * d0 - e0 * d1;
+        cycle_counted = 1;
+        if (small_error(e1)) cycle_small = 1;
+      end
       m_prev_err[p]   = e1;
       m_prev_dec[p]   = d1;
       m_prev_valid[p] = tent_valid[p][1];
     end
-    m_frame_acc = (phi == 0) ? cycle_sum : m_frame_acc + cycle_sum;
-    if (phi == 7) m_frame_sum = m_frame_acc;
+    m_frame_acc   = (phi == 0) ? cycle_sum : m_frame_acc + cycle_sum;
+    m_counted_acc = (phi == 0) ? cycle_counted : m_counted_acc || cycle_counted;
+    m_small_acc   = (phi == 0) ? cycle_small : m_small_acc || cycle_small;
+    if (phi == 7) begin
+      m_frame_sum  = m_frame_acc;
+      m_frame_lost = m_counted_acc && !m_small_acc;
+    end
 
     if (restore) begin
       m_origin_line.push_front(m_origin);
@@ -497,9 +530,14 @@ module tb;
   endtask
 
   // running frames on either side of the knee, per role and gear
-  task automatic count_knee(input longint scaled, input longint gear);
+  task automatic count_knee(input longint scaled, input longint gear, input bit lost);
     int export_state = int'(state == ST_DFE_EXPORT);
     bit beyond = scaled > PROP_KNEE || scaled < -PROP_KNEE;
+    if (lost && master && gear == 8) begin
+      if (beyond) master_lost_beyond++;
+      else if (scaled != 0) master_lost_inside++;
+    end
+    if (lost && !(master && gear == 8)) other_lost++;
     if (master && gear == 8) begin
       if (scaled > PROP_KNEE) master_train_above[export_state]++;
       else if (scaled < -PROP_KNEE) master_train_below[export_state]++;
@@ -622,10 +660,18 @@ module tb;
   int segment_left;
   int sweep;
   int error_bias;
+  bit error_closed;
   logic [TIM_DEC_W-1:0] last_level[NUM_PAIRS];
 
   function automatic int pick(input int lo, input int hi);
     return lo + ($urandom % (hi - lo + 1));
+  endfunction
+
+  // closed eye: errors of a unit or more in either direction, rarely a small one
+  function automatic errq_t closed_error();
+    int value = pick(64, 128) * ((pick(0, 1) == 0) ? 1 : -1);
+    if (pick(0, 299) == 0) value = pick(-64, 63);
+    return errq_t'(clamp(longint'(value), -128, 127));
   endfunction
 
   // error that leans with the sign of the symbol before, so frame sums build up
@@ -655,6 +701,7 @@ module tb;
     walk_data   = 16'(pick(0, 6));
     sweep       = 0;
     error_bias  = 0;
+    error_closed = 1'b0;
 
     // a leaning error takes training frame sums to either side of the knee
     if (pick(0, 1) == 0) begin
@@ -672,6 +719,20 @@ module tb;
       loop_freeze  = 1'b0;
       pairs        = 4'hF;
       error_bias   = pick(16, 127) * ((pick(0, 1) == 0) ? 1 : -1);
+    end
+
+    // a closed eye in a running loop, so that frames are lost
+    if (error_bias == 0 && pick(0, 1) == 0) begin
+      error_closed = 1'b1;
+      enable       = 1'b1;
+      freeze       = 1'b0;
+      loop_freeze  = 1'b0;
+      pairs        = 4'hF;
+      restore_busy = pick(0, 7) == 0;
+      if (pick(0, 3) != 0) begin
+        state  = (pick(0, 1) == 0) ? ST_EQUALIZER : ST_DFE_EXPORT;
+        master = 1'b1;
+      end
     end
 
     // a slave tracking through a running restore, so that its loop coasts
@@ -733,6 +794,10 @@ module tb;
       if (error_bias != 0) begin
         tent_err[p][0] = biased_error(last_level[p]);
         tent_err[p][1] = biased_error(tent_level[p][0]);
+      end
+      if (error_closed) begin
+        tent_err[p][0] = closed_error();
+        tent_err[p][1] = closed_error();
       end
       if (en) last_level[p] = tent_level[p][1];
     end
@@ -819,6 +884,7 @@ module tb;
     restore_state = '0;
     walk_hold     = 1'b0;
     error_bias    = 0;
+    error_closed  = 1'b0;
     for (int p = 0; p < NUM_PAIRS; p++) last_level[p] = '0;
     origin_err    = '0;
     origin_valid  = '0;
@@ -877,6 +943,12 @@ module tb;
              master_train_above[1], master_train_below[1], master_train_inside[1]);
     $display("knee: %0d master data frames and %0d slave training frames beyond",
              master_data_beyond, slave_train_beyond);
+    $display("lost: master training frames %0d inside the knee, %0d beyond, %0d lost frames in data or on the slave",
+             master_lost_inside, master_lost_beyond, other_lost);
+    if (master_lost_inside < 50 || master_lost_beyond == 0 || other_lost == 0) begin
+      errors++;
+      $display("FAIL timing: the run did not reach every kind of lost frame");
+    end
     if (master_train_above[0] == 0 || master_train_below[0] == 0 || master_train_inside[0] == 0 ||
         master_train_above[1] == 0 || master_train_below[1] == 0 || master_train_inside[1] == 0 ||
         master_data_beyond == 0 || slave_train_beyond == 0) begin

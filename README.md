@@ -123,7 +123,7 @@ Each figure names the make target that measured it.
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on an earlier tree (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
-| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps and top 1,884.2 ps on the tree before the geared acquisition, and the timing unit 544.6 ps (788.0 ps between registers) on this tree | `make synth` (SYN_UNITS="rx_pair sequencer timing top", then SYN_UNITS=timing) |
+| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps and top 1,884.2 ps on the tree before the geared acquisition, and the timing unit 544.6 ps (788.0 ps between registers) on the tree before the lost-frame rule | `make synth` (SYN_UNITS="rx_pair sequencer timing top", then SYN_UNITS=timing) |
 | Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
@@ -131,9 +131,9 @@ Each figure names the make target that measured it.
 | Fast retrain on a slave, partner at 100 ppm, reduced size | 0 errors after the retrain | 0 errors after the settling guard at +100 and -100 ppm, 100 to 600 frames between save and retrain, DWELL 48 and the reset DWELL, and 10G to 5G; after a soft reset with state 6 commanded at the end of the flush or 6 frames later, 0 errors at DWELL 48 and the reset DWELL, the phase 4.4 to 6.0 codes from lock after the restore and within 1 code at the end; a wait of 7 frames at the reset DWELL makes 1 error (a limit row); after 160 frames of inverted detector, 0 errors; TIM_INTEG ends within 1,500 of the offset | `make test_top` (retrain_slave_*) |
 | Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore, and after a soft reset at DWELL 48 and the reset DWELL (4.9 codes from lock after the restore, within 1 code at the end); TIM_INTEG -13,521 to -13,959 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
-| Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 0.49 UI and 5/8 to 7/8 UI away the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,049 to 2,064 and 0 errors in 24,000; at 0.495 UI it ends 5 codes off with 26 errors and at 1/2 UI 56 codes off; missed near half a UI (known issue) | `make test_top` (agc_master_*) |
-| Master cold start at 3/8 UI, full size | error-free data | the master ends the equalizer state 3 codes from the partner's centre, gains 2,058 to 2,060, 0 errors in 24,000 | `make targets` (agc_master_full_3eighth) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 99 pass and the 28 known failures end on their recorded failure line alone | `make test_top` |
+| Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 7/8 UI away, 0.49 to 0.501 UI among them, the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,049 to 2,061 and 0 errors in 24,000; at 0.49 to 0.51 UI it ends 2 to 3 codes off, at both sizes on the rows' seeds and a second seed at 1/2 UI | `make test_top` (agc_master_*), full size by the rows' plusargs |
+| Master cold start at 3/8 UI, full size | error-free data | the master ends the equalizer state 2 codes from the partner's centre, gains 2,057 to 2,059, 0 errors in 24,000 | `make targets` (agc_master_full_3eighth) |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 103 pass and the 26 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
@@ -160,8 +160,7 @@ message, so any other mismatch, assertion or crash fails CI.
 | The partner-start sweep at 100 m fails | the two CI rows at 100 m (ref_start) fail on seed 130; `make sweep` was not rerun on this tree |
 | Clock gates are not in the filters | not built on this tree |
 | M95 survives | its logical shift gives a line index near -2^31 for the taps after the main tap, which reads X in four-state simulation, but Verilator cuts the index to the line's address bits and reads the same entry, so no test here can see it; waived |
-| Known failing tests | 27 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
-| A master does not acquire a partner near half a UI | the detector sum averages near zero there and the loop keeps the gain of KP 6 near lock, because a higher small-signal gain makes the 100 m master drift with its FFE; agc_master_half and agc_master_0495_limit fail (0.64 codes from half a UI is inside the band), and no rule leaves the null (design review N2) |
+| Known failing tests | 26 tests, each with its current reason in `dv/tb/known_failures.txt`; most are start-dependent training losses, FEXT depth, master phase moves at or beyond half a UI or faster than the stated drift, window moves onto a 30 dB reflection, and leaks outside the usable range |
 | The master's geared acquisition assumes all four pairs in TIM_CTRL.PAIRS | the knee is set for the sum of four pairs, so with fewer the master acquires at the plain KP 6; not tested (design review N3) |
 | A master acquiring far from its echo-training phase on a channel with echo leaves the cancellers behind | probes of tim_half at 30 m with the partner 3/8 UI away made 26 to 697 errors on six seeds (317 to 1,679 before the geared acquisition), and at 100 m 1/8 UI away every seed failed in both trees, with the echo residual up to 1.42 dB short of the real-valued model; outside CI (design review N4) |
 | tim_half at 100 m fails on about half of other seeds | probes on 20 further seeds failed on 9 with the geared acquisition and on 10 before it, with tens of errors each, the start-dependent training loss; CI runs seeds 52, 70 and 71 |
