@@ -52,7 +52,7 @@ export CORNERS            = WC BC
 MACRO_LIBS                = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS    = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) \
                             $(PNR_BLOCK_LEFS)
-export ADDITIONAL_LIBS    = $(MACRO_LIBS) $(PNR_BLOCK_WC_LIBS)
+export ADDITIONAL_LIBS    = $(MACRO_LIBS)
 export ADDITIONAL_GDS     = $(PNR_BLOCK_GDS)
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) $(PNR_BLOCK_WC_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(PNR_BLOCK_BC_LIBS)
@@ -74,7 +74,10 @@ export MAX_ROUTING_LAYER  = M5
 endif
 ifneq ($(PNR_BLOCK_LEFS),)
 export PDN_TCL            = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+# Synthesis keeps a hard block as a black box rather than as a library cell,
+# because its instances carry parameters that a library cell does not have.
 export PNR_BLOCK_CELLS
+export SYNTH_BLACKBOXES   = $(foreach cell,$(PNR_BLOCK_CELLS),$(firstword $(subst :, ,$(cell))))
 export SYNTH_CANONICALIZE_TCL = $(PNR_ROOT)/syn/pnr/hard_blocks.tcl
 endif
 
