@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: pnr.sh OUTDIR [UNIT...]
 # Without units every row of syn/pnr/units.txt is run. PNR_JOBS units run at
-# a time (default 2) with PNR_CORES threads each (default the CPUs shared by
+# a time (default 1, because the detailed route of the timing unit alone
+# takes about 16 GB) with PNR_CORES threads each (default the CPUs shared by
 # the jobs). A unit that places hard blocks starts once their units have
 # finished, and a hard block's unit also writes its abstract. PNR_RESUME=1
 # continues each unit from the last stage its earlier run finished, for a
@@ -15,7 +16,7 @@ shift || true
 only=" $* "
 root=$(pwd)
 export TMPDIR=/tmp TERM=xterm
-jobs=${PNR_JOBS:-2}
+jobs=${PNR_JOBS:-1}
 cores=${PNR_CORES:-$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))}
 
 [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "pnr: FLOW_HOME not set"; exit 1; }
