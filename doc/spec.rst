@@ -90,51 +90,59 @@ Timing After Layout
 
 The block is closed at 2.5 ns on ASAP7 at the slow corner (SS, 0.63 V,
 100 C) for setup and at the slow and fast corners (FF, 0.77 V, 25 C) for
-hold. The whole block does not fit one layout run on the project's machines,
-so the layout is made unit by unit at reduced sizes by ``make pnr``, with the
-port budget of the interface datasheet (Port Timing) on every unit port. A
-unit meets sign-off when every net is routed, the router leaves no DRC
-violation and no setup or hold slack is negative at either corner.
+hold. ``make pnr`` lays out every block with the stock OpenROAD flow from one
+configuration and one SDC (syn/pnr), with the port budget of the interface
+datasheet (Port Timing) on every unit port. A block of up to 40,000 cells is
+laid out whole. A larger block is laid out at a reduced size or unit by unit,
+as the table below gives, and syn/pnr/units.txt lists the units. A unit meets
+sign-off when every net is routed, the router leaves no DRC violation and no
+setup or hold slack is negative at either corner.
 
-The units and the paths that set their margin are listed below. Slack is in
-ps, with parasitics extracted after detailed routing where the unit was
-routed, and estimated from global routing otherwise.
+The window pair and the FEXT bank are laid out whole, with their filters and
+paths as hard blocks. Each filter or path is first laid out alone, with its
+power grid and wires at M5 and below and its power pins on M5, and its
+abstract (LEF and timing models at both corners) is then placed by the unit
+that holds it, which routes over it on M6 and M7. The sizes of every hard
+block instance are checked against the sizes of its layout.
 
-=============  ===============================  =======  ============  =======  =======  ==============================================
-Unit           Top and size                     Cells    Stage         Setup    Hold     Path that sets the margin
-=============  ===============================  =======  ============  =======  =======  ==============================================
-LMS lane       apd_lms_lane, COEF_W = 20        1,320    routed        1,090.1  50.4     setup: i_regr to the new-value register (WC),
-                                                                                         hold: new-value register to itself (BC)
-FEXT path      apd_fext_path                    21,024   global route  218.2    31.0     setup: i_age to the o_path_sum register (WC),
-                                                                                         hold: i_lms_wr_coef to a coefficient (WC)
-Slicer pair    apd_slicer_pair                  12,752   global route  129.3    16.3     setup: i_soft_scale through to o_soft (WC),
-                                                                                         hold: i_y to the DFE input register (WC)
-History store  apd_hist_store, fakeram7_64x256  19,578   global route  992.7    16.4     setup: i_phi to the o_stream register (WC),
-                                                                                         hold: i_x to the SRAM macro (WC)
-Save store     apd_save_store, 32 and 16 taps,  15,084   global route  604.7    7.2      setup: i_phi to o_save_start (WC),
-               three fakeram7_256x256                                                    hold: i_save_word into a bank macro (BC)
-Dense echo     apd_ffir, KIND 0, 32 taps        50,557   global route  768.1    43.3     setup: input multiple register to a partial
-                                                                                         sum register (WC), hold: i_x to the input
-                                                                                         multiple register (BC)
-=============  ===============================  =======  ============  =======  =======  ==============================================
+The following table gives the layout of each block.
 
-The LMS lane is one update lane of dense echo block 0, the widest, and a
-pair's dense echo holds 24 such lanes at full size. It is the lane without
-step or leak shifters of Section 7.2. The cell counts of the routed unit are
-taken after routing, the others after synthesis. The detailed route of the
-FEXT path was stopped by the memory limit of the machine, and that of the
-dense echo filter was stopped at half of its first pass, at 10.9 GB, to
-leave memory for other builds. Slack at
-the clock tree and global route stages is the worst over both corners. The
-four-pair slicer (apd_slicer, 51,000 cells after synthesis), the timing
-unit and the NEXT and window filters have no layout figures yet. The save
-store's die is set by its three macros, and its detailed route needs about
-11 GB, which the machine's memory did not leave beside other builds. The
-timing unit is laid out with one pair of the replica (apd_replica_pair),
-which holds the pair's sum register, select and interpolator. The unit
-maps to 57,771 cells in the flow's synthesis. No unit shows a negative slack
-at the stage it reached, and only the LMS lane has been routed, with no DRC
-violation and every net routed.
+=================================  ============  ==============================================================
+Block                              Cells         Layout units
+=================================  ============  ==============================================================
+Dense echo bank, four filters      163,011       ffir_echo: one filter (apd_ffir, KIND 0) at 32 taps; the bank
+                                                 holds no logic of its own
+NEXT bank, twelve filters          75,685        ffir_next: one filter (KIND 1) at 32 taps
+Window pair, per pair              26,011 and    window_pair: whole, with its five window filters as hard blocks
+                                   5 x 23,300    of ffir_window (KIND 2, 24 taps)
+Replica and timing loop            142,716 and   timing: apd_timing with one pair of the replica
+                                   the loop      (apd_replica_pair, syn/pnr/apd_pnr_timing.sv)
+Receive pair, per pair             85,499        rx_pair: apd_rx_pair with a 10-tap FFE
+Slicer, four pairs                 46,693        slicer: whole; slicer_pair: one pair
+FEXT bank                          7,331 and     fext_bank: whole, with its twelve paths as hard blocks of
+                                   12 x 18,095   fext_path
+LMS engine                         397,608       unit by unit: lms_sched, lms_access and lms_restore at 32 and
+                                                 16 taps, back_filter, lms_scale, lms_win, lms_fext, lfsr and
+                                                 the lanes lms_lane (20-bit echo), lane_ffe, lane_dfe,
+                                                 lane_win and lane_fext; the engine's own 6,683 cells and the
+                                                 lane array's own 5,675 cells are not laid out
+LMS lag origin                     9,154         lms_origin: whole
+Window placer                      12,515        placer: whole
+History store                      17,191        hist_store: whole, with its fakeram7_64x256 macros
+Save store                         with macros   save_store: at 32 and 16 taps, three fakeram7_256x256
+Link monitor                       24,047        monitor: whole
+Register file and sequencer        9,570         regs: together (syn/pnr/apd_pnr_regs.sv)
+Cadence                            229           cadence: whole
+Top level, own logic               1,969         not laid out
+=================================  ============  ==============================================================
+
+Cell counts are those of ``make synth``, with the blocks a module holds
+counted apart. The LMS access and restore units, the register file and the
+LMS origin are bound by their ports, so they are placed at 25, 8, 25 and
+30 % utilisation. The logic that is not laid out joins units that are only
+laid out at reduced sizes or as one of many, so its layout would need every
+unit around it as a full-size abstract. The results of the last runs are
+given in the README (``make pnr``).
 
 Number Formats
 ==============
