@@ -73,7 +73,7 @@ and, outside CI, the OpenROAD flow with ASAP7 and Icarus Verilog.
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv` against its tests |
 | `make test_long`, `make targets_long`, `make sweep` | runs outside CI: the long directed tests, the other target runs, the partner-start sweep |
 | `make synth` | ASAP7 synthesis, area per canceller tap and slack per module |
-| `make pnr` | OpenROAD layout unit by unit at reduced size |
+| `make pnr` | OpenROAD layout of every block, whole, at a reduced size or unit by unit as `syn/pnr/units.txt` gives, one unit at a time |
 | `make gatesim` | gate-level runs in Icarus from unknown flop values |
 | `make coverage` | line, branch and cover-point coverage (needs `lcov`) |
 | `make widths` | coefficient widths against the channel class |
@@ -123,7 +123,7 @@ Each figure names the make target that measured it.
 | Canceller area per tap, full size | under 1,800 NAND2-eq | 2,092.7 on an earlier tree (missed); the FEXT path is now 572.6 smaller (27,769.7) and the FEXT lane 33.5 smaller (927.5), about 2.8 less per tap, and the readiness gate adds 5,332 to the LMS engine (650,046), about 2.1 more per tap; a full run was not made | `make synth` |
 | LMS lanes alone | 850 NAND2-eq each | 768.8 (DFE) to 963.5 (20-bit echo); the 17, 18 and 20-bit, window (926.5), FFE (951.8) and FEXT (927.5) lanes miss | `make synth` (lane_*) |
 | Slicer with the training reference | 2.5 ns, slow corner, before placement | 82,322 NAND2-eq (80,099 before), 371.6 ps of slack, 832.6 ps between registers | `make synth` (slicer) |
-| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps and top 1,884.2 ps on the tree before the geared acquisition, and the timing unit 544.6 ps (788.0 ps between registers) on the tree before the lost-frame rule | `make synth` (SYN_UNITS="rx_pair sequencer timing top", then SYN_UNITS=timing) |
+| Setup slack of every module, before placement | no negative slack | met on earlier trees; the units changed since meet it: FEXT path 81.2 ps, slicer 371.6 ps, LMS engine 450.8 ps, register file 576.3 ps (earlier trees), the rx pair 166.4 ps (the AGC update into the gain fraction), sequencer 770.7 ps and top 1,884.2 ps on the tree before the geared acquisition, and on this tree the timing unit 506.3 ps (945.9 ps between registers) and the replica 188.9 ps | `make synth` (SYN_UNITS="rx_pair sequencer timing top", then SYN_UNITS="timing replica") |
 | Training reference lock | none | every pair locks 2 windows after the entry to the retrain state, and after a jump of the partner's sequence the lock is lost and regained in 1 to 2 windows | `make test_top` (ref_retrain, ref_jump) |
 | Lock on a checked history | none | at 7.27 mismatches per 256-symbol window (LOCK_LEVEL 8) 64 locks, each at a window end with a run of 15, none lost at the next window end, 10 window ends refused by the run alone; no lock on decisions of a clip window | `make test_top` (ref_lock_max_rate, ref_lock_after_clip) |
 | Canceller gate | none | canceller taps move 8.1 to 12.1 times more at the full step than gated | `make test_top` (gate_step) |
@@ -132,14 +132,14 @@ Each figure names the make target that measured it.
 | Fast retrain on a slave, partner at 100 ppm, full size | 0 errors after the retrain | 0 errors after the settling guard at DWELL 48, the reset DWELL and 10G to 5G, with the loop coasting through the 32-frame restore, and after a soft reset at DWELL 48 and the reset DWELL (4.9 codes from lock after the restore, within 1 code at the end); TIM_INTEG -13,521 to -13,959 after the retrain against -13,422 for the offset | `make targets` (retrain_slave_full_*) |
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 7/8 UI away, 0.49 to 0.501 UI among them, the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,049 to 2,061 and 0 errors in 24,000; at 0.49 to 0.51 UI it ends 2 to 3 codes off, at both sizes on the rows' seeds and a second seed at 1/2 UI | `make test_top` (agc_master_*), full size by the rows' plusargs |
-| Master cold start at 3/8 UI, full size | error-free data | the master ends the equalizer state 2 codes from the partner's centre, gains 2,057 to 2,059, 0 errors in 24,000 | `make targets` (agc_master_full_3eighth) |
+| Master cold start at 3/8, 1/2 and 0.501 UI, full size | error-free data | the master ends the equalizer state 2, 3 and 3 codes from the partner's centre, gains 2,057 to 2,061, 0 errors in 24,000 at each phase | `make targets` (agc_master_full_3eighth, agc_master_full_half, agc_master_full_0501) |
 | Top-level tests, reduced size | every test passes or is a listed known failure | 103 pass and the 26 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (earlier tree, not rerun) | `make gatesim` |
-| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | the LMS lane is routed with 1,090.1 and 93.9 ps of setup and hold slack at WC, 1,441.7 and 50.4 ps at BC and no DRC error; the register file with the sequencer (15,564 cells, 28.9 % utilisation) reaches global route with 225.8 and 15.4 ps at WC and 921.2 and 48.4 ps at BC; the save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack (earlier trees); missed for the other units (known issue) | `make pnr` |
+| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | on this tree the timing unit (apd_timing with one pair of the replica, 58,553 cells) is routed with 248.4 and 77.5 ps of setup and hold slack at WC, 1,160.6 and 50.0 ps at BC, no DRC error and no unrouted net; the cadence, LMS scheduler, step scale, LFSR and the FFE, DFE, window and FEXT lanes are routed and met, the least slack 583.9 ps of setup (step scale, WC) and 50.5 ps of hold (BC); ten more units reach global route with positive slack (known issue); the LMS lane, dense echo, NEXT and window filters, FEXT path, slicer pair, history store, save store, monitor and register file were routed and met on an earlier tree | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (earlier tree, not rerun) | `make coverage` |
 | CI time | about 30 minutes | 1,685 s (28.1 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
 | CI time, 2 CPUs | under 100 minutes | 4,216 s (70.3 minutes) | `.ci/run` pinned to two CPUs with taskset |
@@ -186,7 +186,12 @@ message, so any other mismatch, assertion or crash fails CI.
 | reset_soft checks no output symbol after the soft reset | window_reset covers the release timing |
 | The window replica sum adds eight terms in one stage | 69.0 ps of slack before placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB |
-| Layout reached sign-off for one unit | the LMS lane is routed; the register file with the sequencer, save store, FEXT path, slicer pair, history store and dense echo filter reach global route with positive slack, and their detailed routes were stopped for memory beside other builds; the monitor was stopped in placement, and the timing unit with one pair of the replica (57,771 cells after the flow's synthesis) and the NEXT and window filters were not run |
+| Layout is not complete on this tree | `make pnr` was not run end to end here, because the detailed routes of the larger units need 6 to 16 GB each and the machine's 24 GB did not hold them beside each other and the test builds; the receive pair at 10 FFE taps (307.4 ps setup and 48.9 ps hold at WC after global route), the placer, the LMS origin, access, restore, back filter, window and FEXT units, and the window filter and FEXT path as hard blocks reach global route with positive slack at both corners (least 214.7 ps of setup and 17.7 ps of hold, WC), and their detailed routes were stopped by the memory limit; the slicer, the window pair and the FEXT bank were not run (the window pair passed synthesis, floorplan and macro placement with an abstract of the window filter taken from its global route) |
+| Units laid out on an earlier tree were not run again | the LMS lane, dense echo and NEXT filters, slicer pair, history store, save store, monitor and register file; their RTL is unchanged since, apart from an assertion of the register file (the netlist of `make synth` is identical), and the flow's hold repair after the clock tree now allows buffers up to 50 % of the instances against 20 % then |
+| The own logic of the LMS engine, its lane array and the top level is not laid out | 6,683, 5,675 and 1,969 cells (`make synth` with their blocks as black boxes); it joins units that are only laid out at reduced sizes or as one of many, so its layout needs every unit around it as a full-size abstract |
+| The model starts a save at a boundary where a COEF_DATA slot ends in the same clock | the specification holds that access pending at the boundary, so the save should wait for a later one; no test covers it |
+| The lost-frame rule of the master is shown on the clean far end only | it needs every counted error of a frame at one unit or more, which the AGC gives near half a UI; a half-UI partner on a channel with echo was not tested (tim_half_ui stays a known failure), and the squared gear of 64 was chosen by trial |
+| agc_master checks the phase before the symbols | a row that misses both ends on the phase line alone; the error counts are in its FIGURE line |
 | Coverage runs outside CI | its instrumented build and tests take over an hour; not rerun on this tree |
 | Formal proofs leave parts unproved | the lane proof bounds the step rather than the exact value, and the window proof takes its pending flag as an input |
 | Dither fields of lanes k and k + 4 of a pair are equal in one cycle | one 32-bit state gives four distinct bytes |
