@@ -82,21 +82,23 @@ CI runs `.ci/run`, which installs ccache if it is missing and runs the steps
 below, each printing its time. The full-size build and the target runs go
 beside the other steps on any number of CPUs.
 
-| Step | What it runs | Time on 2 CPUs | Time on 6 CPUs |
-|---|---|---|---|
-| checks | `make lint elab formal` | 329 s | 198 s |
-| tb_full | full-size top-level build | 1,434 s, beside checks and units | 489 s, beside checks and units |
-| targets | `make targets` | 443 s, beside units and tb | 112 s, beside units |
-| units | `make units` | 1,155 s | 427 s |
-| tb | reduced-size top-level build | 500 s | 176 s |
-| test_top | `make test_top` | 783 s | 273 s |
-| mutants | `scripts/run_mutants.py` | 1,449 s | 611 s |
-| total | | 4,216 s (70.3 minutes) | 1,685 s (28.1 minutes) |
+| Step | What it runs | Time on 4 CPUs | Time on 2 CPUs | Time on 6 CPUs |
+|---|---|---|---|---|
+| checks | `make lint elab formal` | 278 s | 329 s | 198 s |
+| tb_full | full-size top-level build | 977 s, beside checks and units | 1,434 s, beside checks and units | 489 s, beside checks and units |
+| targets | `make targets` | 233 s, beside units and tb | 443 s, beside units and tb | 112 s, beside units |
+| units | `make units` | 831 s | 1,155 s | 427 s |
+| tb | reduced-size top-level build | 314 s | 500 s | 176 s |
+| test_top | `make test_top` | 645 s | 783 s | 273 s |
+| mutants | `scripts/run_mutants.py` | 1,138 s | 1,449 s | 611 s |
+| total | | 3,206 s (53.4 minutes) | 4,216 s (70.3 minutes) | 1,685 s (28.1 minutes) |
 
-Both columns are of this tree's RTL and tests, each from `.ci/run` on a
-clean clone with an empty HOME, pinned by taskset to CPUs 2 and 3 and to
-CPUs 0, 1 and 4 to 7, with the six-CPU run beside the first 28 minutes of
-the two-CPU run.
+Each column is from `.ci/run` on a clean clone with an empty HOME, pinned
+by taskset. The four-CPU run is of this tree, on CPUs 4 to 7 beside a
+layout on CPUs 0 to 3. The two-CPU and six-CPU runs are of the tree before
+the COEF_DATA access rows at a restore's start and the master rows near
+half a UI, on CPUs 2 and 3 and on CPUs 0, 1 and 4 to 7, with the six-CPU
+run beside the first 28 minutes of the two-CPU run.
 
 A mutant row of the LMS test first builds only the 2.5G environment at 16
 and 16 taps (`dv/unit/lms/mutant_flags`, `make unit_lms_mutant`) and stops at
@@ -133,16 +135,16 @@ Each figure names the make target that measured it.
 | Slave cold start at 100 ppm on the clean far end | error-free data at every phase | 0 errors in 22,196 symbols at 0, 1/4, 1/2 and 3/4 UI, gains within 1 % of the far-end level | `make test_top` (agc_slave_*) |
 | Master cold start at KP 6 on the clean far end | error-free data at every phase | with the partner 0 to 7/8 UI away, 0.49 to 0.501 UI among them, the master ends the equalizer state within 4 codes of the partner's centre, with gains of 2,049 to 2,061 and 0 errors in 24,000; at 0.49 to 0.51 UI it ends 2 to 3 codes off, at both sizes on the rows' seeds and a second seed at 1/2 UI | `make test_top` (agc_master_*), full size by the rows' plusargs |
 | Master cold start at 3/8, 1/2 and 0.501 UI, full size | error-free data | the master ends the equalizer state 2, 3 and 3 codes from the partner's centre, gains 2,057 to 2,061, 0 errors in 24,000 at each phase | `make targets` (agc_master_full_3eighth, agc_master_full_half, agc_master_full_0501) |
-| Top-level tests, reduced size | every test passes or is a listed known failure | 103 pass and the 26 known failures end on their recorded failure line alone | `make test_top` |
+| Top-level tests, reduced size | every test passes or is a listed known failure | 108 pass and the 26 known failures end on their recorded failure line alone | `make test_top` |
 | Long directed test | passes | tim_drift passes: 0 errors in 1,048,150 symbols per pair across the code wrap both ways at the stated drift | `make test_long` |
 | Mutants (deliberate one-line test bugs on copies) | every row killed, at most two waived | 84 of 87 rows killed; M52 and M95 waived, M91 proved equivalent with eqy | `make mutants` |
 | Formal proofs at small sizes | every proof passes | 14 of 14 pass, 1 to 87 s each, the training lock (lock) and the readiness rule (ready_timeout) among them | `make formal` |
 | Graded widths, 480 channels | 6 dB headroom per block | met for every block (earlier tree) | `make widths` |
 | Gate-level from unknown values, Icarus | control flops known after reset, results equal | fast FIR at 32 taps: 0 mismatches in 14,409 checks; LMS engine at 16 and 16 taps: 0 in 2,100 (earlier tree, not rerun) | `make gatesim` |
-| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | on this tree the timing unit (apd_timing with one pair of the replica, 58,553 cells) is routed with 248.4 and 77.5 ps of setup and hold slack at WC, 1,160.6 and 50.0 ps at BC, no DRC error and no unrouted net; the cadence, LMS scheduler, step scale, LFSR and the FFE, DFE, window and FEXT lanes are routed and met, the least slack 583.9 ps of setup (step scale, WC) and 50.5 ps of hold (BC); ten more units reach global route with positive slack (known issue); the LMS lane, dense echo, NEXT and window filters, FEXT path, slicer pair, history store, save store, monitor and register file were routed and met on an earlier tree | `make pnr` |
+| Layout on ASAP7 at 400 MHz | routed, no DRC, no negative slack at WC and BC | on this tree the timing unit (apd_timing with one pair of the replica, 58,553 cells) is routed with 248.4 and 77.5 ps of setup and hold slack at WC, 1,160.6 and 50.0 ps at BC, no DRC error and no unrouted net; the receive pair at 10 FFE taps (46,187 cells) is routed with 317.6 and 70.5 ps at WC and 1,256.1 and 46.7 ps at BC; the cadence, LMS scheduler, step scale, LFSR and the FFE, DFE, window and FEXT lanes are routed and met, the least slack 583.9 ps of setup (step scale, WC) and 50.5 ps of hold (BC); nine more units reach global route with positive slack (known issue); the LMS lane, dense echo, NEXT and window filters, FEXT path, slicer pair, history store, save store, monitor and register file were routed and met on an earlier tree | `make pnr` |
 | Coverage, reduced size | 90 % of lines and branches, every cover point | 99.8 % lines, 97.0 % branches, 18 of 18 cover points (earlier tree, not rerun) | `make coverage` |
-| CI time | about 30 minutes | 1,685 s (28.1 minutes) on six CPUs | `.ci/run` pinned to six CPUs with taskset |
-| CI time, 2 CPUs | under 100 minutes | 4,216 s (70.3 minutes) | `.ci/run` pinned to two CPUs with taskset |
+| CI time | about 30 minutes | 3,206 s (53.4 minutes) on four CPUs beside a layout on the other four; 1,685 s (28.1 minutes) on six CPUs on the tree before the access and half-UI rows | `.ci/run` pinned to four and six CPUs with taskset |
+| CI time, 2 CPUs | under 100 minutes | 4,216 s (70.3 minutes) on the tree before the access and half-UI rows, which add seven top-level rows; not run again on two CPUs | `.ci/run` pinned to two CPUs with taskset |
 
 ## Known Issues
 
@@ -186,7 +188,7 @@ message, so any other mismatch, assertion or crash fails CI.
 | reset_soft checks no output symbol after the soft reset | window_reset covers the release timing |
 | The window replica sum adds eight terms in one stage | 69.0 ps of slack before placement |
 | Bit-exactness is observed at the ports and registers only | the soft symbol has a quarter-unit LSB |
-| Layout is not complete on this tree | `make pnr` was not run end to end here, because the detailed routes of the larger units need 6 to 16 GB each and the machine's 24 GB did not hold them beside each other and the test builds; the receive pair at 10 FFE taps (307.4 ps setup and 48.9 ps hold at WC after global route), the placer, the LMS origin, access, restore, back filter, window and FEXT units, and the window filter and FEXT path as hard blocks reach global route with positive slack at both corners (least 214.7 ps of setup and 17.7 ps of hold, WC), and their detailed routes were stopped by the memory limit; the slicer, the window pair and the FEXT bank were not run (the window pair passed synthesis, floorplan and macro placement with an abstract of the window filter taken from its global route) |
+| Layout is not complete on this tree | `make pnr` was not run end to end here, because the detailed routes of the larger units need 6 to 16 GB each and the machine's 24 GB did not hold them beside each other and the test builds; the placer, the LMS origin, access, restore, back filter, window and FEXT units, and the window filter and FEXT path as hard blocks reach global route with positive slack at both corners (least 214.7 ps of setup and 17.7 ps of hold, WC), and their detailed routes were stopped by the memory limit; the slicer, the window pair and the FEXT bank were not run (the window pair passed synthesis, floorplan and macro placement with an abstract of the window filter taken from its global route) |
 | Units laid out on an earlier tree were not run again | the LMS lane, dense echo and NEXT filters, slicer pair, history store, save store, monitor and register file; their RTL is unchanged since, apart from an assertion of the register file (the netlist of `make synth` is identical), and the flow's hold repair after the clock tree now allows buffers up to 50 % of the instances against 20 % then |
 | The own logic of the LMS engine, its lane array and the top level is not laid out | 6,683, 5,675 and 1,969 cells (`make synth` with their blocks as black boxes); it joins units that are only laid out at reduced sizes or as one of many, so its layout needs every unit around it as a full-size abstract |
 | The model starts a save at a boundary where a COEF_DATA slot ends in the same clock | the specification holds that access pending at the boundary, so the save should wait for a later one; no test covers it |
